@@ -1,0 +1,6 @@
+// Macro build for synthesis and the netlist check
++define+BMB_MACROS
+rtl/bmb_pkg.sv
+rtl/common/bmb_ram_1r1w.sv
+rtl/common/bmb_ram_sp.sv
+// units

@@ -1,0 +1,35 @@
+# OpenROAD flow configuration for bmb_top on ASAP7
+BMB_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BMB_ROOT    := $(abspath $(BMB_SYN_DIR)/..)
+
+# Sources and defines come from the macro build file list
+BMB_SYN_LIST := $(shell sed -e 's@//.*@@' $(BMB_ROOT)/rtl/bmb_syn.f)
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = bmb_top
+export DESIGN_NICKNAME = bmb
+
+export VERILOG_FILES   = $(addprefix $(BMB_ROOT)/,$(filter-out +%,$(BMB_SYN_LIST)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(BMB_SYN_LIST)))
+export SDC_FILE        = $(BMB_SYN_DIR)/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# No adder map, so adders are not mapped onto ripple chains of full-adder cells
+export ADDER_MAP_FILE =
+
+# SRAM macros
+BMB_MACROS = fakeram7_64x256 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(BMB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(BMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Timing corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
