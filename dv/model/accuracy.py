@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Float64 attention check of the outputs a run wrote (written.hex) against the case's own data."""
+import argparse
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+import bmb_numerics as nm
+import bmb_refmodel as ref
+
+WORST_TARGET = 1.5
+MEAN_TARGET = 0.25
+LSE_EMPTY = 0xFF800000
+
+
+def load_hex(memory, path, masked):
+    with open(path) as lines:
+        for line in lines:
+            parts = line.split()
+            if not parts:
+                continue
+            addr = int(parts[0], 16)
+            data = int(parts[1], 16).to_bytes(32, "little")
+            if not masked:
+                memory.write(addr, data)
+                continue
+            mask = int(parts[2], 16)
+            for lane in range(32):
+                if mask >> lane & 1:
+                    memory.write(addr + lane, data[lane:lane + 1])
+
+
+def load_cfg(path):
+    cfg = {}
+    for line in open(path):
+        parts = line.split()
+        if len(parts) == 2:
+            cfg[parts[0]] = int(parts[1], 16)
+    return cfg
+
+
+def bf16_array(raw):
+    bits = np.frombuffer(raw, dtype="<u2")
+    out = (bits.astype(np.uint32) << 16).view(np.float32).astype(np.float64)
+    out[(bits & 0x7F80) == 0] = 0.0
+    return out
+
+
+def dequantized_kv(memory, desc, d, tokens):
+    pages = -(-tokens // 16)
+    keys = np.zeros((16 * pages, d))
+    values = np.zeros((16 * pages, d))
+    for logical in range(pages):
+        page = memory.read_u32(desc["bt_ptr"] + 4 * logical)
+        base = desc["kv_base"] + page * 32 * d
+        scales = bf16_array(memory.read(desc["scale_base"] + 64 * page, 64))
+        k_int = memory.read_i8s(base, 16 * d).reshape(16, d)
+        v_int = memory.read_i8s(base + 16 * d, 16 * d).reshape(16, d)
+        span = slice(16 * logical, 16 * logical + 16)
+        keys[span] = k_int * scales[:16, None]
+        values[span] = v_int * scales[16:, None]
+    return keys[:tokens], values[:tokens]
+
+
+class Tally:
+    def __init__(self):
+        self.heads = 0
+        self.elements = 0
+        self.share_sum = 0.0
+        self.worst = 0.0
+        self.worst_where = ""
+        self.lse_worst = 0.0
+        self.empty_rows = 0
+        self.empty_bad = 0
+        self.over = 0
+        self.lse_rows = 0
+
+    def add_row(self, where, out, expected, v_max):
+        error = np.abs(out - expected)
+        if v_max > 0:
+            share = error / v_max
+        else:
+            share = np.where(error > 0, np.inf, 0.0)
+        self.heads += 1
+        self.elements += len(share)
+        self.share_sum += float(share.sum())
+        if share.max() > WORST_TARGET / 100:
+            self.over += 1
+        if share.max() > self.worst:
+            self.worst = float(share.max())
+            self.worst_where = where
+
+
+def check_case(casedir, tally, quantized_q=None):
+    casedir = pathlib.Path(casedir)
+    memory = ref.Memory()
+    load_hex(memory, casedir / "mem.hex", masked=False)
+    load_hex(memory, casedir / "written.hex", masked=True)
+    cfg = load_cfg(casedir / "cfg.txt")
+
+    for index in range(cfg["NDESC"]):
+        raw = memory.read(cfg["RING_BASE"] + 64 * (index & (cfg["RING_SIZE"] - 1)), 64)
+        desc = ref.decode_descriptor(raw)
+        record = memory.read(cfg["CPL_BASE"] + 32 * (index & (cfg["CPL_SIZE"] - 1)), 32)
+        if record[2] != ref.ST_OK or ref.is_malformed(desc) or desc["q_count"] == 0:
+            continue
+        d = 128 if desc["flags"] & ref.FLAG_D128 else 64
+        causal = bool(desc["flags"] & ref.FLAG_CAUSAL)
+        group = desc["group"]
+        ctx = desc["ctx_len"]
+        keys, values = dequantized_kv(memory, desc, d, ctx)
+        positions = np.arange(ctx)
+
+        for row in range(desc["q_count"] * group):
+            pos = desc["q_pos"] + row // group
+            visible = positions <= pos if causal else np.ones(ctx, dtype=bool)
+            if desc["window"]:
+                visible &= positions + desc["window"] > pos
+            query = bf16_array(memory.read(desc["q_ptr"] + row * 2 * d, 2 * d))
+            out = bf16_array(memory.read(desc["out_ptr"] + row * 2 * d, 2 * d))
+            lse = int.from_bytes(memory.read(desc["lse_ptr"] + 4 * row, 4), "little")
+            where = f"{casedir.name} desc {index} row {row}"
+
+            if not visible.any():
+                tally.empty_rows += 1
+                if out.any() or lse != LSE_EMPTY:
+                    tally.empty_bad += 1
+                continue
+
+            scores = keys[visible] @ query / math.sqrt(d)
+            top = scores.max()
+            weights = np.exp(scores - top)
+            expected = weights @ values[visible] / weights.sum()
+            v_max = np.abs(values[visible]).max()
+            tally.add_row(where, out, expected, v_max)
+
+            if quantized_q is not None:
+                quantized_q.add_row(where, out, int8_query_reference(memory, desc, d, row, keys, values, visible), v_max)
+
+            lse_nats = np.frombuffer(lse.to_bytes(4, "little"), dtype="<f4")[0] * math.log(2)
+            lse_error = abs(lse_nats - (top + math.log(weights.sum())))
+            tally.lse_worst = max(tally.lse_worst, float(lse_error))
+            tally.lse_rows += 1
+
+
+def int8_query_reference(memory, desc, d, row, keys, values, visible):
+    """Float64 attention with the query replaced by the quantizer's INT8 row times its absmax / 127."""
+    bits = memory.read_u16s(desc["q_ptr"] + row * 2 * d, d)
+    q_int, _ = nm.quantize_row(bits, d, True)
+    absmax = np.abs(bf16_array(memory.read(desc["q_ptr"] + row * 2 * d, 2 * d))).max()
+    query = np.array(q_int) * absmax / 127.0
+    scores = keys[visible] @ query / math.sqrt(d)
+    weights = np.exp(scores - scores.max())
+    return weights @ values[visible] / weights.sum()
+
+
+def report(tally):
+    worst = 100.0 * tally.worst
+    mean = 100.0 * tally.share_sum / max(tally.elements, 1)
+    print(f"accuracy: worst {worst:.3f}% mean {mean:.4f}% over {tally.heads} heads "
+          f"(targets {WORST_TARGET}% and {MEAN_TARGET}%)")
+    lse = f"worst LSE error {tally.lse_worst:.4f} nats; " if tally.lse_rows else ""
+    print(f"  worst at {tally.worst_where or '-'}; {lse}"
+          f"empty rows {tally.empty_rows} ({tally.empty_bad} wrong); heads over {WORST_TARGET}%: {tally.over}")
+    return worst <= WORST_TARGET and mean <= MEAN_TARGET and tally.empty_bad == 0 and tally.heads > 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("casedirs", nargs="+")
+    parser.add_argument("--split", action="store_true",
+                        help="also compare against a reference that uses the INT8 query rows")
+    args = parser.parse_args()
+    tally = Tally()
+    quantized_q = Tally() if args.split else None
+    for casedir in args.casedirs:
+        check_case(casedir, tally, quantized_q)
+    passed = report(tally)
+    if quantized_q is not None:
+        print("against the INT8-query reference:")
+        report(quantized_q)
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

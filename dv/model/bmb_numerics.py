@@ -1,0 +1,384 @@
+"""Bit-exact arithmetic of the Bamburgh-ATTN datapath (quantizer, score, softmax, accumulate, norm)."""
+import math
+import struct
+from dataclasses import dataclass
+from fractions import Fraction
+
+QCONST_MANT_D64 = 0xBA1E
+QCONST_MANT_D128 = 0x839B
+QCONST_EXP = -25
+
+SCORE_MAX = 2**23 - 1
+ROWSUM_BITS = 48
+ACC_MAX = 2**31 - 1
+BOUND = 2**30
+LSE_EMPTY = 0xFF800000
+
+
+# Integer helpers
+
+def rshr(value, shift):
+    """Round-half-up right shift of a signed int by shift >= 0."""
+    if shift <= 0:
+        return value
+    if shift >= 64:
+        return 0
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def _round_half_up(value):
+    return math.floor(value + Fraction(1, 2))
+
+
+def _round_half_even(value):
+    low = math.floor(value)
+    rest = value - low
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and low % 2 == 1):
+        return low + 1
+    return low
+
+
+# Tables
+
+def build_quant_recip():
+    """RQ[f] = round(2^24 * 127 / (128 + f)), f = 0..127."""
+    return [_round_half_up(Fraction(127 * 2**24, 128 + f)) for f in range(128)]
+
+
+def build_scale_table():
+    """(SCM[f], SCE[f]) for the BF16 rounding of (128 + f) / 127."""
+    table = []
+    for f in range(128):
+        value = Fraction(128 + f, 127)
+        expo = 1 if value >= 2 else 0
+        mant = _round_half_even(value / 2**expo * 128)
+        if mant == 256:
+            mant, expo = 128, expo + 1
+        table.append((mant - 128, expo))
+    return table
+
+
+def build_exp2_table():
+    """T[k] = round(2^15 * 2^(-k/32)), k = 0..32."""
+    return [math.floor(2**15 * 2 ** (-k / 32) + 0.5) for k in range(33)]
+
+
+def build_recip_seed():
+    """R0[i] = round(2^16 / (1 + (i + 0.5) / 32)), i = 0..31."""
+    return [_round_half_up(Fraction(2**16) / (1 + Fraction(2 * i + 1, 64))) for i in range(32)]
+
+
+def build_log2_table():
+    """LG[i] = round(2^16 * log2(1 + i / 32)), i = 0..32."""
+    return [math.floor(2**16 * math.log2(1 + i / 32) + 0.5) for i in range(33)]
+
+
+QUANT_RECIP = build_quant_recip()
+SCALE_TABLE = build_scale_table()
+EXP2_TABLE = build_exp2_table()
+RECIP_SEED = build_recip_seed()
+LOG2_TABLE = build_log2_table()
+
+
+# Float formats
+
+def bf16_fields(bits):
+    """BF16 bits -> (sign, ef, frac) with subnormals flushed (ef 0, frac 0)."""
+    sign = (bits >> 15) & 1
+    ef = (bits >> 7) & 0xFF
+    frac = bits & 0x7F
+    if ef == 0:
+        frac = 0
+    return sign, ef, frac
+
+
+def bf16_to_float(bits):
+    """BF16 bits -> Python float, subnormals read as zero."""
+    sign, ef, frac = bf16_fields(bits)
+    if ef == 0:
+        return 0.0
+    if ef == 255:
+        return float("nan") if frac else (-math.inf if sign else math.inf)
+    value = math.ldexp(128 + frac, ef - 134)
+    return -value if sign else value
+
+
+def _round_magnitude(mag, exp2, frac_bits):
+    """Round mag * 2^exp2 (mag > 0) to frac_bits below the leading one, nearest even.
+
+    Returns (mantissa with the leading one, unbiased exponent of the leading one)."""
+    lead = mag.bit_length() - 1
+    drop = lead - frac_bits
+    if drop > 0:
+        mant = mag >> drop
+        rest = mag & ((1 << drop) - 1)
+        half = 1 << (drop - 1)
+        if rest > half or (rest == half and (mant & 1)):
+            mant += 1
+    else:
+        mant = mag << (-drop)
+    expo = lead + exp2
+    if mant >> (frac_bits + 1):
+        mant >>= 1
+        expo += 1
+    return mant, expo
+
+
+def bf16_from_scaled(value, exp2):
+    """Signed int value * 2^exp2 -> BF16 bits, nearest even, flush to +0, overflow to Inf."""
+    if value == 0:
+        return 0x0000
+    sign = 1 if value < 0 else 0
+    mant, expo = _round_magnitude(abs(value), exp2, 7)
+    ef = expo + 127
+    if ef >= 255:
+        return 0xFF80 if sign else 0x7F80
+    if ef <= 0:
+        return 0x0000
+    return (sign << 15) | (ef << 7) | (mant & 0x7F)
+
+
+def fp32_from_scaled(value, exp2):
+    """Signed int value * 2^exp2 -> FP32 bits, nearest even (no subnormal or overflow range used)."""
+    if value == 0:
+        return 0x00000000
+    sign = 1 if value < 0 else 0
+    mant, expo = _round_magnitude(abs(value), exp2, 23)
+    ef = expo + 127
+    if ef >= 255:
+        return 0xFF800000 if sign else 0x7F800000
+    if ef <= 0:
+        return 0x00000000
+    return (sign << 31) | (ef << 23) | (mant & 0x7FFFFF)
+
+
+def float_to_bf16_rne(value):
+    """Python float -> BF16 bits, nearest even, subnormal results flushed to signed zero."""
+    if math.isnan(value):
+        return 0x7FC0
+    if math.isinf(value):
+        return 0xFF80 if value < 0 else 0x7F80
+    if value == 0.0:
+        return 0x8000 if math.copysign(1.0, value) < 0 else 0x0000
+    fraction, expo = math.frexp(abs(value))
+    mag = int(fraction * 2**53)
+    bits = bf16_from_scaled(mag, expo - 53)
+    if value < 0 and bits != 0:
+        bits |= 0x8000
+    return bits
+
+
+def fp32_to_float(bits):
+    """FP32 bits -> Python float."""
+    return struct.unpack("<f", struct.pack("<I", bits))[0]
+
+
+# Row quantizer
+
+def quantize_row(bf16_bits, d, q_fold):
+    """D BF16 bit patterns -> (INT8 list, BF16 scale bits) or, with q_fold, (INT8 list, (QM, QE))."""
+    fields = [bf16_fields(bits) for bits in bf16_bits[:d]]
+    keys = [(ef << 7) | frac for _, ef, frac in fields]
+    top = max(range(d), key=lambda i: (keys[i], -i))
+    if keys[top] == 0:
+        zeros = [0] * d
+        return (zeros, (0, 0)) if q_fold else (zeros, 0x0000)
+
+    _, ea, fa = fields[top]
+    ma = 128 + fa
+    recip = QUANT_RECIP[fa]
+    q_list = []
+    for sign, ef, frac in fields:
+        mx = 0 if ef == 0 else 128 + frac
+        k = ea - ef if ef != 0 else 0
+        mag = 0 if 24 + k >= 64 else min(rshr(mx * recip, 24 + k), 127)
+        q_list.append(-mag if sign else mag)
+
+    if q_fold:
+        kd = QCONST_MANT_D128 if d == 128 else QCONST_MANT_D64
+        qm = rshr(ma * kd, 8)
+        qe = ea - 134 + QCONST_EXP + 8
+        return q_list, (qm, qe)
+
+    scm, sce = SCALE_TABLE[fa]
+    scale_ef = ea - 7 + sce
+    scale = 0x0000 if scale_ef <= 0 else (scale_ef << 7) | scm
+    return q_list, scale
+
+
+# Score
+
+def score(dot, qm, qe, kscale_bits):
+    """Exact INT8 dot, Q scale (QM 16-bit, QE int), K scale BF16 bits -> S (log2 units, 10 fraction bits)."""
+    _, ef, frac = bf16_fields(kscale_bits)
+    km = 0 if ef == 0 else 128 + frac
+    kexp = ef - 134
+    prod = abs(dot) * qm * km
+    sh = qe + kexp + 10
+    mag = prod << sh if sh >= 0 else rshr(prod, -sh)
+    mag = min(mag, SCORE_MAX)
+    return -mag if dot < 0 else mag
+
+
+# Online softmax
+
+@dataclass
+class RowState:
+    started_m: bool = False
+    m: int = 0
+    L: int = 0
+    started_a: bool = False
+    eacc: int = 0
+    bound: int = 0
+
+
+def new_row_state():
+    """Fresh per-row state for the first page of a tile."""
+    return RowState()
+
+
+def _exp2_frac(fr):
+    i = fr >> 5
+    u = fr & 31
+    return EXP2_TABLE[i] - (((EXP2_TABLE[i] - EXP2_TABLE[i + 1]) * u + 16) >> 5)
+
+
+def smax_page(state, scores, masked, vscale_bits):
+    """16 scores S, 16 mask flags, 16 V scale BF16 bits, RowState -> (16 P values, control dict, RowState)."""
+    state = RowState(**vars(state))
+    idle = dict(clear=not state.started_a, old_shift=0, part_shift=0)
+    live = [t for t in range(len(scores)) if not masked[t]]
+    p_list = [0] * len(scores)
+    if not live:
+        return p_list, idle, state
+
+    # Running maximum and row sum
+    mx = max(scores[t] for t in live)
+    mc = (mx + 1023) >> 10
+    if not state.started_m:
+        m_new = mc
+        l_old = 0
+    else:
+        m_new = max(state.m, mc)
+        drop = m_new - state.m
+        l_old = 0 if drop >= ROWSUM_BITS else state.L >> drop
+    state.started_m = True
+
+    weight = {}
+    shift_n = {}
+    row_sum = l_old
+    for t in live:
+        diff = m_new * 1024 - scores[t]
+        n = diff >> 10
+        e = _exp2_frac(diff & 1023)
+        weight[t] = e
+        shift_n[t] = n
+        if n < ROWSUM_BITS:
+            row_sum += (e << 17) >> n
+    state.L = row_sum & ((1 << ROWSUM_BITS) - 1)
+    state.m = m_new
+
+    # V scale fold
+    z_val = {}
+    e_val = {}
+    lz = {}
+    for t in live:
+        _, ef, frac = bf16_fields(vscale_bits[t])
+        vm = 0 if ef == 0 else 128 + frac
+        z = weight[t] * vm
+        if z == 0:
+            continue
+        z_val[t] = z
+        e_val[t] = (ef - 134) - shift_n[t]
+        lz[t] = z.bit_length() - 1 + e_val[t] - 15
+    if not z_val:
+        return p_list, idle, state
+
+    bmax = max(lz.values())
+    for t in z_val:
+        sh = bmax + 8 - e_val[t]
+        p_list[t] = min(255, rshr(z_val[t], sh))
+    pexp = bmax - 7 + m_new
+    b = 128 * sum(p_list)
+
+    # Accumulator control
+    if not state.started_a:
+        control = dict(clear=True, old_shift=0, part_shift=0)
+        state.eacc = pexp
+        state.bound = b
+        state.started_a = True
+        return p_list, control, state
+
+    g = pexp - state.eacc
+    if g > 8 or (1 <= g <= 8 and state.bound + (b << g) >= BOUND):
+        shift = min(g, 63)
+        control = dict(clear=False, old_shift=shift, part_shift=0)
+        state.eacc = pexp
+        state.bound = (state.bound >> shift) + 1 + b
+    elif 1 <= g <= 8:
+        control = dict(clear=False, old_shift=0, part_shift=g)
+        state.bound = state.bound + (b << g)
+    else:
+        s = -g
+        bt = 1 if s >= 32 else (b >> s) + 1
+        if state.bound + bt < BOUND:
+            control = dict(clear=False, old_shift=0, part_shift=max(g, -63))
+            state.bound = state.bound + bt
+        else:
+            control = dict(clear=False, old_shift=1, part_shift=max(g - 1, -63))
+            state.eacc += 1
+            bt1 = 1 if s + 1 >= 32 else (b >> (s + 1)) + 1
+            state.bound = (state.bound >> 1) + 1 + bt1
+    return p_list, control, state
+
+
+# PV accumulate
+
+def acc_update(old, part, clear, old_shift, part_shift):
+    """32-bit accumulator, exact page partial, control fields -> new saturated accumulator."""
+    base = 0 if clear else rshr(old, old_shift)
+    shifted = part << part_shift if part_shift >= 0 else rshr(part, -part_shift)
+    return max(-ACC_MAX, min(ACC_MAX, base + shifted))
+
+
+# Normalization
+
+def _leading16(row_sum):
+    nl = row_sum.bit_length() - 1
+    x = row_sum >> (nl - 15) if nl >= 15 else row_sum << (15 - nl)
+    return nl, x
+
+
+def reciprocal(x):
+    """X in [2^15, 2^16) -> Y about 2^31 / X (seed plus two Newton steps)."""
+    y = RECIP_SEED[(x >> 10) & 31]
+    for _ in range(2):
+        t = x * y
+        y = (y * (2**32 - t)) >> 31
+    return y
+
+
+def lse_bits(state):
+    """Row state -> FP32 base-2 log-sum-exp bits (empty row: -Inf)."""
+    if not state.started_m:
+        return LSE_EMPTY
+    nl, x = _leading16(state.L)
+    i = (x >> 10) & 31
+    w = x & 1023
+    lg = LOG2_TABLE[i] + (((LOG2_TABLE[i + 1] - LOG2_TABLE[i]) * w + 512) >> 10)
+    f = (state.m - 32 + nl) * 65536 + lg
+    return fp32_from_scaled(f, -16)
+
+
+def norm_row(acc_values, state):
+    """D signed 32-bit accumulators and the row's final RowState -> (D BF16 bits, FP32 LSE bits)."""
+    d = len(acc_values)
+    if not state.started_m:
+        return [0x0000] * d, LSE_EMPTY
+    lse = lse_bits(state)
+    if not state.started_a:
+        return [0x0000] * d, lse
+    nl, x = _leading16(state.L)
+    y = reciprocal(x)
+    expo = state.eacc - state.m + 16 - nl
+    return [bf16_from_scaled(a * y, expo) for a in acc_values], lse

@@ -1,0 +1,350 @@
+"""Transaction-level reference model of the Bamburgh-ATTN engine."""
+from collections import Counter
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import bmb_numerics as nm
+
+PAGE_TOKENS = 16
+MAX_CONTEXT = 32768
+MAX_GROUP = 16
+MAX_ROWS = 16
+DESC_BYTES = 64
+CPL_BYTES = 32
+BEAT = 32
+CHUNK = 4096
+
+ST_OK = 0
+ST_MALFORMED = 1
+ST_PAGE_RANGE = 2
+
+FLAG_D128 = 0x01
+FLAG_CAUSAL = 0x02
+
+# name, byte offset, width in bytes
+DESC_FIELDS = [
+    ("seq_id", 0, 2),
+    ("flags", 2, 1),
+    ("group", 3, 1),
+    ("q_count", 4, 2),
+    ("app_count", 6, 2),
+    ("q_pos", 8, 4),
+    ("ctx_len", 12, 4),
+    ("window", 16, 4),
+    ("pool_pages", 20, 4),
+    ("q_ptr", 24, 5),
+    ("out_ptr", 29, 5),
+    ("lse_ptr", 34, 5),
+    ("bt_ptr", 39, 5),
+    ("kv_base", 44, 5),
+    ("scale_base", 49, 5),
+    ("app_ptr", 54, 5),
+]
+
+
+class Memory:
+    """Sparse byte-addressed memory held in 4 KB chunks."""
+
+    def __init__(self):
+        self.chunks = {}
+
+    def copy(self):
+        other = Memory()
+        other.chunks = {key: bytearray(value) for key, value in self.chunks.items()}
+        return other
+
+    def read(self, addr, length):
+        out = bytearray()
+        while length > 0:
+            base = addr & ~(CHUNK - 1)
+            offset = addr - base
+            take = min(length, CHUNK - offset)
+            chunk = self.chunks.get(base)
+            out += chunk[offset:offset + take] if chunk is not None else bytes(take)
+            addr += take
+            length -= take
+        return bytes(out)
+
+    def write(self, addr, data):
+        pos = 0
+        while pos < len(data):
+            base = addr & ~(CHUNK - 1)
+            offset = addr - base
+            take = min(len(data) - pos, CHUNK - offset)
+            chunk = self.chunks.setdefault(base, bytearray(CHUNK))
+            chunk[offset:offset + take] = data[pos:pos + take]
+            addr += take
+            pos += take
+
+    def read_u32(self, addr):
+        return int.from_bytes(self.read(addr, 4), "little")
+
+    def read_u16s(self, addr, count):
+        return np.frombuffer(self.read(addr, 2 * count), dtype="<u2").tolist()
+
+    def read_i8s(self, addr, count):
+        return np.frombuffer(self.read(addr, count), dtype=np.int8).astype(np.int64)
+
+    def beats(self):
+        """Yields (address, 32 bytes) of every beat that is not all zero, in address order."""
+        for base in sorted(self.chunks):
+            chunk = self.chunks[base]
+            for offset in range(0, CHUNK, BEAT):
+                beat = chunk[offset:offset + BEAT]
+                if any(beat):
+                    yield base + offset, bytes(beat)
+
+
+class WriteLog:
+    """Bytes written by the engine, per beat, with the final value and a byte mask."""
+
+    def __init__(self):
+        self.beats = {}
+        self.conflicts = []
+
+    def write(self, addr, data):
+        for i, value in enumerate(data):
+            byte_addr = addr + i
+            beat_addr = byte_addr & ~(BEAT - 1)
+            lane = byte_addr - beat_addr
+            entry = self.beats.setdefault(beat_addr, [bytearray(BEAT), 0])
+            if entry[1] >> lane & 1 and entry[0][lane] != value:
+                self.conflicts.append(byte_addr)
+            entry[0][lane] = value
+            entry[1] |= 1 << lane
+
+
+def decode_descriptor(raw):
+    desc = {}
+    for name, offset, width in DESC_FIELDS:
+        desc[name] = int.from_bytes(raw[offset:offset + width], "little")
+    return desc
+
+
+def encode_descriptor(desc):
+    raw = bytearray(DESC_BYTES)
+    for name, offset, width in DESC_FIELDS:
+        raw[offset:offset + width] = (desc.get(name, 0) & ((1 << (8 * width)) - 1)).to_bytes(width, "little")
+    return bytes(raw)
+
+
+def is_malformed(desc):
+    if desc["flags"] & ~(FLAG_D128 | FLAG_CAUSAL):
+        return True
+    if desc["group"] == 0 or desc["group"] > MAX_GROUP:
+        return True
+    if desc["ctx_len"] == 0 or desc["ctx_len"] > MAX_CONTEXT:
+        return True
+    if desc["app_count"] > desc["ctx_len"]:
+        return True
+    for name in ("q_ptr", "out_ptr", "lse_ptr", "bt_ptr", "app_ptr"):
+        if desc[name] % 32:
+            return True
+    return desc["kv_base"] % 4096 != 0 or desc["scale_base"] % 64 != 0
+
+
+def tile_page_range(desc, first_token, last_token):
+    """Logical pages a tile reads, as a range (possibly empty)."""
+    causal = bool(desc["flags"] & FLAG_CAUSAL)
+    window = desc["window"]
+    p_first = desc["q_pos"] + first_token
+    p_last = desc["q_pos"] + last_token
+    t_lo = max(0, p_first - window + 1) if window > 0 else 0
+    t_hi = min(desc["ctx_len"] - 1, p_last if causal else desc["ctx_len"] - 1)
+    if t_lo > t_hi:
+        return range(0)
+    return range(t_lo >> 4, (t_hi >> 4) + 1)
+
+
+def key_masked(desc, key_pos, query_pos):
+    if key_pos >= desc["ctx_len"]:
+        return True
+    if desc["flags"] & FLAG_CAUSAL and key_pos > query_pos:
+        return True
+    return desc["window"] != 0 and key_pos + desc["window"] <= query_pos
+
+
+def _rshr_array(values, shift):
+    if shift <= 0:
+        return values
+    if shift >= 64:
+        return np.zeros_like(values)
+    return (values + (1 << (shift - 1))) >> shift
+
+
+def acc_update_row(old, part, control):
+    """Vector form of bmb_numerics.acc_update for one row of int64 values."""
+    base = np.zeros_like(old) if control["clear"] else _rshr_array(old, control["old_shift"])
+    shift = control["part_shift"]
+    shifted = part << shift if shift >= 0 else _rshr_array(part, -shift)
+    return np.clip(base + shifted, -nm.ACC_MAX, nm.ACC_MAX)
+
+
+@dataclass
+class TileRecord:
+    desc_index: int
+    tile: int
+    rows: int
+    logical_pages: list
+    physical_pages: list
+
+
+@dataclass
+class ModelResult:
+    writes: WriteLog = field(default_factory=WriteLog)
+    status: list = field(default_factory=list)
+    descriptors: list = field(default_factory=list)
+    tiles: list = field(default_factory=list)
+    page_reads: Counter = field(default_factory=Counter)
+    scale_reads: Counter = field(default_factory=Counter)
+    bt_extent: dict = field(default_factory=dict)
+    trace: list = field(default_factory=list)
+
+
+class Engine:
+    """Runs descriptors from a ring against a memory, in ring order."""
+
+    def __init__(self, memory, trace=False):
+        self.mem = memory
+        self.result = ModelResult()
+        self.keep_trace = trace
+
+    def write(self, addr, data):
+        self.mem.write(addr, data)
+        self.result.writes.write(addr, data)
+
+    def run_ring(self, ring_base, ndesc, cpl_base, ring_size=None, cpl_size=None):
+        ring_mask = (ring_size or 1 << 16) - 1
+        cpl_mask = (cpl_size or 1 << 16) - 1
+        for index in range(ndesc):
+            raw = self.mem.read(ring_base + DESC_BYTES * (index & ring_mask), DESC_BYTES)
+            desc = decode_descriptor(raw)
+            status = self.run_descriptor(index, desc)
+            record = bytearray(CPL_BYTES)
+            record[0:2] = desc["seq_id"].to_bytes(2, "little")
+            record[2] = status
+            record[4:8] = (index & ring_mask).to_bytes(4, "little")
+            self.write(cpl_base + CPL_BYTES * (index & cpl_mask), bytes(record))
+        return self.result
+
+    def run_descriptor(self, index, desc):
+        self.result.descriptors.append(desc)
+        if is_malformed(desc):
+            self.result.status.append(ST_MALFORMED)
+            return ST_MALFORMED
+        desc = dict(desc, d=128 if desc["flags"] & FLAG_D128 else 64)
+        self.append(desc)
+        token = 0
+        tile = 0
+        per_tile = MAX_ROWS // desc["group"]
+        while token < desc["q_count"]:
+            last = min(desc["q_count"], token + per_tile) - 1
+            self.run_tile(index, tile, desc, token, last)
+            token = last + 1
+            tile += 1
+        self.result.status.append(ST_OK)
+        return ST_OK
+
+    # Block table and pages
+
+    def translate(self, desc, logical):
+        bt = desc["bt_ptr"]
+        extent = self.result.bt_extent.get(bt, 0)
+        self.result.bt_extent[bt] = max(extent, 4 * (logical + 1))
+        page = self.mem.read_u32(bt + 4 * logical)
+        if page >= desc["pool_pages"]:
+            raise ValueError(f"page {page} out of range in descriptor seq {desc['seq_id']}")
+        return page
+
+    def page_base(self, desc, page):
+        return desc["kv_base"] + page * 32 * desc["d"]
+
+    def scale_base(self, desc, page):
+        return desc["scale_base"] + 64 * page
+
+    # Append
+
+    def append(self, desc):
+        d = desc["d"]
+        app_pos = desc["ctx_len"] - desc["app_count"]
+        for i in range(desc["app_count"]):
+            pos = app_pos + i
+            page = self.translate(desc, pos >> 4)
+            slot = pos & 15
+            src = desc["app_ptr"] + i * 4 * d
+            k_q, k_scale = nm.quantize_row(self.mem.read_u16s(src, d), d, False)
+            v_q, v_scale = nm.quantize_row(self.mem.read_u16s(src + 2 * d, d), d, False)
+            base = self.page_base(desc, page)
+            self.write(base + slot * d, bytes(np.array(k_q, dtype=np.int8).tobytes()))
+            self.write(base + 16 * d + slot * d, bytes(np.array(v_q, dtype=np.int8).tobytes()))
+            scales = self.scale_base(desc, page)
+            self.write(scales + 2 * slot, k_scale.to_bytes(2, "little"))
+            self.write(scales + 32 + 2 * slot, v_scale.to_bytes(2, "little"))
+
+    # Tile
+
+    def run_tile(self, index, tile, desc, first_token, last_token):
+        d = desc["d"]
+        group = desc["group"]
+        rows = group * (last_token - first_token + 1)
+        row0 = first_token * group
+
+        # Q rows
+        q_int = np.zeros((rows, d), dtype=np.int64)
+        q_scale = []
+        for r in range(rows):
+            bits = self.mem.read_u16s(desc["q_ptr"] + (row0 + r) * 2 * d, d)
+            values, scale = nm.quantize_row(bits, d, True)
+            q_int[r] = values
+            q_scale.append(scale)
+        query_pos = [desc["q_pos"] + first_token + r // group for r in range(rows)]
+
+        states = [nm.new_row_state() for _ in range(rows)]
+        acc = np.zeros((rows, d), dtype=np.int64)
+        pages = tile_page_range(desc, first_token, last_token)
+        physical = []
+        for logical in pages:
+            page = self.translate(desc, logical)
+            physical.append(page)
+            base = self.page_base(desc, page)
+            scales = self.scale_base(desc, page)
+            self.result.page_reads[(base, 32 * d)] += 1
+            self.result.scale_reads[(scales, 64)] += 1
+
+            k_int = self.mem.read_i8s(base, 16 * d).reshape(16, d)
+            v_int = self.mem.read_i8s(base + 16 * d, 16 * d).reshape(16, d)
+            k_scale = self.mem.read_u16s(scales, 16)
+            v_scale = self.mem.read_u16s(scales + 32, 16)
+            dots = q_int @ k_int.T
+            p_rows = np.zeros((rows, 16), dtype=np.int64)
+            controls = []
+            for r in range(rows):
+                qm, qe = q_scale[r]
+                scores = [nm.score(int(dots[r, t]), qm, qe, k_scale[t]) for t in range(16)]
+                masked = [key_masked(desc, logical * 16 + t, query_pos[r]) for t in range(16)]
+                p_list, control, states[r] = nm.smax_page(states[r], scores, masked, v_scale)
+                p_rows[r] = p_list
+                controls.append(control)
+                if self.keep_trace:
+                    self.result.trace.append(dict(desc=index, tile=tile, page=logical, row=r,
+                                                  scores=scores, masked=masked, p=p_list,
+                                                  control=dict(control)))
+            partial = p_rows @ v_int
+            for r in range(rows):
+                acc[r] = acc_update_row(acc[r], partial[r], controls[r])
+
+        self.result.tiles.append(TileRecord(index, tile, rows, list(pages), physical))
+
+        # Normalize and write
+        for r in range(rows):
+            out_bits, lse = nm.norm_row([int(a) for a in acc[r]], states[r])
+            row = row0 + r
+            self.write(desc["out_ptr"] + row * 2 * d, np.array(out_bits, dtype="<u2").tobytes())
+            self.write(desc["lse_ptr"] + 4 * row, lse.to_bytes(4, "little"))
+
+
+def run(memory, ring_base, ndesc, cpl_base, ring_size=None, cpl_size=None, trace=False):
+    """Runs NDESC descriptors from the ring on memory (modified in place) and returns a ModelResult."""
+    engine = Engine(memory, trace)
+    return engine.run_ring(ring_base, ndesc, cpl_base, ring_size, cpl_size)
