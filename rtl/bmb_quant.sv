@@ -1,0 +1,533 @@
+// Absmax row quantizer shared by the Q loader and the append path
+//
+// We read each BF16 row from its slot twice, one word of 16 values per cycle. The
+// first pass finds the largest magnitude, and the second pass multiplies every value
+// by QUANT_RECIP of that mantissa. It starts right behind the first pass, because the
+// absmax is registered before the first word of the second pass reaches stage 3. A
+// row starts its second pass only when the output FIFO has room for all of its beats,
+// which keeps a slow client from stalling the pipeline.
+module bmb_quant
+  import bmb_pkg::*;
+  import bmb_tables_pkg::*;
+#(
+    parameter int TAG_W = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                   i_req_valid,
+    output logic                   o_req_ready,
+    input  quant_req_t             i_req,
+    input  logic       [TAG_W-1:0] i_req_tag,
+
+    output logic                        o_rd_valid,
+    output slot_t                       o_rd_slot,
+    output word_addr_t                  o_rd_word,
+    input  logic       [AXI_DATA_W-1:0] i_rd_data,
+
+    output logic  o_release_valid,
+    output slot_t o_release_slot,
+
+    output logic                    o_beat_valid,
+    input  logic                    i_beat_ready,
+    output quant_beat_t             o_beat,
+    output logic        [TAG_W-1:0] o_beat_tag
+);
+
+  localparam int ELEMS = AXI_DATA_W / BF16_W;
+  localparam int HALF_W = AXI_DATA_W / 2;
+  localparam int MAG_W = 15;
+  localparam int EF_W = 8;
+  localparam int FRAC_W = 7;
+  localparam int MANT_W = 8;
+  localparam int RECIP_W = 24;
+  localparam int PROD_W = MANT_W + RECIP_W;
+  localparam int TOP_LSB = 23;
+  localparam int TOP_W = PROD_W - TOP_LSB;
+  localparam int SHIFT_W = 4;
+  localparam logic [EF_W-1:0] MAX_SHIFT = 8'd8;
+  localparam int INT8_W = 8;
+  localparam int GROUPS = 4;
+  localparam int WORD_INDEX_W = 3;
+  localparam int FIFO_DEPTH = 4;
+  localparam int FIFO_PTR_W = 2;
+  localparam int FIFO_COUNT_W = 3;
+  localparam logic [FIFO_COUNT_W-1:0] FIFO_SIZE = 3'd4;
+  localparam logic [FIFO_COUNT_W-1:0] BEATS_D64 = 3'd2;
+  localparam logic [FIFO_COUNT_W-1:0] BEATS_D128 = 3'd4;
+  localparam logic [WORD_INDEX_W-1:0] LAST_WORD_D64 = 3'd3;
+  localparam logic [WORD_INDEX_W-1:0] LAST_WORD_D128 = 3'd7;
+  localparam int SCALE_EXP_W = 10;
+  localparam int QPROD_W = MANT_W + QMANT_W;
+  localparam logic signed [SCALE_EXP_W-1:0] SCALE_BIAS = 10'sd7;
+  localparam logic [QPROD_W-1:0] QPROD_HALF = 24'd128;
+  localparam expo_t QEXP_OFFSET = expo_t'(QCONST_EXP + 8 - 134);
+  localparam logic [MAG_W-1:0] MAG_ZERO = '0;
+  localparam logic [INT8_W-1:0] INT8_MAX = 8'd127;
+
+  typedef struct packed {
+    logic             pass2;
+    logic             first;
+    logic             last;
+    logic             odd;
+    logic             d128;
+    logic             q_fold;
+    logic [TAG_W-1:0] tag;
+  } word_ctl_t;
+
+  typedef struct packed {
+    logic              zero;
+    logic [EF_W-1:0]   exponent;
+    logic [FRAC_W-1:0] fraction;
+    logic              d128;
+    logic              q_fold;
+  } row_info_t;
+
+  function automatic logic [MAG_W-1:0] mag_max(input logic [MAG_W-1:0] a,
+                                               input logic [MAG_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Read sequencer
+  logic                          seq_active_r;
+  logic                          seq_pass2_r;
+  logic       [WORD_INDEX_W-1:0] seq_word_r;
+  quant_req_t                    seq_req_r;
+  logic       [       TAG_W-1:0] seq_tag_r;
+  logic       [WORD_INDEX_W-1:0] seq_word_last;
+  logic                          seq_at_last;
+  logic       [FIFO_COUNT_W-1:0] seq_row_beats;
+  logic       [FIFO_COUNT_W-1:0] credit_r;
+  logic                          credit_ok;
+  logic                          rd_fire;
+  logic                          row_done;
+  logic                          req_fire;
+  logic                          beat_pop;
+
+  assign seq_word_last = seq_req_r.d128 ? LAST_WORD_D128 : LAST_WORD_D64;
+  assign seq_row_beats = seq_req_r.d128 ? BEATS_D128 : BEATS_D64;
+  assign seq_at_last = seq_word_r == seq_word_last;
+  assign credit_ok = credit_r >= seq_row_beats;
+  assign rd_fire = seq_active_r && (!seq_pass2_r || seq_word_r != '0 || credit_ok);
+  assign row_done = rd_fire && seq_pass2_r && seq_at_last;
+  assign o_req_ready = !seq_active_r || row_done;
+  assign req_fire = i_req_valid && o_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_active_r <= 1'b0;
+      seq_pass2_r <= 1'b0;
+      seq_word_r <= '0;
+      seq_req_r <= '0;
+      seq_tag_r <= '0;
+    end else if (req_fire) begin
+      seq_active_r <= 1'b1;
+      seq_pass2_r <= 1'b0;
+      seq_word_r <= '0;
+      seq_req_r <= i_req;
+      seq_tag_r <= i_req_tag;
+    end else if (row_done) begin
+      seq_active_r <= 1'b0;
+    end else if (rd_fire) begin
+      if (seq_at_last) begin
+        seq_pass2_r <= 1'b1;
+        seq_word_r  <= '0;
+      end else begin
+        seq_word_r <= seq_word_r + 1'b1;
+      end
+    end
+  end
+
+  // FIFO credits, taken for the whole row as its second pass starts
+  logic credit_take;
+
+  assign credit_take = rd_fire && seq_pass2_r && seq_word_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= FIFO_SIZE;
+    end else begin
+      credit_r <= credit_r - (credit_take ? seq_row_beats : '0) + FIFO_COUNT_W'(beat_pop);
+    end
+  end
+
+  assign o_rd_valid = rd_fire;
+  assign o_rd_slot  = seq_req_r.slot;
+  assign o_rd_word  = seq_req_r.word + WORD_ADDR_W'(seq_word_r);
+
+  // Stage 1: slot data arrives
+  logic      rd_valid_r;
+  word_ctl_t rd_ctl_r;
+  logic      rd_release_r;
+  slot_t     rd_slot_r;
+  logic      release_r;
+  slot_t     release_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+      rd_ctl_r <= '0;
+      rd_release_r <= 1'b0;
+      rd_slot_r <= '0;
+      release_r <= 1'b0;
+      release_slot_r <= '0;
+    end else begin
+      rd_valid_r <= rd_fire;
+      if (rd_fire) begin
+        rd_ctl_r.pass2 <= seq_pass2_r;
+        rd_ctl_r.first <= seq_word_r == '0;
+        rd_ctl_r.last <= seq_at_last;
+        rd_ctl_r.odd <= seq_word_r[0];
+        rd_ctl_r.d128 <= seq_req_r.d128;
+        rd_ctl_r.q_fold <= seq_req_r.q_fold;
+        rd_ctl_r.tag <= seq_tag_r;
+        rd_release_r <= seq_req_r.release_slot;
+        rd_slot_r <= seq_req_r.slot;
+      end
+
+      // The last read of the row has been captured, so the slot can go
+      release_r <= rd_valid_r && rd_ctl_r.pass2 && rd_ctl_r.last && rd_release_r;
+      release_slot_r <= rd_slot_r;
+    end
+  end
+
+  assign o_release_valid = release_r;
+  assign o_release_slot  = release_slot_r;
+
+  logic                       s2_valid_r;
+  word_ctl_t                  s2_ctl_r;
+  logic      [AXI_DATA_W-1:0] s2_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_ctl_r   <= '0;
+    end else begin
+      s2_valid_r <= rd_valid_r;
+      s2_ctl_r   <= rd_ctl_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_r) begin
+      s2_data_r <= i_rd_data;
+    end
+  end
+
+  // Stage 2: magnitude tree down to four groups
+  logic                       s3_valid_r;
+  word_ctl_t                  s3_ctl_r;
+  logic      [AXI_DATA_W-1:0] s3_data_r;
+  logic      [     MAG_W-1:0] s3_group_max_r[GROUPS];
+  logic      [     MAG_W-1:0] group_max     [GROUPS];
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_max[g] = mag_max(
+        mag_max(
+          s2_data_r[(4*g+0)*BF16_W+:MAG_W], s2_data_r[(4*g+1)*BF16_W+:MAG_W]
+        ),
+        mag_max(
+          s2_data_r[(4*g+2)*BF16_W+:MAG_W], s2_data_r[(4*g+3)*BF16_W+:MAG_W])
+      );
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+      s3_ctl_r   <= '0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+      s3_ctl_r   <= s2_ctl_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r && !s2_ctl_r.pass2) begin
+      s3_group_max_r <= group_max;
+    end
+    if (s2_valid_r && s2_ctl_r.pass2) begin
+      s3_data_r <= s2_data_r;
+    end
+  end
+
+  // Stage 3, first pass: running absmax of the row
+  logic [MAG_W-1:0] word_max;
+  logic [MAG_W-1:0] running_max;
+  logic [MAG_W-1:0] acc_max_r;
+  logic [MAG_W-1:0] row_max_r;
+
+  assign word_max = mag_max(
+      mag_max(s3_group_max_r[0], s3_group_max_r[1]), mag_max(s3_group_max_r[2], s3_group_max_r[3])
+  );
+  assign running_max = mag_max(s3_ctl_r.first ? MAG_ZERO : acc_max_r, word_max);
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r && !s3_ctl_r.pass2) begin
+      acc_max_r <= running_max;
+      if (s3_ctl_r.last) begin
+        row_max_r <= running_max;
+      end
+    end
+  end
+
+  // Stage 3, second pass: exponent gap of each element and the row reciprocal.
+  // Subnormal elements are flushed, and a gap above 8 always rounds to zero.
+  logic      [   EF_W-1:0] row_exponent;
+  logic      [   EF_W-1:0] element_exponent[ELEMS];
+  logic      [   EF_W-1:0] element_gap     [ELEMS];
+
+  logic                    s4_valid_r;
+  logic                    s4_odd_r;
+  logic                    s4_last_r;
+  logic      [  TAG_W-1:0] s4_tag_r;
+  logic      [ MANT_W-1:0] s4_mant_r       [ELEMS];
+  logic      [SHIFT_W-1:0] s4_shift_r      [ELEMS];
+  logic      [  ELEMS-1:0] s4_zero_r;
+  logic      [  ELEMS-1:0] s4_sign_r;
+  logic      [RECIP_W-1:0] recip_r;
+  row_info_t               row_info_r;
+
+  assign row_exponent = row_max_r[FRAC_W+:EF_W];
+
+  always_comb begin
+    for (int i = 0; i < ELEMS; i++) begin
+      element_exponent[i] = s3_data_r[i*BF16_W+FRAC_W+:EF_W];
+      element_gap[i] = row_exponent - element_exponent[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+      s4_odd_r   <= 1'b0;
+      s4_last_r  <= 1'b0;
+      s4_tag_r   <= '0;
+    end else begin
+      s4_valid_r <= s3_valid_r && s3_ctl_r.pass2;
+      s4_odd_r   <= s3_ctl_r.odd;
+      s4_last_r  <= s3_ctl_r.last;
+      s4_tag_r   <= s3_ctl_r.tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r && s3_ctl_r.pass2) begin
+      for (int i = 0; i < ELEMS; i++) begin
+        s4_mant_r[i]  <= {1'b1, s3_data_r[i*BF16_W+:FRAC_W]};
+        s4_shift_r[i] <= element_gap[i][SHIFT_W-1:0];
+        s4_zero_r[i]  <= element_exponent[i] == '0 || element_gap[i] > MAX_SHIFT;
+        s4_sign_r[i]  <= s3_data_r[i*BF16_W+BF16_W-1];
+      end
+      recip_r <= QUANT_RECIP[row_max_r[FRAC_W-1:0]];
+      row_info_r.zero <= row_exponent == '0;
+      row_info_r.exponent <= row_exponent;
+      row_info_r.fraction <= row_max_r[FRAC_W-1:0];
+      row_info_r.d128 <= s3_ctl_r.d128;
+      row_info_r.q_fold <= s3_ctl_r.q_fold;
+    end
+  end
+
+  // Stage 4: 8x24 multiply, keeping the bits that reach the rounded result
+  logic [ PROD_W-1:0] product    [ELEMS];
+
+  logic               s5_valid_r;
+  logic               s5_odd_r;
+  logic               s5_last_r;
+  logic [  TAG_W-1:0] s5_tag_r;
+  logic [  TOP_W-1:0] s5_top_r   [ELEMS];
+  logic [SHIFT_W-1:0] s5_shift_r [ELEMS];
+  logic [  ELEMS-1:0] s5_zero_r;
+  logic [  ELEMS-1:0] s5_sign_r;
+
+  always_comb begin
+    for (int i = 0; i < ELEMS; i++) begin
+      product[i] = PROD_W'(s4_mant_r[i]) * PROD_W'(recip_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+      s5_odd_r   <= 1'b0;
+      s5_last_r  <= 1'b0;
+      s5_tag_r   <= '0;
+    end else begin
+      s5_valid_r <= s4_valid_r;
+      s5_odd_r   <= s4_odd_r;
+      s5_last_r  <= s4_last_r;
+      s5_tag_r   <= s4_tag_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_valid_r) begin
+      for (int i = 0; i < ELEMS; i++) begin
+        s5_top_r[i]   <= product[i][TOP_LSB+:TOP_W];
+        s5_shift_r[i] <= s4_shift_r[i];
+      end
+      s5_zero_r <= s4_zero_r;
+      s5_sign_r <= s4_sign_r;
+    end
+  end
+
+  // Stage 4: row scale, BF16 for K and V or mantissa and exponent for Q
+  logic signed [SCALE_EXP_W-1:0] scale_exponent;
+  logic        [     BF16_W-1:0] kv_scale;
+  // The low byte of the Q product only rounds
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [    QPROD_W-1:0] q_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [    QMANT_W-1:0] q_constant;
+  logic        [     BF16_W-1:0] row_scale_r;
+  logic        [    QMANT_W-1:0] row_q_mant_r;
+  expo_t                         row_q_exp_r;
+
+  assign scale_exponent = $signed(
+      {2'b00, row_info_r.exponent}
+  ) + $signed(
+      {9'b0, SCALE_STEP[row_info_r.fraction]}
+  ) - SCALE_BIAS;
+  assign kv_scale = (row_info_r.zero || scale_exponent <= 0) ? '0 :
+      {1'b0, scale_exponent[EF_W-1:0], SCALE_FRAC[row_info_r.fraction]};
+  assign q_constant = row_info_r.d128 ? QCONST_MANT_D128 : QCONST_MANT_D64;
+  assign q_product = QPROD_W'({1'b1, row_info_r.fraction}) * QPROD_W'(q_constant) + QPROD_HALF;
+
+  always_ff @(posedge i_clk) begin
+    if (s4_valid_r) begin
+      row_scale_r  <= row_info_r.q_fold ? '0 : kv_scale;
+      row_q_mant_r <= (!row_info_r.q_fold || row_info_r.zero) ? '0 : q_product[MANT_W+:QMANT_W];
+      if (!row_info_r.q_fold || row_info_r.zero) begin
+        row_q_exp_r <= '0;
+      end else begin
+        row_q_exp_r <= $signed({8'b0, row_info_r.exponent}) + QEXP_OFFSET;
+      end
+    end
+  end
+
+  // Stage 5: shift, round half up, saturate and apply the sign
+  logic [ TOP_W-1:0] shifted  [ELEMS];
+  logic [   TOP_W:0] rounded  [ELEMS];
+  logic [INT8_W-1:0] mag      [ELEMS];
+  logic [HALF_W-1:0] half_out;
+
+  always_comb begin
+    for (int i = 0; i < ELEMS; i++) begin
+      shifted[i] = s5_top_r[i] >> s5_shift_r[i];
+      rounded[i] = ({1'b0, shifted[i]} + 1'b1) >> 1;
+      mag[i] = (rounded[i] > (TOP_W + 1)'(INT8_MAX)) ? INT8_MAX : rounded[i][INT8_W-1:0];
+      if (s5_zero_r[i]) begin
+        half_out[i*INT8_W+:INT8_W] = '0;
+      end else if (s5_sign_r[i]) begin
+        half_out[i*INT8_W+:INT8_W] = -mag[i];
+      end else begin
+        half_out[i*INT8_W+:INT8_W] = mag[i];
+      end
+    end
+  end
+
+  // Output FIFO. The even word fills the low half of the tail entry and the
+  // odd word the high half, which completes the beat.
+  logic  [  AXI_DATA_W-1:0] fifo_data_r  [FIFO_DEPTH];
+  logic                     fifo_last_r  [FIFO_DEPTH];
+  logic  [      BF16_W-1:0] fifo_scale_r [FIFO_DEPTH];
+  logic  [     QMANT_W-1:0] fifo_q_mant_r[FIFO_DEPTH];
+  expo_t                    fifo_q_exp_r [FIFO_DEPTH];
+  logic  [       TAG_W-1:0] fifo_tag_r   [FIFO_DEPTH];
+  logic  [  FIFO_PTR_W-1:0] fifo_head_r;
+  logic  [  FIFO_PTR_W-1:0] fifo_tail_r;
+  logic  [FIFO_COUNT_W-1:0] fifo_count_r;
+  logic                     beat_push;
+
+  assign beat_push = s5_valid_r && s5_odd_r;
+  assign beat_pop  = o_beat_valid && i_beat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (s5_valid_r && !s5_odd_r) begin
+      fifo_data_r[fifo_tail_r][0+:HALF_W] <= half_out;
+    end
+    if (s5_valid_r && s5_odd_r) begin
+      fifo_data_r[fifo_tail_r][HALF_W+:HALF_W] <= half_out;
+    end
+    if (beat_push) begin
+      fifo_last_r[fifo_tail_r] <= s5_last_r;
+      fifo_scale_r[fifo_tail_r] <= row_scale_r;
+      fifo_q_mant_r[fifo_tail_r] <= row_q_mant_r;
+      fifo_q_exp_r[fifo_tail_r] <= row_q_exp_r;
+      fifo_tag_r[fifo_tail_r] <= s5_tag_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fifo_head_r  <= '0;
+      fifo_tail_r  <= '0;
+      fifo_count_r <= '0;
+    end else begin
+      if (beat_push) begin
+        fifo_tail_r <= fifo_tail_r + 1'b1;
+      end
+      if (beat_pop) begin
+        fifo_head_r <= fifo_head_r + 1'b1;
+      end
+      fifo_count_r <= fifo_count_r + FIFO_COUNT_W'(beat_push) - FIFO_COUNT_W'(beat_pop);
+    end
+  end
+
+  assign o_beat_valid = fifo_count_r != '0;
+  assign o_beat.data = fifo_data_r[fifo_head_r];
+  assign o_beat.last = fifo_last_r[fifo_head_r];
+  assign o_beat.scale = fifo_scale_r[fifo_head_r];
+  assign o_beat.q_mant = fifo_q_mant_r[fifo_head_r];
+  assign o_beat.q_exp = fifo_q_exp_r[fifo_head_r];
+  assign o_beat_tag = fifo_tag_r[fifo_head_r];
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [EF_W:0] max_exponent_seen;
+
+  always_comb begin
+    max_exponent_seen = '0;
+    for (int i = 0; i < ELEMS; i++) begin
+      if (element_exponent[i] > row_exponent) begin
+        max_exponent_seen = {1'b1, element_exponent[i]};
+      end
+    end
+  end
+
+  a_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
+      o_beat
+  ) && $stable(
+      o_beat_tag
+  ))
+  else $error("bmb_quant: beat changed while stalled");
+
+  a_word_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_fire |-> (i_req.d128 ? i_req.word[2:0] == '0 : i_req.word[1:0] == '0))
+  else $error("bmb_quant: row start word %0d is not aligned", i_req.word);
+
+  a_fifo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_push |-> fifo_count_r < FIFO_SIZE || beat_pop)
+  else $error("bmb_quant: output FIFO overflow");
+
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit_r <= FIFO_SIZE && fifo_count_r <= FIFO_SIZE)
+  else $error("bmb_quant: credit %0d or count %0d out of range", credit_r, fifo_count_r);
+
+  a_row_unchanged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && s3_ctl_r.pass2 |-> !max_exponent_seen[EF_W])
+  else $error("bmb_quant: second pass found an element above the row absmax");
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid)
+  else $error("bmb_quant: back-to-back slot release");
+`endif
+
+endmodule
