@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+"""Writes the row vectors of tb_bmb_quant, with expected values from the reference model."""
+import argparse
+import pathlib
+import random
+import sys
+
+MODEL_DIR = pathlib.Path(__file__).resolve().parents[2] / "model"
+
+# Record layout, least significant field first (must match tb_bmb_quant.sv)
+MAX_D = 128
+X_LSB = 0
+Q_LSB = X_LSB + 16 * MAX_D
+SCALE_LSB = Q_LSB + 8 * MAX_D
+QM_LSB = SCALE_LSB + 16
+QE_LSB = QM_LSB + 16
+HEAD_LSB = QE_LSB + 16
+RECORD_BITS = HEAD_LSB + 4
+HEAD_VALID = 0x8
+HEAD_D128 = 0x4
+HEAD_QFOLD = 0x2
+
+# Append chunks the testbench runs first: (tokens, D); the testbench picks the positions
+DIRECTED_CHUNKS = [(1, 64), (4, 64), (1, 128), (4, 128), (8, 64)]
+
+# The first two Q tiles are timed by the testbench: 16 rows of D64, then 16 of D128
+TIMED_TILES = [64, 128]
+
+RANDOM_ROWS = 60
+MAX_EXPONENT = 254
+
+
+def bf16(sign, exponent, fraction):
+    return (sign << 15) | (exponent << 7) | fraction
+
+
+def row_below(rng, d, exponent, fraction, spread):
+    """Random row whose largest magnitude is at most (exponent, fraction)."""
+    row = []
+    for _ in range(d):
+        if rng.random() < 0.08:
+            row.append(bf16(rng.getrandbits(1), 0, rng.getrandbits(7) if rng.random() < 0.5 else 0))
+            continue
+        e = exponent - min(rng.randint(0, spread), exponent)
+        f = rng.randint(0, fraction) if e == exponent else rng.getrandbits(7)
+        row.append(bf16(rng.getrandbits(1), e, f))
+    return row
+
+
+def with_peak(rng, row, exponent, fraction, sign=None):
+    row = list(row)
+    spot = rng.randrange(len(row))
+    row[spot] = bf16(rng.getrandbits(1) if sign is None else sign, exponent, fraction)
+    return row
+
+
+def rows_for(rng, d, q_fold):
+    rows = []
+
+    # Every absmax mantissa, with gaps reaching past 8 so both sides of the cutoff show
+    for fraction in range(128):
+        exponent = rng.randint(1, MAX_EXPONENT)
+        rows.append(with_peak(rng, row_below(rng, d, exponent, fraction, rng.choice([3, 9, 12, 40])),
+                              exponent, fraction))
+
+    # Random rows over the whole exponent range
+    for _ in range(RANDOM_ROWS):
+        exponent = rng.randint(1, MAX_EXPONENT)
+        fraction = rng.getrandbits(7)
+        rows.append(with_peak(rng, row_below(rng, d, exponent, fraction, rng.choice([2, 8, 10, 30, 120])),
+                              exponent, fraction))
+
+    # All-zero rows: zeros of both signs and subnormals, which flush
+    rows.append([0] * d)
+    rows.append([0x8000] * d)
+    rows.append([bf16(rng.getrandbits(1), 0, rng.getrandbits(7)) for _ in range(d)])
+    rows.append([bf16(1, 0, 0x7F)] * d)
+
+    # One huge element among tiny ones
+    for exponent in (254, 200, 130):
+        tiny = [bf16(rng.getrandbits(1), rng.randint(1, 60), rng.getrandbits(7)) for _ in range(d)]
+        rows.append(with_peak(rng, tiny, exponent, rng.getrandbits(7)))
+
+    # Negative maxima
+    for _ in range(6):
+        exponent = rng.randint(1, MAX_EXPONENT)
+        fraction = rng.getrandbits(7)
+        rows.append(with_peak(rng, row_below(rng, d, exponent, fraction, 6), exponent, fraction, sign=1))
+
+    # Ties: the peak magnitude several times with both signs
+    for _ in range(4):
+        exponent = rng.randint(1, MAX_EXPONENT)
+        fraction = rng.getrandbits(7)
+        row = row_below(rng, d, exponent, fraction, 5)
+        for spot in rng.sample(range(d), 5):
+            row[spot] = bf16(rng.getrandbits(1), exponent, fraction)
+        rows.append(row)
+
+    # Subnormals mixed into normal rows
+    for _ in range(6):
+        exponent = rng.randint(1, 20)
+        fraction = rng.getrandbits(7)
+        row = row_below(rng, d, exponent, fraction, 20)
+        for spot in rng.sample(range(d), d // 3):
+            row[spot] = bf16(rng.getrandbits(1), 0, rng.getrandbits(7))
+        rows.append(with_peak(rng, row, exponent, fraction))
+
+    # Small absmax, where the K/V scale flushes to zero, and the top exponent
+    for exponent in (1, 2, 6, 7, 8, 9, 254):
+        for fraction in (0, 126, 127):
+            rows.append(with_peak(rng, row_below(rng, d, exponent, fraction, 10), exponent, fraction))
+
+    # Elements exactly 8 and 9 binades below the peak, largest mantissas
+    for _ in range(4):
+        exponent = rng.randint(12, MAX_EXPONENT)
+        row = [bf16(rng.getrandbits(1), exponent - rng.choice([7, 8, 9]), rng.randint(96, 127))
+               for _ in range(d)]
+        rows.append(with_peak(rng, row, exponent, rng.randint(0, 10)))
+
+    rng.shuffle(rows)
+    return rows
+
+
+def record(model, row, d, q_fold):
+    q_list, scale = model.quantize_row(row, d, q_fold)
+    value = 0
+    for i, bits in enumerate(row):
+        value |= bits << (X_LSB + 16 * i)
+    for i, q in enumerate(q_list):
+        value |= (q & 0xFF) << (Q_LSB + 8 * i)
+    if q_fold:
+        qm, qe = scale
+        value |= qm << QM_LSB
+        value |= (qe & 0xFFFF) << QE_LSB
+    else:
+        value |= scale << SCALE_LSB
+    head = HEAD_VALID | (HEAD_D128 if d == 128 else 0) | (HEAD_QFOLD if q_fold else 0)
+    value |= head << HEAD_LSB
+    return f"{value:0{RECORD_BITS // 4}x}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("out", help="vector file to write")
+    parser.add_argument("--seed", type=int, default=20)
+    parser.add_argument("--model-dir", default=str(MODEL_DIR))
+    args = parser.parse_args()
+
+    sys.path.insert(0, args.model_dir)
+    import bmb_numerics as model
+
+    rng = random.Random(args.seed)
+    lines = []
+
+    # Q rows, D64 and D128 in runs so the testbench can form tiles
+    q_rows = {d: rows_for(rng, d, True) for d in (64, 128)}
+    for d in TIMED_TILES:
+        for _ in range(16):
+            lines.append(record(model, q_rows[d].pop(), d, True))
+    while q_rows[64] or q_rows[128]:
+        d = rng.choice([size for size in (64, 128) if q_rows[size]])
+        for _ in range(rng.randint(1, 20)):
+            if q_rows[d]:
+                lines.append(record(model, q_rows[d].pop(), d, True))
+
+    # K/V rows as (K, V) pairs of one token, directed chunks first
+    kv_rows = {d: rows_for(rng, d, False) for d in (64, 128)}
+    for d in kv_rows:
+        if len(kv_rows[d]) % 2:
+            kv_rows[d].append(kv_rows[d][0])
+    for tokens, d in DIRECTED_CHUNKS:
+        for _ in range(2 * tokens):
+            lines.append(record(model, kv_rows[d].pop(), d, False))
+    while kv_rows[64] or kv_rows[128]:
+        d = rng.choice([size for size in (64, 128) if kv_rows[size]])
+        for _ in range(2 * rng.randint(1, 12)):
+            if kv_rows[d]:
+                lines.append(record(model, kv_rows[d].pop(), d, False))
+
+    # Every absmax mantissa must reach each of the four row kinds
+    seen = set()
+    for line in lines:
+        value = int(line, 16)
+        head = value >> HEAD_LSB
+        xs = [(value >> (X_LSB + 16 * i)) & 0x7FFF for i in range(MAX_D)]
+        peak = max(x if x >> 7 else 0 for x in xs)
+        if peak:
+            seen.add((bool(head & HEAD_D128), bool(head & HEAD_QFOLD), peak & 0x7F))
+    if len(seen) != 4 * 128:
+        print(f"gen_vectors: only {len(seen)} of 512 absmax mantissa cases present")
+        return 1
+
+    pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
+    print(f"gen_vectors: {len(lines)} rows written")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,371 @@
+// Append path: quantizes a chunk of K and V rows and writes them into the KV pool
+//
+// The request side walks the chunk's rows (K then V for each token) and asks the
+// shared quantizer for them as soon as the slot is ready and no older read of the
+// same sequence is pending. The write side takes its own copy of the command with
+// both page addresses worked out, so the next chunk can start quantizing while
+// this one drains. Every row becomes a row burst followed by a one-beat scale write.
+module bmb_kvapp
+  import bmb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                         i_cmd_valid,
+    output logic                         o_cmd_ready,
+    input  kvapp_cmd_t                   i_cmd,
+    input  logic       [QUEUE_DEPTH-1:0] i_war_clear,
+
+    output logic                        o_req_valid,
+    input  logic                        i_req_ready,
+    output quant_req_t                  o_req,
+    input  logic                        i_beat_valid,
+    output logic                        o_beat_ready,
+    input  quant_beat_t                 i_beat,
+    input  logic        [NUM_SLOTS-1:0] i_slot_ready,
+
+    output logic     o_wr_req_valid,
+    input  logic     i_wr_req_ready,
+    output wr_req_t  o_wr_req,
+    output logic     o_wr_beat_valid,
+    input  logic     i_wr_beat_ready,
+    output wr_beat_t o_wr_beat,
+
+    output logic o_done_valid,
+    output qid_t o_done_qid
+);
+
+  localparam int TOKEN_INDEX_W = 3;
+  localparam int PAGE_SHIFT_D64 = 11;
+  localparam int PAGE_SHIFT_D128 = 12;
+  localparam int ROW_SHIFT_D64 = 6;
+  localparam int ROW_SHIFT_D128 = 7;
+  localparam int SCALE_LINE_SHIFT = 6;
+  localparam int SCALE_HALF_SHIFT = 5;
+  localparam int PAGES = 2;
+  localparam logic [BURST_LEN_W-1:0] ROW_LEN_D64 = 4'd1;
+  localparam logic [BURST_LEN_W-1:0] ROW_LEN_D128 = 4'd3;
+  localparam logic [AXI_STRB_W-1:0] SCALE_STRB = 32'h3;
+  localparam logic [TOKEN_INDEX_W-1:0] LAST_BEAT_D64 = 3'd1;
+  localparam logic [TOKEN_INDEX_W-1:0] LAST_BEAT_D128 = 3'd3;
+
+  typedef enum logic [1:0] {
+    WR_ROW_REQ,
+    WR_ROW_BEATS,
+    WR_SCALE_REQ,
+    WR_SCALE_BEAT
+  } wr_state_e;
+
+  // Command held by the request side
+  kvapp_cmd_t                     cmd_r;
+  logic                           cmd_valid_r;
+  logic                           cmd_handed_r;
+  logic       [TOKEN_INDEX_W-1:0] req_token_r;
+  logic                           req_value_r;
+  logic                           req_done_r;
+  logic                           req_last;
+  logic                           req_fire;
+  logic                           handoff;
+  logic                           end_fire;
+  logic                           wr_active_r;
+  logic                           wr_finish;
+
+  assign o_cmd_ready = !cmd_valid_r;
+
+  // A desc_end waits until every earlier write has been taken by wdma
+  assign end_fire = cmd_valid_r && cmd_r.desc_end && !wr_active_r;
+
+  assign req_last = req_token_r == cmd_r.tokens_m1 && req_value_r;
+
+  assign o_req_valid = cmd_valid_r && !cmd_r.desc_end && !req_done_r && i_war_clear[cmd_r.qid]
+      && i_slot_ready[cmd_r.slot];
+  assign o_req.slot = cmd_r.slot;
+  assign o_req.word = cmd_r.d128 ? {req_token_r[1:0], req_value_r, 3'b000}
+                                 : {req_token_r, req_value_r, 2'b00};
+  assign o_req.d128 = cmd_r.d128;
+  assign o_req.q_fold = 1'b0;
+  assign o_req.release_slot = req_last;
+  assign req_fire = o_req_valid && i_req_ready;
+
+  assign handoff = cmd_valid_r && !cmd_r.desc_end && !cmd_handed_r && (!wr_active_r || wr_finish);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_r <= '0;
+      cmd_valid_r <= 1'b0;
+      cmd_handed_r <= 1'b0;
+      req_token_r <= '0;
+      req_value_r <= 1'b0;
+      req_done_r <= 1'b0;
+    end else if (i_cmd_valid && o_cmd_ready) begin
+      cmd_r <= i_cmd;
+      cmd_valid_r <= 1'b1;
+      cmd_handed_r <= 1'b0;
+      req_token_r <= '0;
+      req_value_r <= 1'b0;
+      req_done_r <= 1'b0;
+    end else begin
+      if (req_fire) begin
+        req_value_r <= !req_value_r;
+        if (req_value_r) begin
+          req_token_r <= req_token_r + 1'b1;
+        end
+        if (req_last) begin
+          req_done_r <= 1'b1;
+        end
+      end
+      if (handoff) begin
+        cmd_handed_r <= 1'b1;
+      end
+      if (end_fire || (req_done_r && cmd_handed_r)) begin
+        cmd_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done_valid <= 1'b0;
+      o_done_qid   <= '0;
+    end else begin
+      o_done_valid <= end_fire;
+      o_done_qid   <= cmd_r.qid;
+    end
+  end
+
+  // Page bases. kv_base is 4 KB aligned and scale_base 64 byte aligned, so the
+  // offsets inside a page or scale line are ORed in.
+  page_t page_number[PAGES];
+  addr_t page_base  [PAGES];
+  addr_t scale_line [PAGES];
+
+  assign page_number[0] = cmd_r.page0;
+  assign page_number[1] = cmd_r.page1;
+
+  always_comb begin
+    for (int p = 0; p < PAGES; p++) begin
+      page_base[p] = cmd_r.kv_base + (addr_t'(page_number[p])
+          << (cmd_r.d128 ? PAGE_SHIFT_D128 : PAGE_SHIFT_D64));
+      scale_line[p] = cmd_r.scale_base + (addr_t'(page_number[p]) << SCALE_LINE_SHIFT);
+    end
+  end
+
+  // Write side
+  wr_state_e                     wr_state_r;
+  qid_t                          wr_qid_r;
+  logic                          wr_d128_r;
+  logic      [TOKEN_INDEX_W-1:0] wr_tokens_m1_r;
+  addr_t                         wr_page_base_r [PAGES];
+  addr_t                         wr_scale_line_r[PAGES];
+  logic      [     WR_TAG_W-1:0] wr_tag_r       [PAGES];
+  logic      [TOKEN_INDEX_W-1:0] wr_token_r;
+  logic                          wr_value_r;
+  logic      [      TOKEN_W-1:0] wr_slot_r;
+  logic                          wr_page_r;
+  logic      [       BF16_W-1:0] wr_scale_r;
+  logic                          wr_last_row;
+  logic                          wr_clear;
+  addr_t                         row_offset;
+  addr_t                         row_addr;
+  addr_t                         scale_addr;
+
+  assign wr_last_row = wr_token_r == wr_tokens_m1_r && wr_value_r;
+  assign wr_clear = i_war_clear[wr_qid_r];
+  assign wr_finish = wr_active_r && wr_state_r == WR_SCALE_BEAT && i_wr_beat_ready && wr_last_row;
+
+  assign row_offset = wr_d128_r
+      ? addr_t'({wr_value_r, wr_slot_r}) << ROW_SHIFT_D128
+      : addr_t'({wr_value_r, wr_slot_r}) << ROW_SHIFT_D64;
+  assign row_addr = wr_page_base_r[wr_page_r] | row_offset;
+  assign scale_addr = wr_scale_line_r[wr_page_r] | (addr_t'(wr_value_r) << SCALE_HALF_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_active_r <= 1'b0;
+      wr_state_r <= WR_ROW_REQ;
+      wr_qid_r <= '0;
+      wr_d128_r <= 1'b0;
+      wr_tokens_m1_r <= '0;
+      wr_token_r <= '0;
+      wr_value_r <= 1'b0;
+      wr_slot_r <= '0;
+      wr_page_r <= 1'b0;
+      for (int p = 0; p < PAGES; p++) begin
+        wr_page_base_r[p] <= '0;
+        wr_scale_line_r[p] <= '0;
+        wr_tag_r[p] <= '0;
+      end
+    end else if (handoff) begin
+      wr_active_r <= 1'b1;
+      wr_state_r <= WR_ROW_REQ;
+      wr_qid_r <= cmd_r.qid;
+      wr_d128_r <= cmd_r.d128;
+      wr_tokens_m1_r <= cmd_r.tokens_m1;
+      wr_token_r <= '0;
+      wr_value_r <= 1'b0;
+      wr_slot_r <= cmd_r.pos[TOKEN_W-1:0];
+      wr_page_r <= 1'b0;
+      wr_page_base_r <= page_base;
+      wr_scale_line_r <= scale_line;
+      wr_tag_r[0] <= cmd_r.tag0;
+      wr_tag_r[1] <= cmd_r.tag1;
+    end else if (wr_active_r) begin
+      case (wr_state_r)
+        WR_ROW_REQ: begin
+          if (o_wr_req_valid && i_wr_req_ready) begin
+            wr_state_r <= WR_ROW_BEATS;
+          end
+        end
+        WR_ROW_BEATS: begin
+          if (o_wr_beat_valid && i_wr_beat_ready && i_beat.last) begin
+            wr_state_r <= WR_SCALE_REQ;
+          end
+        end
+        WR_SCALE_REQ: begin
+          if (o_wr_req_valid && i_wr_req_ready) begin
+            wr_state_r <= WR_SCALE_BEAT;
+          end
+        end
+        WR_SCALE_BEAT: begin
+          if (i_wr_beat_ready) begin
+            wr_state_r <= WR_ROW_REQ;
+            wr_value_r <= !wr_value_r;
+            if (wr_value_r) begin
+              wr_token_r <= wr_token_r + 1'b1;
+              wr_slot_r  <= wr_slot_r + 1'b1;
+              if (wr_slot_r == '1) begin
+                wr_page_r <= 1'b1;
+              end
+            end
+            if (wr_last_row) begin
+              wr_active_r <= 1'b0;
+            end
+          end
+        end
+        default: wr_state_r <= WR_ROW_REQ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_wr_beat_valid && i_wr_beat_ready && i_beat.last && wr_state_r == WR_ROW_BEATS) begin
+      wr_scale_r <= i_beat.scale;
+    end
+  end
+
+  // Row bursts go out only once their first beat is waiting, so wdma is never
+  // held on a burst whose data is still in the quantizer.
+  always_comb begin
+    o_wr_req_valid = 1'b0;
+    o_wr_req.addr = row_addr;
+    o_wr_req.len = wr_d128_r ? ROW_LEN_D128 : ROW_LEN_D64;
+    o_wr_req.qid = wr_qid_r;
+    o_wr_req.tag = wr_tag_r[wr_page_r];
+    o_wr_beat_valid = 1'b0;
+    o_wr_beat.data = i_beat.data;
+    o_wr_beat.strb = '1;
+    o_wr_beat.last = i_beat.last;
+    o_beat_ready = 1'b0;
+
+    case (wr_state_r)
+      WR_ROW_REQ: begin
+        o_wr_req_valid = wr_active_r && wr_clear && i_beat_valid;
+      end
+      WR_ROW_BEATS: begin
+        o_wr_beat_valid = wr_active_r && i_beat_valid;
+        o_beat_ready = wr_active_r && i_wr_beat_ready;
+      end
+      WR_SCALE_REQ: begin
+        o_wr_req_valid = wr_active_r && wr_clear;
+        o_wr_req.addr  = scale_addr;
+        o_wr_req.len   = '0;
+      end
+      WR_SCALE_BEAT: begin
+        o_wr_beat_valid = wr_active_r;
+        o_wr_beat.data  = {(AXI_DATA_W / BF16_W) {wr_scale_r}};
+        o_wr_beat.strb  = SCALE_STRB << {wr_slot_r, 1'b0};
+        o_wr_beat.last  = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [TOKEN_INDEX_W-1:0] beat_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_count_r <= '0;
+    end else if (i_beat_valid && o_beat_ready) begin
+      beat_count_r <= i_beat.last ? '0 : beat_count_r + 1'b1;
+    end
+  end
+
+  a_cmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ))
+  else $error("bmb_kvapp: command changed while stalled");
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+      o_req
+  ))
+  else $error("bmb_kvapp: quantizer request changed while stalled");
+
+  a_wr_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      o_wr_req
+  ))
+  else $error("bmb_kvapp: write request changed while stalled");
+
+  a_wr_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_beat_valid && !i_wr_beat_ready |=> o_wr_beat_valid && $stable(
+      o_wr_beat
+  ))
+  else $error("bmb_kvapp: write beat changed while stalled");
+
+  a_write_after_war_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid |-> i_war_clear[o_wr_req.qid])
+  else $error("bmb_kvapp: append write for qid %0d before its reads cleared", o_wr_req.qid);
+
+  a_cmd_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !i_cmd.desc_end |->
+      i_cmd.kv_base[PAGE_SHIFT_D128-1:0] == '0 && i_cmd.scale_base[SCALE_LINE_SHIFT-1:0] == '0)
+  else $error("bmb_kvapp: kv_base or scale_base misaligned");
+
+  a_chunk_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !i_cmd.desc_end && i_cmd.d128 |-> i_cmd.tokens_m1 < 3'd4)
+  else $error("bmb_kvapp: D128 chunk of more than 4 tokens");
+
+  a_row_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid && o_beat_ready |->
+      i_beat.last == (beat_count_r == (wr_d128_r ? LAST_BEAT_D128 : LAST_BEAT_D64)))
+  else $error("bmb_kvapp: quantizer row of the wrong length");
+
+  a_beat_in_row_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_ready |-> wr_state_r == WR_ROW_BEATS)
+  else $error("bmb_kvapp: quantizer beat taken outside a row burst");
+
+  a_beat_without_q_scale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid && o_beat_ready |-> i_beat.q_mant == '0 && i_beat.q_exp == '0)
+  else $error("bmb_kvapp: beat carries a Q scale, so it belongs to the Q loader");
+
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |=> !o_done_valid)
+  else $error("bmb_kvapp: done held for more than a cycle");
+`endif
+
+endmodule
