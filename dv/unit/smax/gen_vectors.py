@@ -1,0 +1,481 @@
+#!/usr/bin/env python3
+"""Writes the vector folders of tb_bmb_smax, with expected values from dv/model/bmb_numerics.py."""
+import argparse
+import pathlib
+import random
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+import bmb_numerics as nm  # noqa: E402
+
+TOKENS = 16
+MAX_ROWS = 16
+SLOTS = 8
+ACC_HALF_WORDS = 32
+LSE_EMPTY = 0xFF800000
+
+
+# Bit packing, most significant field first as in the SystemVerilog structs
+
+def pack(fields):
+    value = 0
+    for width, field in fields:
+        assert 0 <= field < (1 << width), (width, field)
+        value = (value << width) | field
+    return value
+
+
+def signed_bits(value, width):
+    assert -(1 << (width - 1)) <= value < (1 << (width - 1)), (value, width)
+    return value & ((1 << width) - 1)
+
+
+def smax_cmd(k_slot, bank, qbuf, rows, group, row_pos, key_pos, ctx_len, window, causal,
+             tile_first, tile_last, no_pages):
+    return pack([(3, k_slot), (1, bank), (1, qbuf), (4, rows - 1), (5, group), (32, row_pos),
+                 (32, key_pos), (32, ctx_len), (32, window), (1, causal), (1, tile_first),
+                 (1, tile_last), (1, no_pages)])
+
+
+def norm_cmd(desc_end, qid, rows, d128, out_addr, lse_addr, acc_half, acc_full, no_pages):
+    return pack([(1, desc_end), (4, qid), (4, rows - 1), (1, d128), (40, out_addr),
+                 (40, lse_addr), (1, acc_half), (1, acc_full), (1, no_pages)])
+
+
+def p_row(p_list, control):
+    p_bits = sum(p << (8 * t) for t, p in enumerate(p_list))
+    return pack([(128, p_bits), (1, int(control["clear"])), (6, control["old_shift"]),
+                 (8, signed_bits(control["part_shift"], 8))])
+
+
+def row_state(state):
+    return pack([(48, state.L), (16, signed_bits(state.m, 16)), (16, signed_bits(state.eacc, 16)),
+                 (1, int(not state.started_m)), (1, int(state.started_a))])
+
+
+def bf16(sign, ef, frac):
+    return (sign << 15) | (ef << 7) | frac
+
+
+# Tiles and pages as the generator builds them
+
+class Page:
+    def __init__(self, key_pos, kscale, vscale, dots, values):
+        self.key_pos = key_pos
+        self.kscale = kscale
+        self.vscale = vscale
+        self.dots = dots
+        self.values = values
+
+
+class Tile:
+    def __init__(self, rows, group, row_pos, ctx_len, window, causal, d128, qscale, pages):
+        self.rows = rows
+        self.group = group
+        self.row_pos = row_pos
+        self.ctx_len = ctx_len
+        self.window = window
+        self.causal = causal
+        self.d128 = d128
+        self.qscale = qscale
+        self.pages = pages
+        self.desc_end = False
+
+
+def page_range(rows, group, row_pos, ctx_len, window, causal):
+    p_first = row_pos
+    p_last = row_pos + (rows - 1) // group
+    t_lo = max(0, p_first - window + 1) if window > 0 else 0
+    t_hi = min(ctx_len - 1, p_last if causal else ctx_len - 1)
+    if t_lo > t_hi:
+        return []
+    return list(range(t_lo >> 4, (t_hi >> 4) + 1))
+
+
+def random_qscale(rng, d):
+    row = [bf16(rng.randrange(2), rng.randrange(120, 130), rng.randrange(128)) for _ in range(d)]
+    _, (qm, qe) = nm.quantize_row(row, d, True)
+    return qm, qe
+
+
+def random_scale(rng, zero_chance=0.0, ef_lo=116, ef_hi=126):
+    if rng.random() < zero_chance:
+        return 0x0000
+    return bf16(0, rng.randrange(ef_lo, ef_hi + 1), rng.randrange(128))
+
+
+def random_page(rng, key_pos, rows, d, dot_bits, zero_chance=0.0, k_exp=(116, 126), v_exp=(116, 126)):
+    kscale = [random_scale(rng, zero_chance, *k_exp) for _ in range(TOKENS)]
+    vscale = [random_scale(rng, zero_chance, *v_exp) for _ in range(TOKENS)]
+    limit = (1 << dot_bits) - 1
+    dots = [[rng.randint(-limit, limit) for _ in range(TOKENS)] for _ in range(rows)]
+    values = [[rng.randint(-127, 127) for _ in range(d)] for _ in range(TOKENS)]
+    return Page(key_pos, kscale, vscale, dots, values)
+
+
+def random_tile(rng, d128=None, max_pages=6, zero_chance=0.0):
+    d128 = rng.randrange(2) if d128 is None else d128
+    d = 128 if d128 else 64
+    group = rng.choice([1, 1, 2, 3, 4, 5, 8, 16])
+    tokens = rng.randint(1, 16 // group)
+    rows = group * tokens
+    ctx_len = rng.randint(1, 16 * max_pages)
+    causal = rng.randrange(2)
+    window = rng.choice([0, 0, rng.randint(1, 40)])
+    row_pos = rng.randint(max(0, ctx_len - 40), ctx_len + 8)
+    pages = page_range(rows, group, row_pos, ctx_len, window, causal)
+    qscale = [random_qscale(rng, d) for _ in range(rows)]
+    # Score spreads from a fraction of a log2 unit up to saturation
+    dot_bits = rng.randint(12, 21)
+    k_low = rng.randint(104, 122)
+    page_list = [random_page(rng, 16 * page, rows, d, dot_bits, zero_chance, k_exp=(k_low, k_low + 4))
+                 for page in pages]
+    return Tile(rows, group, row_pos, ctx_len, window, causal, d128, qscale, page_list)
+
+
+# Scores equal to the dot product: QM = 2^15, K scale 2^-1 (KM = 128), QE = -24
+
+EXACT_QSCALE = (1 << 15, -24)
+EXACT_KSCALE = bf16(0, 126, 0)
+
+
+def level_page(rng, key_pos, rows, d, level, spread, vscale=None, values=None):
+    """Scores around level (log2 units) with the row maximum exactly at level."""
+    dots = []
+    for _ in range(rows):
+        row = [level * 1024 - rng.randint(0, spread) for _ in range(TOKENS)]
+        row[rng.randrange(TOKENS)] = level * 1024
+        dots.append(row)
+    if vscale is None:
+        vscale = [bf16(0, 120, rng.randrange(128)) for _ in range(TOKENS)]
+    if values is None:
+        values = [[rng.randint(-127, 127) for _ in range(d)] for _ in range(TOKENS)]
+    return Page(key_pos, [EXACT_KSCALE] * TOKENS, vscale, dots, values)
+
+
+def level_tile(rng, levels, rows=16, d128=0, spread=6000):
+    d = 128 if d128 else 64
+    pages = [level_page(rng, 16 * index, rows, d, level, spread) for index, level in enumerate(levels)]
+    return Tile(rows, 1, 16 * len(levels) + 100, 16 * len(levels), 0, 0, d128,
+                [EXACT_QSCALE] * rows, pages)
+
+
+# Cases
+
+def case_random(rng):
+    tiles = [random_tile(rng) for _ in range(24)]
+    return tiles, False
+
+
+def case_growth(rng):
+    tiles = [level_tile(rng, [0, 8, 8, 17, 17, 25, 34, 26, 33]),
+             level_tile(rng, [0, 9, 18, 27, 27, 36], rows=7),
+             level_tile(rng, [5, 4, -3, 13, 21, 30, 29], rows=12, d128=1)]
+    return tiles, False
+
+
+def case_plateau(rng):
+    # DR-4: first page at 0, then every page on a plateau 8 units above, with one
+    # V dimension at +127 for every token
+    d = 64
+    levels = [0] + [8] * 63
+    pages = []
+    for index, level in enumerate(levels):
+        values = [[127] + [rng.randint(-127, 127) for _ in range(d - 1)] for _ in range(TOKENS)]
+        pages.append(level_page(rng, 16 * index, 16, d, level, 1024, values=values))
+    plateau = Tile(16, 1, 2000, 16 * len(levels), 0, 0, 0, [EXACT_QSCALE] * 16, pages)
+    # Small spread keeps the bound near 2^30 so that the half-rescale branch shows up
+    climb = level_tile(rng, [0] + [8] * 12 + [0] * 30 + [1] * 8, spread=300)
+    return [plateau, climb], False
+
+
+def case_zero_scales(rng):
+    tiles = []
+    for _ in range(6):
+        tile = random_tile(rng, zero_chance=0.4)
+        tiles.append(tile)
+    tile = level_tile(rng, [0, 3, 1])
+    tile.pages[1].vscale = [0x0000] * TOKENS
+    tile.pages[2].kscale = [0x0000] * TOKENS
+    tiles.append(tile)
+    tile = level_tile(rng, [2, 2])
+    tile.pages[0].vscale = [0x0000] * TOKENS
+    tiles.append(tile)
+    # Every V scale of the tile zero: rows are seen but never start the accumulator
+    tile = level_tile(rng, [1, 4, 2], rows=5)
+    for page in tile.pages:
+        page.vscale = [0x0000] * TOKENS
+    tiles.append(tile)
+    return tiles, False
+
+
+def case_masks(rng):
+    tiles = []
+    for _ in range(16):
+        d128 = rng.randrange(2)
+        d = 128 if d128 else 64
+        group = rng.choice([1, 2, 4, 16])
+        tokens = rng.randint(1, 16 // group)
+        rows = group * tokens
+        ctx_len = rng.randint(1, 70)
+        causal = rng.randrange(2)
+        window = rng.choice([0, rng.randint(1, 6), rng.randint(7, 30)])
+        row_pos = rng.randint(0, ctx_len + 4)
+        pages = page_range(rows, group, row_pos, ctx_len, window, causal)
+        qscale = [random_qscale(rng, d) for _ in range(rows)]
+        page_list = [random_page(rng, 16 * page, rows, d, 19) for page in pages]
+        tiles.append(Tile(rows, group, row_pos, ctx_len, window, causal, d128, qscale, page_list))
+    # A tile outside its window and context: no pages at all
+    tiles.append(Tile(4, 1, 500, 20, 3, 1, 0, [EXACT_QSCALE] * 4, []))
+    # Rows that see nothing on the first page but keys on the second
+    page_list = [random_page(rng, 16 * page, 8, 64, 18) for page in range(2)]
+    tiles.append(Tile(8, 1, 20, 32, 4, 1, 0, [EXACT_QSCALE] * 8, page_list))
+    return tiles, False
+
+
+def case_saturation(rng):
+    tiles = []
+    for big in range(3):
+        rows = 16
+        qscale = [(rng.randrange(1 << 15, 1 << 16), rng.randint(-30, 40)) for _ in range(rows)]
+        pages = []
+        for index in range(3):
+            kscale = [bf16(0, rng.randint(100, 200), rng.randrange(128)) for _ in range(TOKENS)]
+            vscale = [random_scale(rng) for _ in range(TOKENS)]
+            dots = [[rng.randint(-(1 << 21) + 1, (1 << 21) - 1) for _ in range(TOKENS)] for _ in range(rows)]
+            values = [[rng.randint(-127, 127) for _ in range(64)] for _ in range(TOKENS)]
+            pages.append(Page(16 * index, kscale, vscale, dots, values))
+        tiles.append(Tile(rows, 1, 100, 48, 0, 0, 0, qscale, pages))
+    # V scales near the top and bottom of BF16: outputs overflow to Inf or flush to 0
+    for v_exp in ((246, 254), (1, 12)):
+        qscale = [random_qscale(rng, 64) for _ in range(8)]
+        pages = [random_page(rng, 16 * page, 8, 64, 18, k_exp=(118, 122), v_exp=v_exp) for page in range(2)]
+        tiles.append(Tile(8, 2, 40, 32, 0, 1, 0, qscale, pages))
+    return tiles, False
+
+
+def case_long(rng):
+    tiles = []
+    for d128 in (0, 1):
+        d = 128 if d128 else 64
+        qscale = [random_qscale(rng, d) for _ in range(16)]
+        pages = [random_page(rng, 16 * page, 16, d, 19) for page in range(64)]
+        tiles.append(Tile(16, 2, 1024, 1024, 0, 0, d128, qscale, pages))
+    return tiles, False
+
+
+def case_rate(rng):
+    qscale = [random_qscale(rng, 64) for _ in range(16)]
+    pages = [random_page(rng, 16 * page, 16, 64, 19) for page in range(64)]
+    return [Tile(16, 1, 1024, 1024, 0, 0, 0, qscale, pages)], True
+
+
+def case_tile_rate(rng):
+    tiles = []
+    for index in range(8):
+        qscale = [random_qscale(rng, 64) for _ in range(16)]
+        pages = [random_page(rng, 16 * page, 16, 64, 19) for page in range(2)]
+        tiles.append(Tile(16, 1, 1024, 32, 0, 0, 0, qscale, pages))
+    return tiles, True
+
+
+CASES = {
+    "random": case_random,
+    "growth": case_growth,
+    "plateau": case_plateau,
+    "zero_scales": case_zero_scales,
+    "masks": case_masks,
+    "saturation": case_saturation,
+    "long": case_long,
+    "rate": case_rate,
+    "tile_rate": case_tile_rate,
+}
+
+
+# Reference run and file output
+
+def masked_row(tile, row, key_pos):
+    position = tile.row_pos + row // tile.group
+    flags = []
+    for token in range(TOKENS):
+        key = key_pos + token
+        flags.append(key >= tile.ctx_len or (tile.causal and key > position)
+                     or (tile.window != 0 and key + tile.window <= position))
+    return flags
+
+
+def hex_line(value, width):
+    return f"{value:0{(width + 3) // 4}x}"
+
+
+def emit(name, tiles, rate, out_dir, rng):
+    out = out_dir / name
+    out.mkdir(parents=True, exist_ok=True)
+    files = {key: [] for key in ("cmd", "page", "score", "qscale", "pexp", "rowexp", "norm", "acc")}
+    expect = {}
+    done_qids = []
+    stats = {key: 0 for key in ("clear", "grow", "rescale", "same", "half", "idle", "saturated", "left_shift",
+                                "p255", "empty_rows", "unstarted_rows", "no_page_tiles", "inf", "flushed",
+                                "lse_split")}
+
+    page_count = 0
+    small_tiles = 0
+    out_base = 0x10_0000_0000
+    lse_base = 0x20_0000_0fc0
+    qid = 0
+    desc_tiles = 0
+
+    # One descriptor per three tiles, so desc_end markers land between tiles
+    for tile_index, tile in enumerate(tiles):
+        if desc_tiles == 2 or tile_index == len(tiles) - 1:
+            tile.desc_end = True
+            desc_tiles = 0
+        else:
+            desc_tiles += 1
+
+    for tile_index, tile in enumerate(tiles):
+        d = 128 if tile.d128 else 64
+        rows = tile.rows
+        qbuf = tile_index & 1
+        states = [nm.new_row_state() for _ in range(rows)]
+        accs = [[0] * d for _ in range(rows)]
+        for row in range(MAX_ROWS):
+            qm, qe = tile.qscale[row] if row < rows else (0, 0)
+            files["qscale"].append(hex_line(pack([(16, signed_bits(qe, 16)), (16, qm)]), 32))
+
+        if not tile.pages:
+            stats["no_page_tiles"] += 1
+            files["cmd"].append(hex_line(smax_cmd(0, 0, qbuf, rows, tile.group, tile.row_pos, 0,
+                                                  tile.ctx_len, tile.window, tile.causal, 1, 1, 1), 146))
+        for index, page in enumerate(tile.pages):
+            bank = page_count & 1
+            slot = page_count % SLOTS
+            page_count += 1
+            files["cmd"].append(hex_line(smax_cmd(slot, bank, qbuf, rows, tile.group, tile.row_pos,
+                                                  page.key_pos, tile.ctx_len, tile.window, tile.causal,
+                                                  int(index == 0), int(index == len(tile.pages) - 1), 0), 146))
+            kline = sum(bits << (16 * t) for t, bits in enumerate(page.kscale))
+            vline = sum(bits << (16 * t) for t, bits in enumerate(page.vscale))
+            files["page"].append(hex_line((vline << 256) | kline, 512))
+            for row in range(MAX_ROWS):
+                if row >= rows:
+                    files["score"].append(hex_line(0, 352))
+                    files["pexp"].append(hex_line(0, 143))
+                    continue
+                dots = page.dots[row]
+                files["score"].append(hex_line(sum(signed_bits(dot, 22) << (22 * t)
+                                                   for t, dot in enumerate(dots)), 352))
+                qm, qe = tile.qscale[row]
+                scores = [nm.score(dot, qm, qe, page.kscale[t]) for t, dot in enumerate(dots)]
+                masked = masked_row(tile, row, page.key_pos)
+                p_list, control, states[row] = nm.smax_page(states[row], scores, masked, page.vscale)
+                files["pexp"].append(hex_line(p_row(p_list, control), 143))
+                stats["saturated"] += sum(abs(score) == nm.SCORE_MAX for score in scores)
+                stats["left_shift"] += sum(qe + ((bits >> 7) & 0xFF) - 124 >= 0 and (bits >> 7) & 0xFF
+                                           and dot != 0 for bits, dot in zip(page.kscale, dots))
+                stats["p255"] += p_list.count(255)
+                if not any(p_list):
+                    stats["idle"] += 1
+                elif control["clear"]:
+                    stats["clear"] += 1
+                elif control["part_shift"] > 0:
+                    stats["grow"] += 1
+                elif control["old_shift"] > 0 and control["part_shift"] == 0:
+                    stats["rescale"] += 1
+                elif control["old_shift"] == 1:
+                    stats["half"] += 1
+                else:
+                    stats["same"] += 1
+                for j in range(d):
+                    part = sum(p_list[t] * page.values[t][j] for t in range(TOKENS))
+                    accs[row][j] = nm.acc_update(accs[row][j], part, control["clear"],
+                                                 control["old_shift"], control["part_shift"])
+
+        for row in range(MAX_ROWS):
+            state = states[row] if row < rows else nm.new_row_state()
+            files["rowexp"].append(hex_line(row_state(state), 82))
+
+        # Accumulator file as bmb_mac leaves it for this tile
+        acc_full = int(rows * d > 1024)
+        acc_half = 0
+        if not acc_full:
+            acc_half = small_tiles & 1
+            small_tiles += 1
+        base = 0 if acc_full else acc_half * ACC_HALF_WORDS
+        words = [0] * 64
+        for row in range(rows):
+            for block in range(d // 32):
+                word = sum((accs[row][block * 32 + i] & 0xFFFFFFFF) << (32 * i) for i in range(32))
+                words[base + row * (d // 32) + block] = word
+        files["acc"].extend(hex_line(word, 1024) for word in words)
+
+        out_addr = out_base
+        lse_addr = lse_base
+        out_base += rows * 2 * d + 32 * rng.randrange(4)
+        lse_base += 4 * rows
+        files["norm"].append(hex_line(norm_cmd(0, qid, rows, tile.d128, out_addr, lse_addr, acc_half,
+                                               acc_full, int(not tile.pages)), 93))
+        if (lse_addr & 0xFFF) + 4 * rows > 0x1000:
+            stats["lse_split"] += 1
+        for row in range(rows):
+            values, lse = nm.norm_row(accs[row], states[row])
+            stats["empty_rows"] += not states[row].started_m
+            stats["unstarted_rows"] += states[row].started_m and not states[row].started_a
+            stats["inf"] += sum(bits & 0x7FFF == 0x7F80 for bits in values)
+            stats["flushed"] += sum(bits == 0 and acc != 0 for bits, acc in zip(values, accs[row]))
+            for j, bits in enumerate(values):
+                put_bytes(expect, out_addr + row * 2 * d + 2 * j, bits, 2, qid)
+            put_bytes(expect, lse_addr + 4 * row, lse, 4, qid)
+        if tile.desc_end:
+            files["norm"].append(hex_line(norm_cmd(1, qid, 1, 0, 0, 0, 0, 0, 0), 93))
+            done_qids.append(qid)
+            qid = (qid + 1) & 15
+
+    for key, lines in files.items():
+        (out / f"{key}.hex").write_text("\n".join(lines) + "\n" if lines else "0\n")
+    with open(out / "wexp.hex", "w") as handle:
+        for addr, owner in sorted(expect):
+            data, mask = expect[(addr, owner)]
+            handle.write(f"{addr:010x} {data:064x} {mask:08x} {owner:x}\n")
+    (out / "done.hex").write_text("".join(f"{q:x}\n" for q in done_qids) or "0\n")
+    meta = [("CMDS", len(files["cmd"])), ("PAGES", page_count), ("TILES", len(tiles)),
+            ("NORMS", len(files["norm"])), ("BEATS", len(expect)), ("DONES", len(done_qids)),
+            ("RATE", int(rate))]
+    (out / "meta.txt").write_text("".join(f"{key} {value}\n" for key, value in meta))
+    return stats
+
+
+def put_bytes(expect, addr, value, count, qid):
+    """Expected bytes by (beat address, qid), since one LSE beat can serve two descriptors."""
+    for offset in range(count):
+        byte_addr = addr + offset
+        beat = byte_addr & ~31
+        lane = byte_addr & 31
+        assert all(not (mask >> lane) & 1 for (other, _), (_, mask) in expect.items() if other == beat), \
+            hex(byte_addr)
+        data, mask = expect.get((beat, qid), (0, 0))
+        data |= ((value >> (8 * offset)) & 0xFF) << (8 * lane)
+        mask |= 1 << lane
+        expect[(beat, qid)] = (data, mask)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("out_dir", type=pathlib.Path)
+    parser.add_argument("--seed", type=int, default=0x5A17)
+    parser.add_argument("--case", action="append", choices=sorted(CASES))
+    args = parser.parse_args()
+    names = args.case or sorted(CASES)
+    args.out_dir.mkdir(parents=True, exist_ok=True)
+    (args.out_dir / "cases.txt").write_text("".join(f"{name}\n" for name in names))
+    for name in names:
+        rng = random.Random(f"{args.seed}:{name}")
+        tiles, rate = CASES[name](rng)
+        stats = emit(name, tiles, rate, args.out_dir, rng)
+        pages = sum(len(tile.pages) for tile in tiles)
+        summary = " ".join(f"{key}={value}" for key, value in stats.items())
+        print(f"{name}: {len(tiles)} tiles, {pages} pages, control {summary}")
+
+
+if __name__ == "__main__":
+    main()

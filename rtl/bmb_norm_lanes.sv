@@ -1,0 +1,177 @@
+// Output lanes of bmb_norm. Each lane scales one 32-bit accumulator by the row's
+// reciprocal, out = A * Y * 2^scale_exp, and rounds it to BF16 (nearest even, flush
+// to zero, overflow to infinity). The whole pipe holds while i_advance is low.
+module bmb_norm_lanes
+  import bmb_pkg::*;
+  import bmb_norm_pkg::*;
+(
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_advance,
+    input  logic                                  i_valid,
+    input  logic       [NORM_LANES-1:0][ACC_W-1:0] i_acc,
+    input  logic                                  i_zero,
+    input  logic       [RECIP_W-1:0]               i_recip,
+    input  norm_expo_t                            i_scale_exp,
+    output logic                                  o_valid,
+    output logic       [NORM_LANES-1:0][BF16_W-1:0] o_bf16
+);
+
+  localparam int STAGES = 7;
+  localparam int HALF_W = 16;
+  localparam int PART_W = HALF_W + RECIP_W;
+  localparam int MANT_W = 8;
+  localparam int BF16_BIAS = 127;
+  localparam int EXP_ALL_ONES = 255;
+
+  logic [STAGES-1:0] valid_r;
+  logic              zero_r      [STAGES];
+  norm_expo_t        scale_exp_r [STAGES];
+  logic [RECIP_W-1:0] recip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (i_advance) begin
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      zero_r[0]      <= i_zero;
+      scale_exp_r[0] <= i_scale_exp;
+      recip_r        <= i_recip;
+      for (int stage = 1; stage < STAGES; stage++) begin
+        zero_r[stage]      <= zero_r[stage-1];
+        scale_exp_r[stage] <= scale_exp_r[stage-1];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NORM_LANES; lane++) begin : g_lane
+    logic negative_r[STAGES];
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        negative_r[0] <= i_acc[lane][ACC_W-1];
+        for (int stage = 1; stage < STAGES; stage++) begin
+          negative_r[stage] <= negative_r[stage-1];
+        end
+      end
+    end
+
+    // Stage 0: magnitude
+    logic [ACC_MAG_W-1:0] magnitude_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        magnitude_r <= i_acc[lane][ACC_W-1] ? ACC_MAG_W'(-i_acc[lane]) : i_acc[lane];
+      end
+    end
+
+    // Stage 1: two half products with Y
+    logic [PART_W-1:0] part_low_r;
+    logic [PART_W-1:0] part_high_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        part_low_r  <= PART_W'(magnitude_r[HALF_W-1:0]) * PART_W'(recip_r);
+        part_high_r <= PART_W'(magnitude_r[ACC_MAG_W-1:HALF_W]) * PART_W'(recip_r);
+      end
+    end
+
+    // Stage 2: |A| * Y
+    logic [NORM_PROD_W-1:0] product_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        product_r <= (NORM_PROD_W'(part_high_r) << HALF_W) + NORM_PROD_W'(part_low_r);
+      end
+    end
+
+    // Stage 3: leading one
+    logic [NORM_PROD_W-1:0] product_3_r;
+    logic [5:0] lead_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        product_3_r <= product_r;
+        lead_r <= leading_one(64'(product_r));
+      end
+    end
+
+    // Stage 4: normalize, keep 8 bits, the round bit and a sticky bit
+    logic [NORM_PROD_W-1:0] aligned;
+    logic [MANT_W-1:0] mant_r;
+    logic round_r;
+    logic sticky_r;
+    logic nonzero_r;
+    norm_expo_t exp_4_r;
+
+    assign aligned = product_3_r << (6'(NORM_PROD_W - 1) - lead_r);
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        mant_r    <= aligned[NORM_PROD_W-1-:MANT_W];
+        round_r   <= aligned[NORM_PROD_W-1-MANT_W];
+        sticky_r  <= aligned[NORM_PROD_W-2-MANT_W:0] != '0;
+        nonzero_r <= product_3_r != '0;
+        exp_4_r   <= norm_expo_t'(lead_r) + scale_exp_r[3] + norm_expo_t'(BF16_BIAS);
+      end
+    end
+
+    // Stage 5: round to nearest even
+    logic [MANT_W:0] rounded;
+    logic [MANT_W-2:0] mant_5_r;
+    norm_expo_t exp_5_r;
+    logic nonzero_5_r;
+
+    assign rounded = {1'b0, mant_r} + (round_r && (sticky_r || mant_r[0]));
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        if (rounded[MANT_W]) begin
+          mant_5_r <= rounded[MANT_W-1:1];
+          exp_5_r  <= exp_4_r + 1'b1;
+        end else begin
+          mant_5_r <= rounded[MANT_W-2:0];
+          exp_5_r  <= exp_4_r;
+        end
+        nonzero_5_r <= nonzero_r;
+      end
+    end
+
+    // Stage 6: pack, flush or overflow
+    logic [BF16_W-1:0] bf16_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        if (zero_r[5] || !nonzero_5_r || exp_5_r <= 0) begin
+          bf16_r <= '0;
+        end else if (exp_5_r >= norm_expo_t'(EXP_ALL_ONES)) begin
+          bf16_r <= {negative_r[5], 8'hff, 7'd0};
+        end else begin
+          bf16_r <= {negative_r[5], exp_5_r[7:0], mant_5_r};
+        end
+      end
+    end
+
+    assign o_bf16[lane] = bf16_r;
+  end
+
+  assign o_valid = valid_r[STAGES-1];
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_recip_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_advance && i_valid && !i_zero |-> i_recip >= RECIP_W'(1 << 15) && i_recip <= RECIP_W'(1 << 16))
+  else $error("bmb_norm_lanes: reciprocal %0d outside [2^15, 2^16]", i_recip);
+
+  a_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_advance |=> $stable(valid_r))
+  else $error("bmb_norm_lanes: pipe moved while held");
+`endif
+
+endmodule
