@@ -449,10 +449,7 @@ module bmb_cmdq
       end
       if (fetch_done_ok) begin
         fetched_r[i_desc_done_qid] <= 1'b1;
-      end
-
-      if (hand_accept) begin
-        queue_valid_r[hand_ptr] <= 1'b1;
+        queue_valid_r[i_desc_done_qid] <= 1'b1;
       end
       if (record_done) begin
         queue_valid_r[head_ptr] <= 1'b0;
