@@ -1,0 +1,444 @@
+// Block-table walker with a 4-line translation cache (16 page numbers per line).
+// The lookup side takes the lines of the current job in order, hits or claims a line,
+// and fetches only the beats the job needs. It runs one line ahead of the emit side,
+// which reads the entries in job order into the output FIFO and checks the pool
+// range. Lines are tagged with the queue entry and dropped when that entry retires.
+module bmb_bwalk
+  import bmb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Jobs from bmb_sched
+    input  logic      i_job_valid,
+    output logic      o_job_ready,
+    input  walk_job_t i_job,
+
+    // Translations in job order
+    output logic       o_xlat_valid,
+    input  logic       i_xlat_ready,
+    output walk_xlat_t o_xlat,
+
+    // Block-table reads
+    output logic                        o_rd_req_valid,
+    input  logic                        i_rd_req_ready,
+    output rd_req_t                     o_rd_req,
+    input  logic                        i_walk_beat_valid,
+    input  logic       [           1:0] i_walk_beat_line,
+    input  word_addr_t                  i_walk_beat_word,
+    input  logic       [AXI_DATA_W-1:0] i_walk_beat_data,
+    input  logic                        i_walk_done_valid,
+    input  logic       [           1:0] i_walk_done_line,
+    input  logic                        i_walk_done_error,
+
+    input logic i_retire_valid,
+    input qid_t i_retire_qid
+);
+
+  localparam int LINES = 4;
+  localparam int LINE_W = 2;
+  localparam int LINE_ENTRIES = 16;
+  localparam int BEAT_ENTRIES = 8;
+  localparam int TAG_W = PAGE_W - 4;
+  localparam int BEAT_ADDR_W = AXI_ADDR_W - 5;
+  localparam int FILLS_W = 2;
+  localparam int LOOKAHEAD = 2;
+  localparam int OUT_DEPTH = 8;
+  localparam int OUT_PTR_W = 3;
+  localparam int OUT_COUNT_W = 4;
+
+  typedef struct packed {
+    logic [LINE_W-1:0] line;
+    logic [3:0] first;
+    logic [3:0] last;
+    page_t pool_pages;
+  } pending_line_t;
+
+  // Tags and line state
+  logic [LINES-1:0] tag_valid_r;
+  qid_t tag_qid_r[LINES];
+  logic [TAG_W-1:0] tag_page_r[LINES];
+  logic [1:0] beat_valid_r[LINES];
+  logic [1:0] beat_pending_r[LINES];
+  logic [FILLS_W-1:0] fills_r[LINES];
+  logic [LINES-1:0] error_r;
+  page_t entry_r[LINES][LINE_ENTRIES];
+
+  // Lookup side
+  logic started_r;
+  logic [TAG_W-1:0] next_line_r;
+  logic [TAG_W-1:0] look_line;
+  logic [3:0] look_first;
+  logic [3:0] look_last;
+  logic look_final;
+  logic [1:0] look_beats;
+  logic [LINES-1:0] hit;
+  logic look_hit;
+  logic [LINE_W-1:0] hit_line;
+  logic [LINES-1:0] queued;
+  logic [LINES-1:0] candidate;
+  logic victim_any;
+  logic [LINE_W-1:0] victim;
+  logic [LINE_W-1:0] victim_ptr_r;
+  logic [LINE_W-1:0] look_index;
+  logic [1:0] fetch_beats;
+  logic look_fire;
+
+  // Read requests
+  logic req_valid_r;
+  logic [BEAT_ADDR_W-1:0] req_addr_r;
+  logic [LINE_W-1:0] req_line_r;
+  logic req_word_r;
+  logic req_pair_r;
+  logic req_second_r;
+  qid_t req_qid_r;
+  logic [BEAT_ADDR_W-1:0] line_base;
+  logic line_splits;
+  logic req_accept;
+
+  // Lines waiting to be emitted
+  pending_line_t lq_r[LOOKAHEAD];
+  logic [LOOKAHEAD-1:0] lq_valid_r;
+  logic lq_head_r;
+  logic lq_tail_r;
+  logic lq_pop;
+  pending_line_t lq_head;
+
+  // Emit side
+  logic emit_started_r;
+  logic [3:0] emit_index_r;
+  logic [3:0] emit_index;
+  page_t emit_page;
+  logic emit_ready;
+  logic emit_fire;
+
+  // Output FIFO
+  walk_xlat_t out_r[OUT_DEPTH];
+  logic [OUT_PTR_W-1:0] out_rd_r;
+  logic [OUT_PTR_W-1:0] out_wr_r;
+  logic [OUT_COUNT_W-1:0] out_count_r;
+  logic out_room;
+  logic out_pop;
+
+  logic [FILLS_W-1:0] fills_add;
+
+  // Lookup of the job's next line
+  assign look_line  = started_r ? next_line_r : i_job.first_page[PAGE_W-1:4];
+  assign look_first = started_r ? 4'd0 : i_job.first_page[3:0];
+  assign look_final = look_line == i_job.last_page[PAGE_W-1:4];
+  assign look_last  = look_final ? i_job.last_page[3:0] : 4'hf;
+  assign look_beats = {look_last[3], !look_first[3]};
+
+  always_comb begin
+    for (int l = 0; l < LINES; l++) begin
+      hit[l] = tag_valid_r[l] && !error_r[l] && tag_qid_r[l] == i_job.qid &&
+          tag_page_r[l] == look_line;
+      queued[l] = 1'b0;
+      for (int k = 0; k < LOOKAHEAD; k++) begin
+        if (lq_valid_r[k] && lq_r[k].line == LINE_W'(l)) queued[l] = 1'b1;
+      end
+      candidate[l] = !queued[l] && fills_r[l] == '0;
+    end
+  end
+
+  assign look_hit   = |hit;
+  assign victim_any = |candidate;
+
+  always_comb begin
+    hit_line = '0;
+    for (int l = LINES - 1; l >= 0; l--) begin
+      if (hit[l]) hit_line = LINE_W'(l);
+    end
+  end
+
+  // Victim: a free line first, else round-robin among lines that are neither queued nor filling
+  always_comb begin
+    logic found;
+    victim = victim_ptr_r;
+    found  = 1'b0;
+    for (int k = 0; k < LINES; k++) begin
+      if (!found && candidate[victim_ptr_r+LINE_W'(k)]) begin
+        victim = victim_ptr_r + LINE_W'(k);
+        found  = 1'b1;
+      end
+    end
+    for (int l = LINES - 1; l >= 0; l--) begin
+      if (candidate[l] && !tag_valid_r[l]) victim = LINE_W'(l);
+    end
+  end
+
+  assign look_index = look_hit ? hit_line : victim;
+  assign fetch_beats = look_hit ?
+      look_beats & ~(beat_valid_r[hit_line] | beat_pending_r[hit_line]) : look_beats;
+
+  assign look_fire = i_job_valid && !(&lq_valid_r) && (look_hit || victim_any) &&
+      (fetch_beats == '0 || !req_valid_r);
+  assign o_job_ready = look_fire && look_final;
+
+  // Beat 0 and beat 1 of a line are one 2-beat burst unless they sit on two 4 KB pages
+  assign line_base = i_job.bt_ptr[AXI_ADDR_W-1:5] + BEAT_ADDR_W'({look_line, 1'b0});
+  assign line_splits = &line_base[6:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      next_line_r <= '0;
+      victim_ptr_r <= '0;
+    end else if (look_fire) begin
+      started_r   <= !look_final;
+      next_line_r <= look_line + TAG_W'(1);
+      if (!look_hit) victim_ptr_r <= victim + LINE_W'(1);
+    end
+  end
+
+  // Read request register
+  assign o_rd_req_valid = req_valid_r;
+  assign req_accept = req_valid_r && i_rd_req_ready;
+
+  always_comb begin
+    o_rd_req = '0;
+    o_rd_req.addr = {req_addr_r, 5'd0};
+    o_rd_req.len = req_pair_r ? BURST_LEN_W'(1) : '0;
+    o_rd_req.dest = DEST_WALK;
+    o_rd_req.dest_index = 4'(req_line_r);
+    o_rd_req.dest_word = word_addr_t'(req_word_r);
+    o_rd_req.qid = req_qid_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r  <= 1'b0;
+      req_second_r <= 1'b0;
+    end else if (look_fire && fetch_beats != '0) begin
+      req_valid_r  <= 1'b1;
+      req_second_r <= fetch_beats == 2'b11 && line_splits;
+    end else if (req_accept) begin
+      req_valid_r  <= req_second_r;
+      req_second_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_fire && fetch_beats != '0) begin
+      req_addr_r <= line_base + BEAT_ADDR_W'(!fetch_beats[0]);
+      req_line_r <= look_index;
+      req_word_r <= !fetch_beats[0];
+      req_pair_r <= fetch_beats == 2'b11 && !line_splits;
+      req_qid_r  <= i_job.qid;
+    end else if (req_accept && req_second_r) begin
+      req_addr_r <= req_addr_r + BEAT_ADDR_W'(1);
+      req_word_r <= 1'b1;
+    end
+  end
+
+  // Line state
+  assign fills_add = (fetch_beats == 2'b11 && line_splits) ? FILLS_W'(2) :
+      (fetch_beats != '0) ? FILLS_W'(1) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_valid_r <= '0;
+      error_r <= '0;
+      for (int l = 0; l < LINES; l++) begin
+        beat_valid_r[l] <= '0;
+        beat_pending_r[l] <= '0;
+        fills_r[l] <= '0;
+        tag_qid_r[l] <= '0;
+        tag_page_r[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < LINES; l++) begin
+        logic claim;
+        logic add;
+        logic done;
+        logic [FILLS_W-1:0] fills_nxt;
+        logic [1:0] pending_nxt;
+        logic [1:0] valid_nxt;
+        logic error_nxt;
+
+        claim = look_fire && !look_hit && victim == LINE_W'(l);
+        add = look_fire && look_index == LINE_W'(l);
+        done = i_walk_done_valid && i_walk_done_line == LINE_W'(l);
+
+        fills_nxt = fills_r[l] + (add ? fills_add : '0) - (done ? FILLS_W'(1) : '0);
+        pending_nxt = (claim ? 2'b00 : beat_pending_r[l]) | (add ? fetch_beats : 2'b00);
+        valid_nxt = claim ? 2'b00 : beat_valid_r[l];
+        error_nxt = (claim ? 1'b0 : error_r[l]) || (done && i_walk_done_error);
+
+        // Beats become usable together, once every burst into the line has finished
+        if (fills_nxt == '0) begin
+          valid_nxt   = valid_nxt | pending_nxt;
+          pending_nxt = 2'b00;
+        end
+
+        fills_r[l] <= fills_nxt;
+        beat_pending_r[l] <= pending_nxt;
+        beat_valid_r[l] <= valid_nxt;
+        error_r[l] <= error_nxt;
+
+        if (claim) begin
+          tag_valid_r[l] <= 1'b1;
+          tag_qid_r[l]   <= i_job.qid;
+          tag_page_r[l]  <= look_line;
+        end else if (i_retire_valid && tag_qid_r[l] == i_retire_qid) begin
+          tag_valid_r[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Entry data
+  always_ff @(posedge i_clk) begin
+    if (i_walk_beat_valid) begin
+      for (int k = 0; k < BEAT_ENTRIES; k++) begin
+        entry_r[i_walk_beat_line][{
+          i_walk_beat_word[0], 3'(k)
+        }] <= i_walk_beat_data[k*PAGE_W+:PAGE_W];
+      end
+    end
+  end
+
+  // Line queue between lookup and emit
+  assign lq_head = lq_r[lq_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lq_valid_r <= '0;
+      lq_head_r  <= 1'b0;
+      lq_tail_r  <= 1'b0;
+    end else begin
+      if (look_fire) begin
+        lq_valid_r[lq_tail_r] <= 1'b1;
+        lq_tail_r <= !lq_tail_r;
+      end
+      if (lq_pop) begin
+        lq_valid_r[lq_head_r] <= 1'b0;
+        lq_head_r <= !lq_head_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_fire) begin
+      lq_r[lq_tail_r].line <= look_index;
+      lq_r[lq_tail_r].first <= look_first;
+      lq_r[lq_tail_r].last <= look_last;
+      lq_r[lq_tail_r].pool_pages <= i_job.pool_pages;
+    end
+  end
+
+  // Emit in job order
+  assign emit_index = emit_started_r ? emit_index_r : lq_head.first;
+  assign emit_page = entry_r[lq_head.line][emit_index];
+  assign emit_ready = lq_valid_r[lq_head_r] && beat_valid_r[lq_head.line][emit_index[3]];
+  assign emit_fire = emit_ready && out_room;
+  assign lq_pop = emit_fire && emit_index == lq_head.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      emit_started_r <= 1'b0;
+      emit_index_r   <= '0;
+    end else if (emit_fire) begin
+      emit_started_r <= !lq_pop;
+      emit_index_r   <= emit_index + 4'd1;
+    end
+  end
+
+  // Output FIFO
+  assign out_room = out_count_r != OUT_COUNT_W'(OUT_DEPTH);
+  assign o_xlat_valid = out_count_r != '0;
+  assign o_xlat = out_r[out_rd_r];
+  assign out_pop = o_xlat_valid && i_xlat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_rd_r <= '0;
+      out_wr_r <= '0;
+      out_count_r <= '0;
+    end else begin
+      if (emit_fire) out_wr_r <= out_wr_r + OUT_PTR_W'(1);
+      if (out_pop) out_rd_r <= out_rd_r + OUT_PTR_W'(1);
+      if (emit_fire && !out_pop) out_count_r <= out_count_r + OUT_COUNT_W'(1);
+      else if (out_pop && !emit_fire) out_count_r <= out_count_r - OUT_COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit_fire) begin
+      out_r[out_wr_r].page <= emit_page;
+      out_r[out_wr_r].out_of_range <= emit_page >= lq_head.pool_pages || error_r[lq_head.line];
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid && !o_job_ready |=> i_job_valid && $stable(
+      i_job
+  ))
+  else $error("bmb_bwalk: job changed before it was taken");
+
+  a_job_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid |-> i_job.first_page <= i_job.last_page)
+  else $error("bmb_bwalk: job with first page past last page");
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ))
+  else $error("bmb_bwalk: read request changed while waiting");
+
+  a_xlat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_xlat_valid && !i_xlat_ready |=> o_xlat_valid && $stable(
+      o_xlat
+  ))
+  else $error("bmb_bwalk: translation changed while waiting");
+
+  a_victim_not_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_fire && !look_hit |-> fills_r[victim] == '0 && !queued[victim])
+  else $error("bmb_bwalk: line %0d evicted while filling or queued", victim);
+
+  a_hit_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit))
+  else $error("bmb_bwalk: two lines hold the same tag");
+
+  a_beat_to_filling_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_beat_valid |-> fills_r[i_walk_beat_line] != '0 &&
+      beat_pending_r[i_walk_beat_line][i_walk_beat_word[0]])
+  else $error("bmb_bwalk: block-table beat for line %0d that is not filling", i_walk_beat_line);
+
+  a_done_to_filling_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_done_valid |-> fills_r[i_walk_done_line] != '0)
+  else $error("bmb_bwalk: fill done for idle line %0d", i_walk_done_line);
+
+  a_beat_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_beat_valid |-> i_walk_beat_word[WORD_ADDR_W-1:1] == '0)
+  else $error("bmb_bwalk: block-table beat word %0d beyond the line", i_walk_beat_word);
+
+  a_retire_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_valid |-> !(i_job_valid && i_job.qid == i_retire_qid))
+  else $error("bmb_bwalk: retire of entry %0d with a job waiting", i_retire_qid);
+
+  for (genvar l = 0; l < LINES; l++) begin : g_line_check
+    a_retire_not_filling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_retire_valid && tag_valid_r[l] && tag_qid_r[l] == i_retire_qid |->
+        fills_r[l] == '0 && !queued[l])
+    else $error("bmb_bwalk: line %0d dropped while in use", l);
+  end
+
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_count_r) <= OUT_DEPTH)
+  else $error("bmb_bwalk: output FIFO overflow");
+`endif
+
+endmodule

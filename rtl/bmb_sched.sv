@@ -1,0 +1,433 @@
+// Tile scheduler: plans descriptors into records, issues slot items in program order,
+// splits their reads into bursts and keeps the pending-append table. Consumer commands
+// leave through one small FIFO per consumer. For the write-after-read rule we note,
+// when a descriptor arrives, which queued descriptors of the same sequence are older,
+// so o_war_clear needs only an AND with the read-busy flags.
+module bmb_sched
+  import bmb_pkg::*;
+  import bmb_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // cmdq
+    input  logic                        i_desc_valid,
+    output logic                        o_desc_ready,
+    input  desc_cmd_t                   i_desc,
+    output logic                        o_status_valid,
+    output qid_t                        o_status_qid,
+    output status_e                     o_status,
+    input  logic      [QUEUE_DEPTH-1:0] i_queue_valid,
+    input  qid_t                        i_queue_head,
+    input  logic                        i_retire_valid,
+    input  qid_t                        i_retire_qid,
+
+    // kvbuf allocation
+    output logic                      o_alloc_valid,
+    input  logic                      i_alloc_ready,
+    output logic  [ SLOT_USERS_W-1:0] o_alloc_users,
+    output logic  [SLOT_BURSTS_W-1:0] o_alloc_bursts,
+    input  slot_t                     i_alloc_slot,
+
+    // bwalk
+    output logic       o_job_valid,
+    input  logic       i_job_ready,
+    output walk_job_t  o_job,
+    input  logic       i_xlat_valid,
+    output logic       o_xlat_ready,
+    input  walk_xlat_t i_xlat,
+
+    // rdma
+    output logic                      o_rd_req_valid,
+    input  logic                      i_rd_req_ready,
+    output rd_req_t                   o_rd_req,
+    input  logic    [QUEUE_DEPTH-1:0] i_rd_busy,
+
+    // Consumer commands
+    output logic       o_qload_cmd_valid,
+    input  logic       i_qload_cmd_ready,
+    output qload_cmd_t o_qload_cmd,
+    output logic       o_mac_cmd_valid,
+    input  logic       i_mac_cmd_ready,
+    output mac_cmd_t   o_mac_cmd,
+    output logic       o_smax_cmd_valid,
+    input  logic       i_smax_cmd_ready,
+    output smax_cmd_t  o_smax_cmd,
+    output logic       o_norm_cmd_valid,
+    input  logic       i_norm_cmd_ready,
+    output norm_cmd_t  o_norm_cmd,
+    output logic       o_kvapp_cmd_valid,
+    input  logic       i_kvapp_cmd_ready,
+    output kvapp_cmd_t o_kvapp_cmd,
+
+    // wdma write responses
+    input logic     i_wr_resp_valid,
+    input wr_resp_t i_wr_resp,
+
+    output logic [QUEUE_DEPTH-1:0] o_war_clear
+);
+
+  localparam int REC_DEPTH = 2;
+  localparam int SEG_DEPTH = 2;
+  localparam int CMD_DEPTH = 4;
+
+  // Planner to sequencer
+  logic rec_push_valid;
+  logic rec_push_ready;
+  rec_t rec_push;
+  logic rec_valid;
+  logic rec_ready;
+  rec_t rec;
+
+  logic start_valid;
+  qid_t start_qid;
+  logic [15:0] start_seq;
+
+  // Translation lookup and table updates
+  page_t lookup_page;
+  logic pend_hit;
+  logic [PEND_INDEX_W-1:0] pend_hit_index;
+  logic pend_free_any;
+  logic [PEND_INDEX_W-1:0] pend_free_index;
+  logic [PEND_ENTRIES-1:0] pend_near_full;
+  logic pend_add_valid;
+  logic [PEND_INDEX_W-1:0] pend_add_index;
+  page_t pend_add_page;
+  logic [PEND_ADD_W-1:0] pend_add_count;
+
+  // Segments
+  logic seg_push_valid;
+  logic seg_push_ready;
+  segment_t seg_push;
+  logic seg_valid;
+  logic seg_ready;
+  segment_t seg;
+
+  // Command FIFO inputs
+  logic qload_push_valid;
+  logic qload_push_ready;
+  qload_cmd_t qload_push;
+  logic mac_push_valid;
+  logic mac_push_ready;
+  mac_cmd_t mac_push;
+  logic smax_push_valid;
+  logic smax_push_ready;
+  smax_cmd_t smax_push;
+  logic norm_push_valid;
+  logic norm_push_ready;
+  norm_cmd_t norm_push;
+  logic kvapp_push_valid;
+  logic kvapp_push_ready;
+  kvapp_cmd_t kvapp_push;
+
+  // Write-after-read state
+  logic [15:0] seq_r[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] known_r;
+  logic [QUEUE_DEPTH-1:0] older_r[QUEUE_DEPTH];
+
+  bmb_sched_plan u_plan (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_desc_valid (i_desc_valid),
+      .o_desc_ready (o_desc_ready),
+      .i_desc       (i_desc),
+      .o_start_valid(start_valid),
+      .o_start_qid  (start_qid),
+      .o_start_seq  (start_seq),
+      .o_job_valid  (o_job_valid),
+      .i_job_ready  (i_job_ready),
+      .o_job        (o_job),
+      .o_rec_valid  (rec_push_valid),
+      .i_rec_ready  (rec_push_ready),
+      .o_rec        (rec_push)
+  );
+
+  bmb_sched_fifo #(
+      .WIDTH($bits(rec_t)),
+      .DEPTH(REC_DEPTH)
+  ) u_rec_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(rec_push_valid),
+      .o_push_ready(rec_push_ready),
+      .i_push_data (rec_push),
+      .o_pop_valid (rec_valid),
+      .i_pop_ready (rec_ready),
+      .o_pop_data  (rec)
+  );
+
+  bmb_sched_seq u_seq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rec_valid      (rec_valid),
+      .o_rec_ready      (rec_ready),
+      .i_rec            (rec),
+      .i_xlat_valid     (i_xlat_valid),
+      .o_xlat_ready     (o_xlat_ready),
+      .i_xlat           (i_xlat),
+      .o_lookup_page    (lookup_page),
+      .i_pend_hit       (pend_hit),
+      .i_pend_hit_index (pend_hit_index),
+      .i_pend_free_any  (pend_free_any),
+      .i_pend_free_index(pend_free_index),
+      .i_pend_near_full (pend_near_full),
+      .o_pend_add_valid (pend_add_valid),
+      .o_pend_add_index (pend_add_index),
+      .o_pend_add_page  (pend_add_page),
+      .o_pend_add_count (pend_add_count),
+      .o_alloc_valid    (o_alloc_valid),
+      .i_alloc_ready    (i_alloc_ready),
+      .o_alloc_users    (o_alloc_users),
+      .o_alloc_bursts   (o_alloc_bursts),
+      .i_alloc_slot     (i_alloc_slot),
+      .o_seg_valid      (seg_push_valid),
+      .i_seg_ready      (seg_push_ready),
+      .o_seg            (seg_push),
+      .o_qload_valid    (qload_push_valid),
+      .i_qload_ready    (qload_push_ready),
+      .o_qload          (qload_push),
+      .o_mac_valid      (mac_push_valid),
+      .i_mac_ready      (mac_push_ready),
+      .o_mac            (mac_push),
+      .o_smax_valid     (smax_push_valid),
+      .i_smax_ready     (smax_push_ready),
+      .o_smax           (smax_push),
+      .o_norm_valid     (norm_push_valid),
+      .i_norm_ready     (norm_push_ready),
+      .o_norm           (norm_push),
+      .o_kvapp_valid    (kvapp_push_valid),
+      .i_kvapp_ready    (kvapp_push_ready),
+      .o_kvapp          (kvapp_push),
+      .o_status_valid   (o_status_valid),
+      .o_status_qid     (o_status_qid),
+      .o_status         (o_status)
+  );
+
+  bmb_sched_pend u_pend (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lookup_page  (lookup_page),
+      .o_hit          (pend_hit),
+      .o_hit_index    (pend_hit_index),
+      .o_free_any     (pend_free_any),
+      .o_free_index   (pend_free_index),
+      .o_near_full    (pend_near_full),
+      .i_add_valid    (pend_add_valid),
+      .i_add_index    (pend_add_index),
+      .i_add_page     (pend_add_page),
+      .i_add_count    (pend_add_count),
+      .i_wr_resp_valid(i_wr_resp_valid),
+      .i_wr_resp      (i_wr_resp)
+  );
+
+  bmb_sched_fifo #(
+      .WIDTH($bits(segment_t)),
+      .DEPTH(SEG_DEPTH)
+  ) u_seg_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(seg_push_valid),
+      .o_push_ready(seg_push_ready),
+      .i_push_data (seg_push),
+      .o_pop_valid (seg_valid),
+      .i_pop_ready (seg_ready),
+      .o_pop_data  (seg)
+  );
+
+  bmb_sched_burst u_burst (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_seg_valid   (seg_valid),
+      .o_seg_ready   (seg_ready),
+      .i_seg         (seg),
+      .o_rd_req_valid(o_rd_req_valid),
+      .i_rd_req_ready(i_rd_req_ready),
+      .o_rd_req      (o_rd_req)
+  );
+
+  // Consumer command FIFOs
+  bmb_sched_fifo #(
+      .WIDTH($bits(qload_cmd_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_qload_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(qload_push_valid),
+      .o_push_ready(qload_push_ready),
+      .i_push_data (qload_push),
+      .o_pop_valid (o_qload_cmd_valid),
+      .i_pop_ready (i_qload_cmd_ready),
+      .o_pop_data  (o_qload_cmd)
+  );
+
+  bmb_sched_fifo #(
+      .WIDTH($bits(mac_cmd_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_mac_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(mac_push_valid),
+      .o_push_ready(mac_push_ready),
+      .i_push_data (mac_push),
+      .o_pop_valid (o_mac_cmd_valid),
+      .i_pop_ready (i_mac_cmd_ready),
+      .o_pop_data  (o_mac_cmd)
+  );
+
+  bmb_sched_fifo #(
+      .WIDTH($bits(smax_cmd_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_smax_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(smax_push_valid),
+      .o_push_ready(smax_push_ready),
+      .i_push_data (smax_push),
+      .o_pop_valid (o_smax_cmd_valid),
+      .i_pop_ready (i_smax_cmd_ready),
+      .o_pop_data  (o_smax_cmd)
+  );
+
+  bmb_sched_fifo #(
+      .WIDTH($bits(norm_cmd_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_norm_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(norm_push_valid),
+      .o_push_ready(norm_push_ready),
+      .i_push_data (norm_push),
+      .o_pop_valid (o_norm_cmd_valid),
+      .i_pop_ready (i_norm_cmd_ready),
+      .o_pop_data  (o_norm_cmd)
+  );
+
+  bmb_sched_fifo #(
+      .WIDTH($bits(kvapp_cmd_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_kvapp_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(kvapp_push_valid),
+      .o_push_ready(kvapp_push_ready),
+      .i_push_data (kvapp_push),
+      .o_pop_valid (o_kvapp_cmd_valid),
+      .i_pop_ready (i_kvapp_cmd_ready),
+      .o_pop_data  (o_kvapp_cmd)
+  );
+
+  // Older same-sequence entries. Entries are handed over in queue order, so every
+  // known entry at a descriptor's arrival is older than it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      known_r <= '0;
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        older_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (i_retire_valid && i_retire_qid == qid_t'(q)) begin
+          known_r[q] <= 1'b0;
+          older_r[q] <= '0;
+        end
+        if (i_retire_valid) begin
+          older_r[q][i_retire_qid] <= 1'b0;
+        end
+        if (start_valid && start_qid == qid_t'(q)) begin
+          known_r[q] <= 1'b1;
+          for (int e = 0; e < QUEUE_DEPTH; e++) begin
+            older_r[q][e] <= known_r[e] && e != q && seq_r[e] == start_seq &&
+                !(i_retire_valid && i_retire_qid == qid_t'(e));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_valid) begin
+      seq_r[start_qid] <= start_seq;
+    end
+  end
+
+  // Page reads of older descriptors leave ahead of the chunk rows that an append writes
+  // from, so they are all in rdma's busy flags by the time kvapp holds the data.
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      o_war_clear[q] = !(|(older_r[q] & i_rd_busy & i_queue_valid));
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  function automatic logic older_in_queue(input qid_t entry, input qid_t than, input qid_t head);
+    return 4'(entry - head) < 4'(than - head);
+  endfunction
+
+  for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_war_check
+    for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry
+      a_older_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          older_r[q][e] && i_queue_valid[q] && i_queue_valid[e] |->
+          older_in_queue(
+          qid_t'(e), qid_t'(q), i_queue_head
+      ))
+      else $error("bmb_sched: entry %0d marked older than %0d out of queue order", e, q);
+    end
+  end
+
+  a_start_new_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_valid |-> !known_r[start_qid] || (i_retire_valid && i_retire_qid == start_qid))
+  else $error("bmb_sched: descriptor for entry %0d that has not retired", start_qid);
+
+  a_start_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_valid |-> i_queue_valid[start_qid])
+  else $error("bmb_sched: descriptor for an entry the queue does not hold");
+
+  a_retire_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> known_r[i_retire_qid])
+  else $error("bmb_sched: retire of entry %0d that never arrived", i_retire_qid);
+
+  a_retire_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_valid |-> !i_rd_busy[i_retire_qid])
+  else $error("bmb_sched: entry %0d retired with reads outstanding", i_retire_qid);
+
+  a_qload_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_qload_cmd_valid && !i_qload_cmd_ready |=> o_qload_cmd_valid && $stable(
+      o_qload_cmd
+  ))
+  else $error("bmb_sched: qload command changed while waiting");
+
+  a_mac_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mac_cmd_valid && !i_mac_cmd_ready |=> o_mac_cmd_valid && $stable(
+      o_mac_cmd
+  ))
+  else $error("bmb_sched: mac command changed while waiting");
+
+  a_smax_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_smax_cmd_valid && !i_smax_cmd_ready |=> o_smax_cmd_valid && $stable(
+      o_smax_cmd
+  ))
+  else $error("bmb_sched: smax command changed while waiting");
+
+  a_norm_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_norm_cmd_valid && !i_norm_cmd_ready |=> o_norm_cmd_valid && $stable(
+      o_norm_cmd
+  ))
+  else $error("bmb_sched: norm command changed while waiting");
+
+  a_kvapp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kvapp_cmd_valid && !i_kvapp_cmd_ready |=> o_kvapp_cmd_valid && $stable(
+      o_kvapp_cmd
+  ))
+  else $error("bmb_sched: kvapp command changed while waiting");
+`endif
+
+endmodule

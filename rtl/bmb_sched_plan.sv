@@ -1,0 +1,374 @@
+// Descriptor planner: checks each descriptor and cuts it into scheduler records.
+// We hold the descriptor at the cmdq port until its end record is written, so its
+// fields are read in place. A descriptor record is followed by the append chunks, then
+// by one record per tile with its page range, then by an end record. Walk jobs go
+// to bmb_bwalk from here, so translations can be fetched while earlier records issue.
+module bmb_sched_plan
+  import bmb_pkg::*;
+  import bmb_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Descriptors
+    input  logic      i_desc_valid,
+    output logic      o_desc_ready,
+    input  desc_cmd_t i_desc,
+
+    // Queue entry takes a new sequence id
+    output logic        o_start_valid,
+    output qid_t        o_start_qid,
+    output logic [15:0] o_start_seq,
+
+    // Walk jobs
+    output logic      o_job_valid,
+    input  logic      i_job_ready,
+    output walk_job_t o_job,
+
+    // Records
+    output logic o_rec_valid,
+    input  logic i_rec_ready,
+    output rec_t o_rec
+);
+
+  localparam int POS_EXT_W = POS_W + 2;
+  localparam int ROW_COUNT_W = COUNT_W + ROW_W + 1;
+  localparam int TILE_TOKENS_W = 5;
+  localparam int CTX_POS_W = 15;
+
+  typedef enum logic [2:0] {
+    P_IDLE,
+    P_APPEND_JOB,
+    P_CHUNK,
+    P_TILE_SIZE,
+    P_TILE_RANGE,
+    P_TILE_PUSH,
+    P_END
+  } state_e;
+
+  desc_t desc;
+  logic d128;
+  logic causal;
+  logic [GROUP_W-1:0] group;
+
+  state_e state_r;
+  state_e state_nxt;
+
+  logic job_valid_r;
+  logic job_load;
+  logic [LPAGE_W-1:0] job_first_r;
+  logic [LPAGE_W-1:0] job_last_r;
+
+  logic malformed;
+  logic [COUNT_W-1:0] app_pos;
+  logic [LPAGE_W-1:0] ctx_last_page_r;
+  logic [CTX_POS_W-1:0] ctx_last_pos_r;
+
+  logic [COUNT_W-1:0] chunk_pos_r;
+  logic [COUNT_W-1:0] chunk_left_r;
+  addr_t chunk_src_r;
+  logic chunk_first_r;
+  logic [3:0] chunk_tokens;
+  logic [3:0] chunk_limit;
+  logic [4:0] page_room;
+  logic [3:0] page0_tokens;
+
+  logic [COUNT_W-1:0] tokens_left_r;
+  logic [POS_EXT_W-1:0] first_pos_r;
+  logic [ROW_COUNT_W-1:0] first_row_r;
+  logic [TILE_TOKENS_W-1:0] tile_tokens;
+  logic [TILE_TOKENS_W-1:0] tile_tokens_r;
+  logic [GROUP_W-1:0] tile_rows_r;
+  logic [POS_EXT_W-1:0] last_pos;
+  logic signed [POS_EXT_W-1:0] low_pos;
+  logic [POS_EXT_W-1:0] low_pos_r;
+  logic [CTX_POS_W-1:0] high_pos_r;
+  logic no_pages;
+
+  logic [ROW_COUNT_W+8-1:0] row_offset;
+  rec_desc_t desc_rec;
+  rec_chunk_t chunk_rec;
+  rec_tile_t tile_rec;
+
+  logic rec_push;
+
+  assign desc   = i_desc.desc;
+  assign d128   = desc.flags[DESC_FLAG_D128];
+  assign causal = desc.flags[DESC_FLAG_CAUSAL];
+  assign group  = desc.group[GROUP_W-1:0];
+
+  // Query tokens per tile, floor(16 / G)
+  function automatic logic [TILE_TOKENS_W-1:0] tokens_per_tile(input logic [GROUP_W-1:0] g);
+    case (g)
+      5'd1: return 5'd16;
+      5'd2: return 5'd8;
+      5'd3: return 5'd5;
+      5'd4: return 5'd4;
+      5'd5: return 5'd3;
+      5'd6: return 5'd2;
+      5'd7: return 5'd2;
+      5'd8: return 5'd2;
+      default: return 5'd1;
+    endcase
+  endfunction
+
+  // Descriptor checks
+  always_comb begin
+    malformed = 1'b0;
+    if (desc.flags[7:2] != '0) malformed = 1'b1;
+    if (desc.group == '0 || desc.group > 8'd16) malformed = 1'b1;
+    if (desc.ctx_len == '0 || desc.ctx_len > pos_t'(MAX_CONTEXT)) malformed = 1'b1;
+    if (pos_t'(desc.app_count) > desc.ctx_len) malformed = 1'b1;
+    if (desc.q_ptr[4:0] != '0 || desc.out_ptr[4:0] != '0 || desc.lse_ptr[4:0] != '0) begin
+      malformed = 1'b1;
+    end
+    if (desc.bt_ptr[4:0] != '0 || desc.app_ptr[4:0] != '0) malformed = 1'b1;
+    if (desc.kv_base[11:0] != '0 || desc.scale_base[5:0] != '0) malformed = 1'b1;
+  end
+
+  assign app_pos = COUNT_W'(desc.ctx_len) - desc.app_count;
+
+  // Append chunk
+  assign chunk_limit = d128 ? 4'(CHUNK_TOKENS_D128) : 4'(CHUNK_TOKENS_D64);
+  assign chunk_tokens = (chunk_left_r < COUNT_W'(chunk_limit)) ? chunk_left_r[3:0] : chunk_limit;
+  assign page_room = 5'd16 - 5'(chunk_pos_r[3:0]);
+  assign page0_tokens = (5'(chunk_tokens) < page_room) ? chunk_tokens : page_room[3:0];
+
+  always_comb begin
+    chunk_rec = '0;
+    chunk_rec.pos = pos_t'(chunk_pos_r);
+    chunk_rec.tokens_m1 = 3'(chunk_tokens - 4'd1);
+    chunk_rec.page0_tokens = page0_tokens;
+    chunk_rec.two_pages = chunk_tokens != page0_tokens;
+    chunk_rec.new_page = chunk_first_r || chunk_pos_r[3:0] == '0;
+    chunk_rec.src_addr = chunk_src_r;
+  end
+
+  // Tile size and page range
+  assign tile_tokens = (tokens_left_r < COUNT_W'(tokens_per_tile(
+      group
+  ))) ? tokens_left_r[TILE_TOKENS_W-1:0] : tokens_per_tile(
+      group
+  );
+  assign last_pos = first_pos_r + POS_EXT_W'(tile_tokens_r) - POS_EXT_W'(1);
+  assign low_pos = $signed(first_pos_r + POS_EXT_W'(1) - POS_EXT_W'(desc.window));
+  assign no_pages = low_pos_r > POS_EXT_W'(high_pos_r);
+
+  assign row_offset = d128 ? {first_row_r, 8'd0} : {1'b0, first_row_r, 7'd0};
+
+  always_comb begin
+    tile_rec = '0;
+    tile_rec.q_addr = desc.q_ptr + addr_t'(row_offset);
+    tile_rec.out_addr = desc.out_ptr + addr_t'(row_offset);
+    tile_rec.lse_addr = desc.lse_ptr + addr_t'({first_row_r, 2'd0});
+    tile_rec.rows_m1 = row_t'(tile_rows_r - GROUP_W'(1));
+    tile_rec.row_pos = first_pos_r[POS_W-1:0];
+    tile_rec.first_page = low_pos_r[CTX_POS_W-1:4];
+    tile_rec.last_page = high_pos_r[CTX_POS_W-1:4];
+    tile_rec.no_pages = no_pages;
+  end
+
+  always_comb begin
+    desc_rec = '0;
+    desc_rec.qid = i_desc.qid;
+    desc_rec.malformed = malformed;
+    desc_rec.d128 = d128;
+    desc_rec.causal = causal;
+    desc_rec.group = group;
+    desc_rec.ctx_len = desc.ctx_len;
+    desc_rec.window = desc.window;
+    desc_rec.kv_base = desc.kv_base;
+    desc_rec.scale_base = desc.scale_base;
+  end
+
+  // Walk job register. bmb_bwalk takes a job only after looking up its last line, and
+  // it emits translations before that, so records must not wait for the job handshake.
+  // A long job would otherwise fill the translation FIFO with no record to consume it.
+  assign o_job_valid = job_valid_r;
+
+  always_comb begin
+    o_job = '0;
+    o_job.qid = i_desc.qid;
+    o_job.first_page = page_t'(job_first_r);
+    o_job.last_page = page_t'(job_last_r);
+    o_job.bt_ptr = desc.bt_ptr;
+    o_job.pool_pages = desc.pool_pages;
+  end
+
+  // Records
+  always_comb begin
+    o_rec_valid = 1'b0;
+    o_rec = '0;
+    job_load = 1'b0;
+    o_desc_ready = 1'b0;
+    state_nxt = state_r;
+
+    case (state_r)
+      P_IDLE: begin
+        o_rec_valid = i_desc_valid;
+        o_rec.kind = REC_DESC;
+        o_rec.payload = REC_PAYLOAD_W'(desc_rec);
+        if (i_desc_valid && i_rec_ready) begin
+          if (malformed) state_nxt = P_END;
+          else if (desc.app_count != '0) state_nxt = P_APPEND_JOB;
+          else if (desc.q_count != '0) state_nxt = P_TILE_SIZE;
+          else state_nxt = P_END;
+        end
+      end
+
+      P_APPEND_JOB: begin
+        job_load = !job_valid_r;
+        if (!job_valid_r) state_nxt = P_CHUNK;
+      end
+
+      P_CHUNK: begin
+        o_rec_valid = 1'b1;
+        o_rec.kind = REC_CHUNK;
+        o_rec.payload = REC_PAYLOAD_W'(chunk_rec);
+        if (i_rec_ready && chunk_left_r == COUNT_W'(chunk_tokens)) begin
+          state_nxt = (desc.q_count != '0) ? P_TILE_SIZE : P_END;
+        end
+      end
+
+      P_TILE_SIZE: state_nxt = P_TILE_RANGE;
+
+      P_TILE_RANGE: state_nxt = P_TILE_PUSH;
+
+      P_TILE_PUSH: begin
+        o_rec_valid = no_pages || !job_valid_r;
+        o_rec.kind = REC_TILE;
+        o_rec.payload = REC_PAYLOAD_W'(tile_rec);
+        job_load = i_rec_ready && !no_pages && !job_valid_r;
+        if (i_rec_ready && o_rec_valid) begin
+          state_nxt = (tokens_left_r == COUNT_W'(tile_tokens_r)) ? P_END : P_TILE_SIZE;
+        end
+      end
+
+      // The job reads bt_ptr from the descriptor, so the descriptor stays until it is taken
+      P_END: begin
+        o_rec_valid  = !job_valid_r;
+        o_rec.kind   = REC_END;
+        o_desc_ready = i_rec_ready && !job_valid_r;
+        if (i_rec_ready && !job_valid_r) state_nxt = P_IDLE;
+      end
+
+      default: state_nxt = P_IDLE;
+    endcase
+  end
+
+  assign rec_push = o_rec_valid && i_rec_ready;
+
+  assign o_start_valid = state_r == P_IDLE && i_desc_valid && i_rec_ready;
+  assign o_start_qid = i_desc.qid;
+  assign o_start_seq = desc.seq_id;
+
+  // State
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= P_IDLE;
+      job_valid_r <= 1'b0;
+      job_first_r <= '0;
+      job_last_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (job_load) begin
+        job_valid_r <= 1'b1;
+        job_first_r <= (state_r == P_APPEND_JOB) ? LPAGE_W'(chunk_pos_r[COUNT_W-1:4]) :
+            low_pos_r[CTX_POS_W-1:4];
+        job_last_r <= (state_r == P_APPEND_JOB) ? ctx_last_page_r : high_pos_r[CTX_POS_W-1:4];
+      end else if (o_job_valid && i_job_ready) begin
+        job_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Working registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_last_page_r <= '0;
+      ctx_last_pos_r <= '0;
+      chunk_pos_r <= '0;
+      chunk_left_r <= '0;
+      chunk_src_r <= '0;
+      chunk_first_r <= 1'b0;
+      tokens_left_r <= '0;
+      first_pos_r <= '0;
+      first_row_r <= '0;
+      tile_tokens_r <= '0;
+      tile_rows_r <= '0;
+      low_pos_r <= '0;
+      high_pos_r <= '0;
+    end else begin
+      // New descriptor
+      if (state_r == P_IDLE && i_desc_valid && i_rec_ready) begin
+        ctx_last_pos_r <= CTX_POS_W'(desc.ctx_len - pos_t'(1));
+        ctx_last_page_r <= LPAGE_W'((desc.ctx_len - pos_t'(1)) >> 4);
+        chunk_pos_r <= app_pos;
+        chunk_left_r <= desc.app_count;
+        chunk_src_r <= desc.app_ptr;
+        chunk_first_r <= 1'b1;
+        tokens_left_r <= desc.q_count;
+        first_pos_r <= POS_EXT_W'(desc.q_pos);
+        first_row_r <= '0;
+      end
+
+      // Next chunk, 2 KB of source rows further on
+      if (state_r == P_CHUNK && rec_push) begin
+        chunk_pos_r   <= chunk_pos_r + COUNT_W'(chunk_tokens);
+        chunk_left_r  <= chunk_left_r - COUNT_W'(chunk_tokens);
+        chunk_src_r   <= chunk_src_r + addr_t'(2048);
+        chunk_first_r <= 1'b0;
+      end
+
+      if (state_r == P_TILE_SIZE) begin
+        tile_tokens_r <= tile_tokens;
+        tile_rows_r   <= group * tile_tokens;
+      end
+
+      // Window start clamps at 0, causal end clamps at the query
+      if (state_r == P_TILE_RANGE) begin
+        low_pos_r <= (desc.window == '0 || low_pos < 0) ? '0 : $unsigned(low_pos);
+        high_pos_r <= (causal && last_pos < POS_EXT_W'(ctx_last_pos_r)) ?
+            CTX_POS_W'(last_pos) : ctx_last_pos_r;
+      end
+
+      if (state_r == P_TILE_PUSH && rec_push) begin
+        tokens_left_r <= tokens_left_r - COUNT_W'(tile_tokens_r);
+        first_pos_r   <= first_pos_r + POS_EXT_W'(tile_tokens_r);
+        first_row_r   <= first_row_r + ROW_COUNT_W'(tile_rows_r);
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_desc_valid && !o_desc_ready |=> $stable(
+      i_desc
+  ))
+  else $error("bmb_sched_plan: descriptor changed while held");
+
+  a_desc_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != P_IDLE |-> i_desc_valid)
+  else $error("bmb_sched_plan: descriptor dropped before its end record");
+
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid && !i_job_ready |=> o_job_valid && $stable(
+      o_job
+  ))
+  else $error("bmb_sched_plan: walk job changed while waiting");
+
+  a_tile_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_TILE_RANGE |-> tile_rows_r != '0 && tile_rows_r <= GROUP_W'(MAX_ROWS))
+  else $error("bmb_sched_plan: tile of %0d rows", tile_rows_r);
+
+  a_chunk_pages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_CHUNK |-> chunk_tokens != '0 && chunk_tokens <= chunk_limit)
+  else $error("bmb_sched_plan: empty or oversized chunk");
+`endif
+
+endmodule

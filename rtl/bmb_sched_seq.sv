@@ -1,0 +1,577 @@
+// Item sequencer: turns planner records into slot items in program order.
+// Each step waits for everything it needs at once (a free slot, its translation, a
+// clear pending-append entry, room in the segment FIFO and in every command FIFO it
+// writes) and then does all of it in one cycle, so a blocked item never lets a later
+// one pass. Page items run K(0), K(1), V(0), K(2), ... in the array's consumption
+// order, and the bursts of a step leave through the segment FIFO while later steps go on.
+module bmb_sched_seq
+  import bmb_pkg::*;
+  import bmb_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Records
+    input  logic i_rec_valid,
+    output logic o_rec_ready,
+    input  rec_t i_rec,
+
+    // Translations
+    input  logic       i_xlat_valid,
+    output logic       o_xlat_ready,
+    input  walk_xlat_t i_xlat,
+
+    // Pending-append table
+    output page_t                    o_lookup_page,
+    input  logic                     i_pend_hit,
+    input  logic  [PEND_INDEX_W-1:0] i_pend_hit_index,
+    input  logic                     i_pend_free_any,
+    input  logic  [PEND_INDEX_W-1:0] i_pend_free_index,
+    input  logic  [PEND_ENTRIES-1:0] i_pend_near_full,
+    output logic                     o_pend_add_valid,
+    output logic  [PEND_INDEX_W-1:0] o_pend_add_index,
+    output page_t                    o_pend_add_page,
+    output logic  [  PEND_ADD_W-1:0] o_pend_add_count,
+
+    // Slot allocation
+    output logic                      o_alloc_valid,
+    input  logic                      i_alloc_ready,
+    output logic  [ SLOT_USERS_W-1:0] o_alloc_users,
+    output logic  [SLOT_BURSTS_W-1:0] o_alloc_bursts,
+    input  slot_t                     i_alloc_slot,
+
+    // Read segments
+    output logic     o_seg_valid,
+    input  logic     i_seg_ready,
+    output segment_t o_seg,
+
+    // Consumer command FIFOs
+    output logic       o_qload_valid,
+    input  logic       i_qload_ready,
+    output qload_cmd_t o_qload,
+    output logic       o_mac_valid,
+    input  logic       i_mac_ready,
+    output mac_cmd_t   o_mac,
+    output logic       o_smax_valid,
+    input  logic       i_smax_ready,
+    output smax_cmd_t  o_smax,
+    output logic       o_norm_valid,
+    input  logic       i_norm_ready,
+    output norm_cmd_t  o_norm,
+    output logic       o_kvapp_valid,
+    input  logic       i_kvapp_ready,
+    output kvapp_cmd_t o_kvapp,
+
+    // Status
+    output logic    o_status_valid,
+    output qid_t    o_status_qid,
+    output status_e o_status
+);
+
+  localparam int PAGE_BEATS = 64;
+
+  typedef enum logic [2:0] {
+    S_FIRST,
+    S_CHUNK_PAGE1,
+    S_CHUNK_ISSUE,
+    S_Q_SECOND,
+    S_FETCH,
+    S_LATE
+  } state_e;
+
+  typedef struct packed {
+    slot_t slot;
+    logic [BEAT_ADDR_W-1:0] base;
+    logic bank;
+    logic first;
+    logic last;
+  } page_ctx_t;
+
+  state_e state_r;
+  state_e state_nxt;
+
+  rec_desc_t rec_desc;
+  rec_chunk_t rec_chunk;
+  rec_tile_t rec_tile;
+  rec_desc_t desc_r;
+  logic range_reported_r;
+
+  // Staged translation
+  logic xlat_valid_r;
+  page_t xlat_page_r;
+  logic xlat_range_r;
+  logic xlat_take;
+
+  // Append chunk
+  page_t phys0_r;
+  page_t phys1_r;
+  logic [PEND_INDEX_W-1:0] tag0_r;
+  logic [PEND_INDEX_W-1:0] tag1_r;
+  logic [PEND_INDEX_W-1:0] enter_tag;
+  logic [3:0] chunk_tokens;
+
+  // Tile and pages
+  slot_t q_slot0_r;
+  logic tile_qbuf_r;
+  logic tile_half_r;
+  logic tile_full_r;
+  logic tile_bit_r;
+  logic half_bit_r;
+  logic page_bit_r;
+  logic tile_full;
+  smax_cmd_t empty_smax;
+  logic [LPAGE_W-1:0] lpage_r;
+  logic fetch_first;
+  logic fetch_last;
+  logic fetched_last_r;
+  logic late_final_r;
+  page_ctx_t cur_r;
+  page_ctx_t prev_r;
+  page_ctx_t late;
+  page_ctx_t fetch_ctx;
+  logic [BEAT_ADDR_W-1:0] page_base;
+  logic [SCALE_LINE_W-1:0] scale_line;
+
+  // Step control
+  logic need_xlat;
+  logic need_alloc;
+  logic need_seg;
+  logic want_qload;
+  logic want_mac;
+  logic want_smax;
+  logic want_norm;
+  logic want_kvapp;
+  logic hold;
+  logic step_ready;
+  logic fire;
+  logic last_step;
+
+  assign rec_desc = rec_desc_t'(i_rec.payload[REC_DESC_W-1:0]);
+  assign rec_chunk = rec_chunk_t'(i_rec.payload[REC_CHUNK_W-1:0]);
+  assign rec_tile = rec_tile_t'(i_rec.payload[REC_TILE_W-1:0]);
+
+  // Translation stage, out-of-range pages read page 0 instead
+  assign o_xlat_ready = !xlat_valid_r || xlat_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xlat_valid_r <= 1'b0;
+      xlat_page_r  <= '0;
+      xlat_range_r <= 1'b0;
+    end else if (o_xlat_ready) begin
+      xlat_valid_r <= i_xlat_valid;
+      if (i_xlat_valid) begin
+        xlat_page_r  <= i_xlat.out_of_range ? '0 : i_xlat.page;
+        xlat_range_r <= i_xlat.out_of_range;
+      end
+    end
+  end
+
+  assign o_lookup_page = xlat_page_r;
+
+  // Item fields
+  assign chunk_tokens = 4'(rec_chunk.tokens_m1) + 4'd1;
+  assign enter_tag = i_pend_hit ? i_pend_hit_index : i_pend_free_index;
+  // A D128 tile of more than 8 rows takes two Q slots and the whole accumulator
+  assign tile_full = desc_r.d128 && rec_tile.rows_m1[3];
+  assign fetch_first = lpage_r == rec_tile.first_page;
+  assign fetch_last = lpage_r == rec_tile.last_page;
+  assign page_base = desc_r.kv_base[AXI_ADDR_W-1:5] +
+      (desc_r.d128 ? BEAT_ADDR_W'({xlat_page_r, 7'd0}) : BEAT_ADDR_W'({xlat_page_r, 6'd0}));
+  assign scale_line = desc_r.scale_base[AXI_ADDR_W-1:6] + SCALE_LINE_W'(xlat_page_r);
+  assign late = late_final_r ? cur_r : prev_r;
+
+  always_comb begin
+    fetch_ctx.slot  = i_alloc_slot;
+    fetch_ctx.base  = page_base;
+    fetch_ctx.bank  = page_bit_r;
+    fetch_ctx.first = fetch_first;
+    fetch_ctx.last  = fetch_last;
+  end
+
+  // A tile without pages still sends smax one command, which hands back the Q buffer
+  always_comb begin
+    empty_smax = '0;
+    empty_smax.bank = page_bit_r;
+    empty_smax.qbuf = tile_bit_r;
+    empty_smax.rows_m1 = rec_tile.rows_m1;
+    empty_smax.group = desc_r.group;
+    empty_smax.row_pos = rec_tile.row_pos;
+    empty_smax.ctx_len = desc_r.ctx_len;
+    empty_smax.window = desc_r.window;
+    empty_smax.causal = desc_r.causal;
+    empty_smax.tile_first = 1'b1;
+    empty_smax.tile_last = 1'b1;
+    empty_smax.no_pages = 1'b1;
+  end
+
+  // Step decode
+  always_comb begin
+    need_xlat = 1'b0;
+    need_alloc = 1'b0;
+    need_seg = 1'b0;
+    want_qload = 1'b0;
+    want_mac = 1'b0;
+    want_smax = 1'b0;
+    want_norm = 1'b0;
+    want_kvapp = 1'b0;
+    hold = 1'b0;
+    last_step = 1'b0;
+    state_nxt = state_r;
+
+    o_alloc_users = SLOT_USERS_W'(1);
+    o_seg = '0;
+    o_seg.qid = desc_r.qid;
+    o_seg.slot = i_alloc_slot;
+    o_seg.beats_m1 = SEG_BEATS_W'(PAGE_BEATS - 1);
+
+    o_pend_add_index = enter_tag;
+    o_pend_add_page = xlat_page_r;
+    o_pend_add_count = {rec_chunk.page0_tokens, 2'd0};
+
+    o_qload = '0;
+    o_qload.slot0 = tile_full ? q_slot0_r : i_alloc_slot;
+    o_qload.slot1 = i_alloc_slot;
+    o_qload.rows_m1 = rec_tile.rows_m1;
+    o_qload.d128 = desc_r.d128;
+    o_qload.qbuf = tile_bit_r;
+
+    o_mac = '0;
+    o_mac.d128 = desc_r.d128;
+    o_mac.rows_m1 = rec_tile.rows_m1;
+    o_mac.qbuf = tile_qbuf_r;
+    o_mac.acc_half = tile_half_r;
+    o_mac.acc_full = tile_full_r;
+
+    o_smax = '0;
+    o_smax.k_slot = i_alloc_slot;
+    o_smax.bank = page_bit_r;
+    o_smax.qbuf = tile_qbuf_r;
+    o_smax.rows_m1 = rec_tile.rows_m1;
+    o_smax.group = desc_r.group;
+    o_smax.row_pos = rec_tile.row_pos;
+    o_smax.key_pos = pos_t'({lpage_r, 4'd0});
+    o_smax.ctx_len = desc_r.ctx_len;
+    o_smax.window = desc_r.window;
+    o_smax.causal = desc_r.causal;
+    o_smax.tile_first = fetch_first;
+    o_smax.tile_last = fetch_last;
+
+    o_norm = '0;
+    o_norm.qid = desc_r.qid;
+    o_norm.rows_m1 = rec_tile.rows_m1;
+    o_norm.d128 = desc_r.d128;
+    o_norm.out_addr = rec_tile.out_addr;
+    o_norm.lse_addr = rec_tile.lse_addr;
+    o_norm.acc_full = tile_full;
+    o_norm.acc_half = !tile_full && half_bit_r;
+    o_norm.no_pages = rec_tile.no_pages;
+
+    o_kvapp = '0;
+    o_kvapp.qid = desc_r.qid;
+    o_kvapp.slot = i_alloc_slot;
+    o_kvapp.tokens_m1 = rec_chunk.tokens_m1;
+    o_kvapp.pos = rec_chunk.pos;
+    o_kvapp.d128 = desc_r.d128;
+    o_kvapp.kv_base = desc_r.kv_base;
+    o_kvapp.scale_base = desc_r.scale_base;
+    o_kvapp.page0 = phys0_r;
+    o_kvapp.page1 = phys1_r;
+    o_kvapp.tag0 = WR_TAG_W'(tag0_r);
+    o_kvapp.tag1 = WR_TAG_W'(tag1_r);
+
+    case (state_r)
+      S_FIRST: begin
+        if (i_rec_valid) begin
+          case (i_rec.kind)
+            REC_DESC: begin
+              last_step = 1'b1;
+            end
+
+            // Append chunk, first page
+            REC_CHUNK: begin
+              if (rec_chunk.new_page) begin
+                need_xlat = 1'b1;
+                hold = !(i_pend_hit || i_pend_free_any) || i_pend_near_full[enter_tag];
+              end else begin
+                o_pend_add_index = tag1_r;
+                o_pend_add_page = phys1_r;
+                hold = i_pend_near_full[tag1_r];
+              end
+              state_nxt = rec_chunk.two_pages ? S_CHUNK_PAGE1 : S_CHUNK_ISSUE;
+            end
+
+            // Q rows, first slot
+            REC_TILE: begin
+              need_alloc = 1'b1;
+              need_seg = 1'b1;
+              o_seg.beat_addr = rec_tile.q_addr[AXI_ADDR_W-1:5];
+              if (!desc_r.d128) begin
+                o_seg.beats_m1 = {rec_tile.rows_m1, 2'b11};
+              end else if (!tile_full) begin
+                o_seg.beats_m1 = {rec_tile.rows_m1[2:0], 3'b111};
+              end
+              if (!tile_full) begin
+                want_qload = 1'b1;
+                want_norm = 1'b1;
+                want_smax = rec_tile.no_pages;
+                last_step = rec_tile.no_pages;
+                state_nxt = rec_tile.no_pages ? S_FIRST : S_FETCH;
+                o_smax = empty_smax;
+              end else begin
+                state_nxt = S_Q_SECOND;
+              end
+            end
+
+            REC_END: begin
+              want_norm = 1'b1;
+              want_kvapp = 1'b1;
+              last_step = 1'b1;
+              o_norm = '0;
+              o_norm.desc_end = 1'b1;
+              o_norm.qid = desc_r.qid;
+              o_kvapp = '0;
+              o_kvapp.desc_end = 1'b1;
+              o_kvapp.qid = desc_r.qid;
+            end
+
+            default: ;
+          endcase
+        end
+      end
+
+      // Append chunk, second page
+      S_CHUNK_PAGE1: begin
+        need_xlat = 1'b1;
+        hold = !(i_pend_hit || i_pend_free_any) || i_pend_near_full[enter_tag];
+        o_pend_add_count = {chunk_tokens - rec_chunk.page0_tokens, 2'd0};
+        state_nxt = S_CHUNK_ISSUE;
+      end
+
+      S_CHUNK_ISSUE: begin
+        need_alloc = 1'b1;
+        need_seg = 1'b1;
+        want_kvapp = 1'b1;
+        last_step = 1'b1;
+        o_seg.beat_addr = rec_chunk.src_addr[AXI_ADDR_W-1:5];
+        o_seg.beats_m1 = desc_r.d128 ? {rec_chunk.tokens_m1[1:0], 4'hf} :
+            {rec_chunk.tokens_m1, 3'b111};
+        state_nxt = S_FIRST;
+      end
+
+      // Q rows 8 to 15 at D128
+      S_Q_SECOND: begin
+        need_alloc = 1'b1;
+        need_seg = 1'b1;
+        want_qload = 1'b1;
+        want_norm = 1'b1;
+        want_smax = rec_tile.no_pages;
+        last_step = rec_tile.no_pages;
+        o_smax = empty_smax;
+        o_seg.beat_addr = rec_tile.q_addr[AXI_ADDR_W-1:5] + BEAT_ADDR_W'(PAGE_BEATS);
+        o_seg.beats_m1 = {rec_tile.rows_m1[2:0], 3'b111};
+        state_nxt = rec_tile.no_pages ? S_FIRST : S_FETCH;
+      end
+
+      // K half, or the whole page at D64, with its scale line
+      S_FETCH: begin
+        need_xlat = 1'b1;
+        need_alloc = 1'b1;
+        need_seg = 1'b1;
+        want_mac = 1'b1;
+        want_smax = 1'b1;
+        hold = i_pend_hit;
+        o_alloc_users = SLOT_USERS_W'(2);
+        o_seg.beat_addr = page_base;
+        o_seg.scale = 1'b1;
+        o_seg.scale_line = scale_line;
+        o_mac.qk = 1'b1;
+        o_mac.slot = i_alloc_slot;
+        o_mac.bank = page_bit_r;
+        o_mac.tile_first = fetch_first;
+        o_mac.tile_last = fetch_last;
+        o_mac.release_slot = desc_r.d128;
+        state_nxt = (fetch_first && !fetch_last) ? S_FETCH : S_LATE;
+      end
+
+      // PV of the page before, with its V half at D128
+      S_LATE: begin
+        want_mac = 1'b1;
+        need_alloc = desc_r.d128;
+        need_seg = desc_r.d128;
+        o_seg.beat_addr = late.base + BEAT_ADDR_W'(PAGE_BEATS);
+        o_mac.qk = 1'b0;
+        o_mac.slot = desc_r.d128 ? i_alloc_slot : late.slot;
+        o_mac.bank = late.bank;
+        o_mac.tile_first = late.first;
+        o_mac.tile_last = late.last;
+        o_mac.release_slot = 1'b1;
+        last_step = late_final_r;
+        if (late_final_r) state_nxt = S_FIRST;
+        else if (!fetched_last_r) state_nxt = S_FETCH;
+      end
+
+      default: state_nxt = S_FIRST;
+    endcase
+  end
+
+  // Everything the step needs only grows while it waits, so the alloc request is stable
+  assign step_ready = (state_r != S_FIRST || i_rec_valid) && !hold &&
+      (!need_xlat || xlat_valid_r) && (!need_seg || i_seg_ready) &&
+      (!want_qload || i_qload_ready) && (!want_mac || i_mac_ready) &&
+      (!want_smax || i_smax_ready) && (!want_norm || i_norm_ready) &&
+      (!want_kvapp || i_kvapp_ready);
+  assign o_alloc_valid = need_alloc && step_ready;
+  assign fire = step_ready && (!need_alloc || i_alloc_ready);
+  assign o_alloc_bursts = segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale);
+
+  assign xlat_take = fire && need_xlat;
+  assign o_rec_ready = fire && last_step;
+  assign o_seg_valid = fire && need_seg;
+  assign o_qload_valid = fire && want_qload;
+  assign o_mac_valid = fire && want_mac;
+  assign o_smax_valid = fire && want_smax;
+  assign o_norm_valid = fire && want_norm;
+  assign o_kvapp_valid = fire && want_kvapp;
+  assign o_pend_add_valid = fire &&
+      ((state_r == S_FIRST && i_rec.kind == REC_CHUNK) || state_r == S_CHUNK_PAGE1);
+
+  // Status
+  always_comb begin
+    o_status_valid = 1'b0;
+    o_status_qid = desc_r.qid;
+    o_status = ST_OK;
+    if (fire && state_r == S_FIRST && i_rec.kind == REC_DESC && rec_desc.malformed) begin
+      o_status_valid = 1'b1;
+      o_status_qid = rec_desc.qid;
+      o_status = ST_MALFORMED;
+    end else if (xlat_take && xlat_range_r && !range_reported_r) begin
+      o_status_valid = 1'b1;
+      o_status = ST_PAGE_RANGE;
+    end
+  end
+
+  // Control state and running counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_FIRST;
+      range_reported_r <= 1'b0;
+      tile_bit_r <= 1'b0;
+      half_bit_r <= 1'b0;
+      page_bit_r <= 1'b0;
+      fetched_last_r <= 1'b0;
+      late_final_r <= 1'b0;
+      lpage_r <= '0;
+    end else if (fire) begin
+      state_r <= state_nxt;
+
+      if (state_r == S_FIRST && i_rec.kind == REC_DESC) begin
+        range_reported_r <= 1'b0;
+      end else if (xlat_take && xlat_range_r) begin
+        range_reported_r <= 1'b1;
+      end
+
+      if (want_qload) begin
+        tile_bit_r <= !tile_bit_r;
+        if (!tile_full) half_bit_r <= !half_bit_r;
+        lpage_r <= rec_tile.first_page;
+      end
+
+      if (state_r == S_FETCH) begin
+        page_bit_r <= !page_bit_r;
+        lpage_r <= lpage_r + LPAGE_W'(1);
+        fetched_last_r <= fetch_last;
+        late_final_r <= fetch_first && fetch_last;
+      end
+
+      if (state_r == S_LATE) begin
+        late_final_r <= fetched_last_r;
+      end
+    end
+  end
+
+  // Item registers
+  always_ff @(posedge i_clk) begin
+    if (fire) begin
+      if (state_r == S_FIRST && i_rec.kind == REC_DESC) begin
+        desc_r <= rec_desc;
+      end
+
+      if (state_r == S_FIRST && i_rec.kind == REC_CHUNK) begin
+        phys0_r <= rec_chunk.new_page ? xlat_page_r : phys1_r;
+        phys1_r <= rec_chunk.new_page ? xlat_page_r : phys1_r;
+        tag0_r  <= o_pend_add_index;
+        tag1_r  <= o_pend_add_index;
+      end
+
+      if (state_r == S_CHUNK_PAGE1) begin
+        phys1_r <= xlat_page_r;
+        tag1_r  <= enter_tag;
+      end
+
+      if (state_r == S_FIRST && i_rec.kind == REC_TILE) begin
+        q_slot0_r <= i_alloc_slot;
+      end
+
+      if (want_qload) begin
+        tile_qbuf_r <= tile_bit_r;
+        tile_full_r <= tile_full;
+        tile_half_r <= !tile_full && half_bit_r;
+      end
+
+      if (state_r == S_FETCH) begin
+        prev_r <= cur_r;
+        cur_r  <= fetch_ctx;
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_alloc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid && !i_alloc_ready |=>
+      o_alloc_valid && $stable(
+      o_alloc_users
+  ) && $stable(
+      o_alloc_bursts
+  ))
+  else $error("bmb_sched_seq: slot request changed while waiting");
+
+  a_fetch_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fire && state_r == S_FETCH |-> !i_pend_hit)
+  else $error("bmb_sched_seq: page read with a pending append");
+
+  a_seg_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg_valid |-> i_seg_ready)
+  else $error("bmb_sched_seq: segment push without room");
+
+  a_xlat_in_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_FETCH |-> lpage_r <= rec_tile.last_page)
+  else $error("bmb_sched_seq: page %0d past the tile", lpage_r);
+
+  a_record_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {S_CHUNK_PAGE1, S_CHUNK_ISSUE} |-> i_rec_valid && i_rec.kind == REC_CHUNK)
+  else $error("bmb_sched_seq: chunk step without its record");
+
+  a_tile_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {S_Q_SECOND, S_FETCH, S_LATE} |-> i_rec_valid && i_rec.kind == REC_TILE)
+  else $error("bmb_sched_seq: tile step without its record");
+
+  a_malformed_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_FIRST && i_rec_valid && i_rec.kind != REC_DESC && desc_r.malformed |->
+      i_rec.kind == REC_END)
+  else $error("bmb_sched_seq: work issued for a malformed descriptor");
+
+  a_chunk_bursts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid |-> o_alloc_bursts != '0 && o_alloc_bursts <= SLOT_BURSTS_W'(6))
+  else $error("bmb_sched_seq: %0d bursts for one slot", o_alloc_bursts);
+`endif
+
+endmodule
