@@ -71,6 +71,11 @@ module bmb_sched
   localparam int SEG_DEPTH = 2;
   localparam int CMD_DEPTH = 4;
 
+  // The array and softmax queues must hold every page the slot pool can have in flight
+  // (eight one-slot pages at D = 64), or they rather than the pool limit the read-ahead.
+  localparam int MAC_CMD_DEPTH = 2 * NUM_SLOTS;
+  localparam int SMAX_CMD_DEPTH = NUM_SLOTS;
+
   // Planner to sequencer
   logic rec_push_valid;
   logic rec_push_ready;
@@ -262,7 +267,7 @@ module bmb_sched
 
   bmb_sched_fifo #(
       .WIDTH($bits(mac_cmd_t)),
-      .DEPTH(CMD_DEPTH)
+      .DEPTH(MAC_CMD_DEPTH)
   ) u_mac_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -276,7 +281,7 @@ module bmb_sched
 
   bmb_sched_fifo #(
       .WIDTH($bits(smax_cmd_t)),
-      .DEPTH(CMD_DEPTH)
+      .DEPTH(SMAX_CMD_DEPTH)
   ) u_smax_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
