@@ -1,0 +1,248 @@
+// AXI4 slave memory with random latency, reordering, backpressure and SLVERR injection
+
+class bmb_axi_burst;
+  logic [AXI_ID_W-1:0] id;
+  axi_addr_t addr;
+  int unsigned len;
+  int unsigned beat;
+  longint unsigned due;
+  data_t data[$];
+  strb_t strb[$];
+
+  function new(logic [AXI_ID_W-1:0] id, axi_addr_t addr, int unsigned len);
+    this.id = id;
+    this.addr = addr;
+    this.len = len;
+  endfunction
+
+  function axi_addr_t beat_addr(int unsigned n);
+    return addr + axi_addr_t'(n * BEAT_BYTES);
+  endfunction
+endclass
+
+class bmb_axi_mem;
+  virtual bmb_axi_if vif;
+  bmb_case tc;
+  data_t mem[beat_t];
+
+  // plusarg knobs
+  int unsigned lat_min = 150;
+  int unsigned lat_max = 300;
+  int unsigned r_gap_pct = 0;
+  int unsigned ar_stall_pct = 0;
+  int unsigned w_stall_pct = 0;
+  int unsigned b_delay_max = 0;
+
+  // SLVERR injection, off while limit <= base and beat number 0
+  axi_addr_t rd_err_base = '0;
+  axi_addr_t rd_err_limit = '0;
+  longint unsigned rd_err_beat = 0;
+  axi_addr_t wr_err_base = '0;
+  axi_addr_t wr_err_limit = '0;
+
+  bmb_axi_burst reads[$];
+  bmb_axi_burst r_current;
+  bmb_axi_burst writes[$];
+  bmb_axi_burst responses[$];
+  bmb_axi_burst b_current;
+  data_t w_data[$];
+  strb_t w_strb[$];
+  longint unsigned r_beats;
+  bit in_reset;
+
+  function new(virtual bmb_axi_if vif, bmb_case tc);
+    this.vif = vif;
+    this.tc = tc;
+    in_reset = 0;
+  endfunction
+
+  function void configure();
+    void'($value$plusargs("lat_min=%d", lat_min));
+    void'($value$plusargs("lat_max=%d", lat_max));
+    void'($value$plusargs("rbp=%d", r_gap_pct));
+    void'($value$plusargs("arbp=%d", ar_stall_pct));
+    void'($value$plusargs("wbp=%d", w_stall_pct));
+    void'($value$plusargs("bdelay=%d", b_delay_max));
+    void'($value$plusargs("rd_err_base=%h", rd_err_base));
+    void'($value$plusargs("rd_err_limit=%h", rd_err_limit));
+    void'($value$plusargs("rd_err_beat=%d", rd_err_beat));
+    void'($value$plusargs("wr_err_base=%h", wr_err_base));
+    void'($value$plusargs("wr_err_limit=%h", wr_err_limit));
+    if (lat_max < lat_min) lat_max = lat_min;
+  endfunction
+
+  function bit chance(int unsigned pct);
+    return pct != 0 && $urandom_range(99, 0) < pct;
+  endfunction
+
+  function data_t peek(axi_addr_t addr);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    return mem.exists(b) ? mem[b] : '0;
+  endfunction
+
+  function void poke(axi_addr_t addr, data_t data, strb_t strb);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    data_t value = peek(addr);
+    for (int i = 0; i < AXI_STRB_W; i++) if (strb[i]) value[8*i+:8] = data[8*i+:8];
+    mem[b] = value;
+  endfunction
+
+  function data_t noise();
+    data_t value;
+    for (int i = 0; i < AXI_DATA_W / 32; i++) value[32*i+:32] = $urandom;
+    return value;
+  endfunction
+
+  // Everything in flight is dropped and memory goes back to the case's initial image
+  function void restart();
+    reads.delete();
+    writes.delete();
+    responses.delete();
+    w_data.delete();
+    w_strb.delete();
+    r_current = null;
+    b_current = null;
+    r_beats = 0;
+    mem = tc.init_mem;
+  endfunction
+
+  function void tick(longint unsigned now);
+    if (!vif.rst_n) begin
+      if (!in_reset) restart();
+      in_reset = 1;
+      vif.arready <= 1'b0;
+      vif.awready <= 1'b0;
+      vif.wready <= 1'b0;
+      vif.rvalid <= 1'b0;
+      vif.bvalid <= 1'b0;
+      return;
+    end
+    in_reset = 0;
+
+    // handshakes of the cycle that just ended
+    if (vif.arvalid && vif.arready) begin
+      bmb_axi_burst burst = new(vif.arid, vif.araddr, int'(vif.arlen));
+      burst.due = now + $urandom_range(lat_max, lat_min);
+      reads.push_back(burst);
+    end
+    if (vif.rvalid && vif.rready) finish_r_beat();
+    if (vif.awvalid && vif.awready) begin
+      bmb_axi_burst burst = new(vif.awid, vif.awaddr, int'(vif.awlen));
+      writes.push_back(burst);
+    end
+    if (vif.wvalid && vif.wready) begin
+      w_data.push_back(vif.wdata);
+      w_strb.push_back(vif.wstrb);
+    end
+    collect_writes(now);
+    if (vif.bvalid && vif.bready) finish_b();
+
+    // next cycle
+    vif.arready <= !chance(ar_stall_pct);
+    vif.awready <= !chance(w_stall_pct);
+    vif.wready <= !chance(w_stall_pct);
+    if (!(vif.rvalid && !vif.rready)) drive_r(now);
+    if (!(vif.bvalid && !vif.bready)) drive_b(now);
+  endfunction
+
+  // Any ready burst may go next, one beat at a time, but bursts of one ID stay in order
+  function void drive_r(longint unsigned now);
+    bmb_axi_burst ready[$];
+    bit [2**AXI_ID_W-1:0] id_busy = '0;
+    axi_addr_t addr;
+    bit error;
+
+    r_current = null;
+    if (!chance(r_gap_pct)) begin
+      foreach (reads[i]) begin
+        if (!id_busy[reads[i].id] && reads[i].due <= now) ready.push_back(reads[i]);
+        id_busy[reads[i].id] = 1'b1;
+      end
+    end
+    if (ready.size() == 0) begin
+      vif.rvalid <= 1'b0;
+      vif.rid <= AXI_ID_W'($urandom);
+      vif.rdata <= noise();
+      vif.rlast <= 1'($urandom);
+      return;
+    end
+
+    r_current = ready[$urandom_range(ready.size() - 1, 0)];
+    addr = r_current.beat_addr(r_current.beat);
+    error = (addr >= rd_err_base && addr < rd_err_limit) || (rd_err_beat != 0 && r_beats + 1 == rd_err_beat);
+    vif.rvalid <= 1'b1;
+    vif.rid <= r_current.id;
+    vif.rdata <= peek(addr);
+    vif.rresp <= error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    vif.rlast <= r_current.beat == r_current.len;
+  endfunction
+
+  function void finish_r_beat();
+    if (r_current == null) return;
+    r_beats++;
+    r_current.beat++;
+    if (r_current.beat > r_current.len) begin
+      foreach (reads[i]) begin
+        if (reads[i] == r_current) begin
+          reads.delete(i);
+          break;
+        end
+      end
+    end
+    r_current = null;
+  endfunction
+
+  // W beats follow AW order; a burst is complete after awlen+1 beats
+  function void collect_writes(longint unsigned now);
+    while (writes.size() != 0 && w_data.size() != 0) begin
+      bmb_axi_burst burst = writes[0];
+      burst.data.push_back(w_data.pop_front());
+      burst.strb.push_back(w_strb.pop_front());
+      if (burst.data.size() == burst.len + 1) begin
+        void'(writes.pop_front());
+        burst.due = now + $urandom_range(b_delay_max, 0);
+        responses.push_back(burst);
+      end
+    end
+  endfunction
+
+  function void drive_b(longint unsigned now);
+    bit [2**AXI_ID_W-1:0] id_busy = '0;
+    bit error = 0;
+
+    b_current = null;
+    foreach (responses[i]) begin
+      if (!id_busy[responses[i].id] && responses[i].due <= now) begin
+        b_current = responses[i];
+        break;
+      end
+      id_busy[responses[i].id] = 1'b1;
+    end
+    if (b_current == null) begin
+      vif.bvalid <= 1'b0;
+      vif.bid <= AXI_ID_W'($urandom);
+      return;
+    end
+
+    for (int unsigned n = 0; n <= b_current.len; n++) begin
+      axi_addr_t addr = b_current.beat_addr(n);
+      if (addr >= wr_err_base && addr < wr_err_limit) error = 1;
+    end
+    vif.bvalid <= 1'b1;
+    vif.bid <= b_current.id;
+    vif.bresp <= error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  endfunction
+
+  // A write lands in memory when its B is taken
+  function void finish_b();
+    if (b_current == null) return;
+    for (int unsigned n = 0; n <= b_current.len; n++) poke(b_current.beat_addr(n), b_current.data[n], b_current.strb[n]);
+    foreach (responses[i]) begin
+      if (responses[i] == b_current) begin
+        responses.delete(i);
+        break;
+      end
+    end
+    b_current = null;
+  endfunction
+endclass

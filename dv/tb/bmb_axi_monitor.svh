@@ -1,0 +1,344 @@
+// Protocol, ordering and traffic checks on the AXI and reset behaviour of bmb_top
+class bmb_axi_monitor;
+  virtual bmb_axi_if vif;
+  virtual bmb_apb_if apb;
+  bmb_case tc;
+  bmb_scoreboard sb;
+
+  // Set by the host: CTRL.ENABLE written since reset, and the RING_TAIL it published
+  bit enable_written;
+  int unsigned published_tail;
+  // Set at the end of the run, when no new request may appear
+  bit expect_quiet;
+
+  // reads
+  bmb_axi_burst rd_open[$];
+  int unsigned rd_pending[beat_t];
+  int unsigned kv_seen[beat_t];
+  longint unsigned r_beats;
+
+  // writes, in AW order until their B
+  bmb_axi_burst wr_open[$];
+  int unsigned wr_pending[beat_t];
+  strb_t acked[beat_t];
+  data_t w_early_data[$];
+  strb_t w_early_strb[$];
+  bit w_early_last[$];
+  int unsigned next_cpl;
+
+  // attention window
+  bit window_open;
+  longint unsigned window_first;
+  longint unsigned window_last;
+  longint unsigned window_beats_before;
+  longint unsigned window_beats_through;
+
+  int unsigned reset_cycles;
+  int unsigned run_cycles;
+  bit trace;
+
+  function new(virtual bmb_axi_if vif, virtual bmb_apb_if apb, bmb_case tc, bmb_scoreboard sb);
+    this.vif = vif;
+    this.apb = apb;
+    this.tc = tc;
+    this.sb = sb;
+    trace = $test$plusargs("axi_trace");
+    restart();
+  endfunction
+
+  function void restart();
+    enable_written = 0;
+    published_tail = 0;
+    expect_quiet = 0;
+    rd_open.delete();
+    rd_pending.delete();
+    kv_seen.delete();
+    r_beats = 0;
+    wr_open.delete();
+    wr_pending.delete();
+    acked.delete();
+    w_early_data.delete();
+    w_early_strb.delete();
+    w_early_last.delete();
+    next_cpl = 0;
+    window_open = 0;
+    window_first = 0;
+    window_last = 0;
+    window_beats_before = 0;
+    window_beats_through = 0;
+    run_cycles = 0;
+    sb.restart();
+  endfunction
+
+  function void tick(longint unsigned now);
+    if (!vif.rst_n) begin
+      // The first cycle of reset still shows the state from before the reset edge
+      if (reset_cycles != 0) check_reset_quiet();
+      if (reset_cycles == 0) restart();
+      reset_cycles++;
+      return;
+    end
+    reset_cycles = 0;
+    run_cycles++;
+
+    if ((vif.arvalid || vif.awvalid || vif.wvalid) && !enable_written)
+      bmb_report::fail("AXI request while CTRL.ENABLE has not been written since reset");
+    if ((vif.arvalid || vif.awvalid || vif.wvalid) && expect_quiet)
+      bmb_report::fail("AXI request after the engine reported IDLE with an empty ring");
+    if (run_cycles > 1 && !(vif.rready && vif.bready))
+      bmb_report::fail($sformatf("RREADY=%0b BREADY=%0b out of reset", vif.rready, vif.bready));
+
+    if (trace) show(now);
+    if (vif.arvalid && vif.arready) take_ar(now);
+    if (vif.rvalid && vif.rready) take_r(now);
+    if (vif.awvalid && vif.awready) take_aw();
+    if (vif.wvalid && vif.wready) take_w();
+    if (vif.bvalid && vif.bready) take_b();
+  endfunction
+
+  // One line per handshake, for debugging a failure
+  function void show(longint unsigned now);
+    if (vif.arvalid && vif.arready) $display("axi %0d AR id %0d addr %010h len %0d", now, vif.arid, vif.araddr, vif.arlen);
+    if (vif.rvalid && vif.rready) $display("axi %0d R id %0d resp %0d last %0b data %064h", now, vif.rid, vif.rresp, vif.rlast, vif.rdata);
+    if (vif.awvalid && vif.awready) $display("axi %0d AW id %0d addr %010h len %0d", now, vif.awid, vif.awaddr, vif.awlen);
+    if (vif.wvalid && vif.wready) $display("axi %0d W strb %08h last %0b data %064h", now, vif.wstrb, vif.wlast, vif.wdata);
+    if (vif.bvalid && vif.bready) $display("axi %0d B id %0d resp %0d", now, vif.bid, vif.bresp);
+  endfunction
+
+  function void check_reset_quiet();
+    if (apb.pready) bmb_report::fail("PREADY high during reset");
+    if (apb.irq) bmb_report::fail("IRQ high during reset");
+    if (vif.arvalid || vif.awvalid || vif.wvalid)
+      bmb_report::fail($sformatf("AXI valid during reset (AR %0b AW %0b W %0b)", vif.arvalid, vif.awvalid, vif.wvalid));
+    if (vif.rready || vif.bready)
+      bmb_report::fail($sformatf("RREADY=%0b BREADY=%0b during reset", vif.rready, vif.bready));
+  endfunction
+
+  function void check_burst(string kind, axi_addr_t addr, logic [AXI_LEN_W-1:0] len, logic [2:0] size, logic [1:0] burst);
+    if (addr[4:0] != 0) bmb_report::fail($sformatf("%s %010h not 32-byte aligned", kind, addr));
+    if (len > MAX_BURST_BEATS - 1) bmb_report::fail($sformatf("%s %010h LEN %0d, more than 16 beats", kind, addr, len));
+    if (32'(addr[11:0]) + 32 * (32'(len) + 1) > 4096) bmb_report::fail($sformatf("%s %010h LEN %0d crosses a 4 KB boundary", kind, addr, len));
+    if (size != AXI_SIZE_32B) bmb_report::fail($sformatf("%s %010h SIZE %0d", kind, addr, size));
+    if (burst != AXI_BURST_INCR) bmb_report::fail($sformatf("%s %010h BURST %0d, not INCR", kind, addr, burst));
+  endfunction
+
+  function void take_ar(longint unsigned now);
+    bmb_axi_burst burst = new(vif.arid, vif.araddr, int'(vif.arlen));
+    axi_addr_t start = vif.araddr;
+    axi_addr_t stop = vif.araddr + axi_addr_t'(BEAT_BYTES * (int'(vif.arlen) + 1));
+    bit kv = 0;
+
+    check_burst("AR", vif.araddr, vif.arlen, vif.arsize, vif.arburst);
+    if (vif.arid >= NUM_RD_IDS) bmb_report::fail($sformatf("ARID %0d outside 0..%0d", vif.arid, NUM_RD_IDS - 1));
+    rd_open.push_back(burst);
+    if (rd_open.size() > MAX_READS_OUTSTANDING)
+      bmb_report::fail($sformatf("%0d reads outstanding after AR %010h", rd_open.size(), start));
+
+    // block tables
+    foreach (tc.tables[t]) begin
+      if (start >= tc.tables[t].base && start < tc.tables[t].limit && stop > tc.tables[t].limit)
+        bmb_report::fail($sformatf("AR %010h LEN %0d reads past the block-table bound %010h", start, vif.arlen, tc.tables[t].limit));
+      for (axi_addr_t a = start; a < stop; a += BEAT_BYTES) begin
+        if (a >= tc.tables[t].limit && a < tc.tables[t].limit + 4 * BEAT_BYTES && !tc.known_region(a))
+          bmb_report::fail($sformatf("AR %010h reads beat %010h at or past the block-table bound %010h", start, a, tc.tables[t].limit));
+      end
+    end
+
+    // descriptor ring
+    if (start >= tc.ring_base && start < tc.ring_base + 64 * tc.ring_size) begin
+      int unsigned entry = int'((start - tc.ring_base) >> 6);
+      if (entry >= published_tail)
+        bmb_report::fail($sformatf("descriptor read of ring entry %0d, RING_TAIL is %0d", entry, published_tail));
+    end
+
+    for (axi_addr_t a = start; a < stop; a += BEAT_BYTES) begin
+      beat_t b = a[AXI_ADDR_W-1:5];
+      rd_pending[b] = (rd_pending.exists(b) ? rd_pending[b] : 0) + 1;
+      if (wr_pending.exists(b))
+        bmb_report::fail($sformatf("DR-1: AR %010h reads beat %010h while a write to it waits for its B", start, a));
+
+      // KV pool: every listed beat exactly COUNT times, nothing else
+      if (tc.kv_count.exists(b)) begin
+        kv = 1;
+        kv_seen[b] = (kv_seen.exists(b) ? kv_seen[b] : 0) + 1;
+        if (kv_seen[b] > tc.kv_count[b])
+          bmb_report::fail($sformatf("KV-pool beat %010h read %0d times, expected %0d (AR %010h)", a, kv_seen[b], tc.kv_count[b], start));
+      end else if (tc.in_pool(a)) begin
+        bmb_report::fail($sformatf("AR %010h reads KV-pool beat %010h that no tile or append needs", start, a));
+      end
+    end
+
+    if (kv && !window_open) begin
+      window_open = 1;
+      window_first = now;
+      window_beats_before = r_beats;
+    end
+  endfunction
+
+  function void take_r(longint unsigned now);
+    bmb_axi_burst burst = null;
+    axi_addr_t a;
+    beat_t b;
+    int index = -1;
+
+    foreach (rd_open[i]) begin
+      if (rd_open[i].id == vif.rid) begin
+        burst = rd_open[i];
+        index = i;
+        break;
+      end
+    end
+    if (burst == null) begin
+      bmb_report::fail($sformatf("R beat with RID %0d, which has no burst outstanding", vif.rid));
+      return;
+    end
+
+    a = burst.beat_addr(burst.beat);
+    b = a[AXI_ADDR_W-1:5];
+    if (vif.rlast != (burst.beat == burst.len)) bmb_report::fail($sformatf("RLAST %0b on beat %0d of a %0d-beat burst", vif.rlast, burst.beat, burst.len + 1));
+    r_beats++;
+    if (rd_pending[b] == 1) rd_pending.delete(b);
+    else rd_pending[b]--;
+    if (tc.kv_count.exists(b)) begin
+      window_last = now;
+      window_beats_through = r_beats;
+    end
+    burst.beat++;
+    if (burst.beat > burst.len) rd_open.delete(index);
+  endfunction
+
+  function void take_aw();
+    bmb_axi_burst burst = new(vif.awid, vif.awaddr, int'(vif.awlen));
+    axi_addr_t start = vif.awaddr;
+
+    check_burst("AW", vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
+    if (vif.awid != 0) bmb_report::fail($sformatf("AWID %0d, writes use ID 0", vif.awid));
+    for (int unsigned n = 0; n <= burst.len; n++) begin
+      axi_addr_t a = burst.beat_addr(n);
+      beat_t b = a[AXI_ADDR_W-1:5];
+      if (rd_pending.exists(b))
+        bmb_report::fail($sformatf("write-after-read: AW %010h writes beat %010h while a read of it is outstanding", start, a));
+      wr_pending[b] = (wr_pending.exists(b) ? wr_pending[b] : 0) + 1;
+    end
+    wr_open.push_back(burst);
+    if (start >= tc.cpl_base && start < tc.cpl_base + 32 * tc.cpl_size) check_record_order(int'((start - tc.cpl_base) >> 5));
+
+    // W beats that came ahead of their address
+    while (w_early_data.size() != 0 && place_w(w_early_data[0], w_early_strb[0], w_early_last[0])) begin
+      void'(w_early_data.pop_front());
+      void'(w_early_strb.pop_front());
+      void'(w_early_last.pop_front());
+    end
+  endfunction
+
+  function void take_w();
+    if (w_early_data.size() != 0 || !place_w(vif.wdata, vif.wstrb, vif.wlast)) begin
+      w_early_data.push_back(vif.wdata);
+      w_early_strb.push_back(vif.wstrb);
+      w_early_last.push_back(vif.wlast);
+    end
+  endfunction
+
+  // Gives a W beat to the oldest burst still short of data; 0 when there is none yet
+  function bit place_w(data_t data, strb_t strb, bit last);
+    bmb_axi_burst burst = null;
+    axi_addr_t a;
+    foreach (wr_open[i]) begin
+      if (wr_open[i].data.size() <= wr_open[i].len) begin
+        burst = wr_open[i];
+        break;
+      end
+    end
+    if (burst == null) return 0;
+
+    a = burst.beat_addr(burst.data.size());
+    if (last != (burst.data.size() == burst.len))
+      bmb_report::fail($sformatf("WLAST %0b on beat %0d of the %0d-beat burst at %010h", last, burst.data.size(), burst.len + 1, burst.addr));
+    burst.data.push_back(data);
+    burst.strb.push_back(strb);
+
+    // completion records in ring order, one full beat each
+    if (a >= tc.cpl_base && a < tc.cpl_base + 32 * tc.cpl_size) begin
+      int unsigned index = int'((a - tc.cpl_base) >> 5);
+      if (index != next_cpl) bmb_report::fail($sformatf("completion record written to entry %0d, expected entry %0d", index, next_cpl));
+      if (burst.len != 0 || strb != '1) bmb_report::fail($sformatf("completion record %0d not a single full-strobe beat", index));
+      next_cpl = (next_cpl + 1) & (tc.cpl_size - 1);
+    end
+
+    sb.check_beat(a, data, strb);
+    return 1;
+  endfunction
+
+  // A record goes out only after every write of its descriptor has its B
+  function void check_record_order(int unsigned index);
+    if (!tc.desc_writes.exists(index)) return;
+    foreach (tc.desc_writes[index].bytes[b]) begin
+      strb_t have = acked.exists(b) ? acked[b] : '0;
+      strb_t lack = tc.desc_writes[index].bytes[b] & ~have;
+      if (lack != 0) begin
+        int first = 0;
+        while (!lack[first]) first++;
+        bmb_report::fail($sformatf("completion record %0d written before the B of its write to byte %010h",
+                                   index, {b, 5'b0} + axi_addr_t'(first)));
+        return;
+      end
+    end
+  endfunction
+
+  function void take_b();
+    bmb_axi_burst burst = null;
+    int index = -1;
+    foreach (wr_open[i]) begin
+      if (wr_open[i].id == vif.bid) begin
+        burst = wr_open[i];
+        index = i;
+        break;
+      end
+    end
+    if (burst == null) begin
+      bmb_report::fail($sformatf("B with BID %0d, which has no write outstanding", vif.bid));
+      return;
+    end
+    if (burst.data.size() != burst.len + 1) bmb_report::fail($sformatf("B for the burst at %010h before its last W beat", burst.addr));
+    for (int unsigned n = 0; n <= burst.len; n++) begin
+      beat_t b = burst.beat_addr(n) >> 5;
+      acked[b] = (acked.exists(b) ? acked[b] : '0) | burst.strb[n];
+      if (wr_pending[b] == 1) wr_pending.delete(b);
+      else wr_pending[b]--;
+    end
+    wr_open.delete(index);
+  endfunction
+
+  function void final_check();
+    longint unsigned differ = 0;
+    string first = "";
+    if (rd_open.size() != 0) bmb_report::fail($sformatf("%0d reads still outstanding at the end", rd_open.size()));
+    if (wr_open.size() != 0) bmb_report::fail($sformatf("%0d writes still without B at the end", wr_open.size()));
+    if (w_early_data.size() != 0) bmb_report::fail($sformatf("%0d W beats without an AW at the end", w_early_data.size()));
+    foreach (tc.kv_count[b]) begin
+      int unsigned seen = kv_seen.exists(b) ? kv_seen[b] : 0;
+      if (seen != tc.kv_count[b]) begin
+        if (differ == 0) first = $sformatf("beat %010h read %0d times, expected %0d", {b, 5'b0}, seen, tc.kv_count[b]);
+        differ++;
+      end
+    end
+    if (differ != 0) bmb_report::fail($sformatf("%0d KV-pool beats read the wrong number of times, first: %s", differ, first));
+    sb.final_check();
+  endfunction
+
+  function string utilization();
+    longint unsigned beats = 0;
+    longint unsigned cycles = 0;
+    if (window_open && window_last >= window_first) begin
+      beats = window_beats_through - window_beats_before;
+      cycles = window_last - window_first + 1;
+    end
+    return $sformatf("util %s beats=%0d cycles=%0d util=%.1f%%", tc.name, beats, cycles,
+                     cycles == 0 ? 0.0 : 100.0 * real'(beats) / real'(cycles));
+  endfunction
+
+  function real utilization_pct();
+    if (!window_open || window_last < window_first) return 0.0;
+    return 100.0 * real'(window_beats_through - window_beats_before) / real'(window_last - window_first + 1);
+  endfunction
+endclass

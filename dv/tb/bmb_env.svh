@@ -1,0 +1,111 @@
+// Builds the testbench, drives reset and decides the verdict
+class bmb_env;
+  virtual bmb_axi_if axi;
+  virtual bmb_apb_if apb;
+
+  bmb_case tc;
+  bmb_axi_mem mem;
+  bmb_scoreboard sb;
+  bmb_axi_monitor mon;
+  bmb_host host;
+
+  int unsigned seed = 1;
+  int unsigned watchdog = 20000;
+  longint unsigned reset_at = 0;
+  int unsigned reset_cycles_first = 8;
+  bit reset_done;
+  real min_util = 0.0;
+  longint unsigned last_active;
+  bit started;
+
+  function new(virtual bmb_axi_if axi, virtual bmb_apb_if apb);
+    string dir;
+    this.axi = axi;
+    this.apb = apb;
+    if (!$value$plusargs("case=%s", dir)) begin
+      $display("FAIL unknown: no +case=DIR");
+      $fatal(1);
+    end
+    tc = new(dir);
+    bmb_report::case_name = tc.name;
+    mem = new(axi, tc);
+    sb = new(tc);
+    mon = new(axi, apb, tc, sb);
+    host = new(apb, tc, mem, mon);
+    started = 0;
+    reset_done = 0;
+  endfunction
+
+  function void configure();
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("min_util=%f", min_util));
+    void'($urandom(seed));
+    mem.configure();
+    host.configure();
+  endfunction
+
+  task run();
+    configure();
+    tc.load();
+    apb.rst_n = 1'b0;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    apb.release_count = 0;
+    started = 1;
+    fork
+      drive_reset();
+    join_none
+    host.run();
+
+    // Nothing new may start once the ring is drained
+    mon.expect_quiet = 1;
+    repeat (64) @(posedge apb.clk);
+    finish();
+  endtask
+
+  // Reset from time 0, then optionally once more in mid-run
+  task drive_reset();
+    repeat (reset_cycles_first) @(posedge apb.clk);
+    apb.rst_n <= 1'b1;
+    apb.release_count++;
+    if (reset_at == 0) return;
+
+    while (bmb_report::cycle < reset_at) @(posedge apb.clk);
+    if (host.done) return;
+    bmb_report::note($sformatf("reset asserted, %0d of %0d records in", host.received, tc.ndesc));
+    apb.rst_n <= 1'b0;
+    reset_done = 1;
+    repeat ($urandom_range(12, 3)) @(posedge apb.clk);
+    apb.rst_n <= 1'b1;
+    apb.release_count++;
+  endtask
+
+  function void tick();
+    if (!started) return;
+    bmb_report::cycle++;
+    mem.tick(bmb_report::cycle);
+    mon.tick(bmb_report::cycle);
+
+    if (!axi.rst_n || (axi.arvalid && axi.arready) || (axi.rvalid && axi.rready) || (axi.awvalid && axi.awready) ||
+        (axi.wvalid && axi.wready) || (axi.bvalid && axi.bready))
+      last_active = bmb_report::cycle;
+    else if (watchdog != 0 && bmb_report::cycle - last_active > watchdog)
+      bmb_report::fail($sformatf("watchdog: no AXI handshake for %0d cycles, %0d of %0d records in, host %s", watchdog,
+                                 host.received, tc.ndesc, host.waiting_irq ? "waiting for IRQ" : "busy"));
+  endfunction
+
+  function void finish();
+    sb.write_file({tc.dir, "/written.hex"});
+    if (reset_at != 0 && !reset_done) bmb_report::fail($sformatf("run ended before reset_at=%0d, reset not tested", reset_at));
+    mon.final_check();
+    $display("%s", mon.utilization());
+    if (mon.utilization_pct() < min_util)
+      bmb_report::fail($sformatf("read-port utilization %.1f%% below %.1f%%", mon.utilization_pct(), min_util));
+    if (bmb_report::failed) return;
+    $display("PASS %s", tc.name);
+    $fflush();
+    $finish;
+  endfunction
+endclass

@@ -1,0 +1,49 @@
+// Class-based testbench of bmb_top
+package bmb_tb_pkg;
+  import bmb_pkg::*;
+
+  typedef bit [AXI_ADDR_W-6:0] beat_t;
+  typedef logic [AXI_ADDR_W-1:0] axi_addr_t;
+  typedef logic [AXI_DATA_W-1:0] data_t;
+  typedef logic [AXI_STRB_W-1:0] strb_t;
+
+  typedef struct packed {
+    axi_addr_t base;
+    axi_addr_t limit;
+  } range_t;
+
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam int MAX_READS_OUTSTANDING = NUM_RD_IDS;
+
+  // Register offsets
+  localparam logic [11:0] REG_VERSION = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h004;
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_RING_BASE_LO = 12'h010;
+  localparam logic [11:0] REG_RING_BASE_HI = 12'h014;
+  localparam logic [11:0] REG_RING_SIZE = 12'h018;
+  localparam logic [11:0] REG_RING_TAIL = 12'h01c;
+  localparam logic [11:0] REG_RING_HEAD = 12'h020;
+  localparam logic [11:0] REG_CPL_BASE_LO = 12'h024;
+  localparam logic [11:0] REG_CPL_BASE_HI = 12'h028;
+  localparam logic [11:0] REG_CPL_SIZE = 12'h02c;
+  localparam logic [11:0] REG_CPL_HEAD = 12'h030;
+  localparam logic [11:0] REG_CPL_TAIL = 12'h034;
+  localparam logic [11:0] REG_INT_STATUS = 12'h038;
+  localparam logic [11:0] REG_INT_ENABLE = 12'h03c;
+  localparam logic [11:0] REG_UNMAPPED = 12'h0fc;
+
+  localparam int STATUS_IDLE = 0;
+  localparam int INT_CPL = 0;
+  localparam int INT_FETCH_ERR = 1;
+
+  `include "bmb_tb_report.svh"
+  `include "bmb_tb_case.svh"
+  `include "bmb_axi_mem.svh"
+  `include "bmb_scoreboard.svh"
+  `include "bmb_axi_monitor.svh"
+  `include "bmb_apb_driver.svh"
+  `include "bmb_host.svh"
+  `include "bmb_env.svh"
+
+endpackage
