@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# Build and run one unit testbench: run_unit.sh UNIT BUILD_DIR
+# RTL points at the rtl/ folder to test (a mutant copy, for example).
+set -euo pipefail
+unit=$1
+build=$2
+root=$(cd "$(dirname "$0")/../.." && pwd)
+export RTL=${RTL:-$root/rtl}
+dir=$root/dv/unit/$unit
+mkdir -p "$build"
+cd "$root"
+
+build_tb() {
+  local top=$1 obj=$2
+  shift 2
+  verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+    -Wno-fatal -j "$(nproc)" -MAKEFLAGS OPT_FAST=-O2 --top-module "$top" \
+    -Mdir "$obj" -o "V$top" "$@" > "$obj.log" 2>&1 || {
+    grep -m5 "%Error" "$obj.log"
+    echo "FAIL $unit: build"
+    exit 1
+  }
+}
+
+run_seeds() {
+  local binary=$1 seeds=$2
+  shift 2
+  for seed in $seeds; do
+    "$binary" "+seed=$seed" "+verilator+seed+$seed" "$@" > "$build/run_$seed.log" 2>&1 || {
+      grep -m5 "FAIL\|Error" "$build/run_$seed.log"
+      echo "FAIL $unit: seed $seed"
+      exit 1
+    }
+  done
+}
+
+case $unit in
+  ram)
+    for variant in behavioral macros; do
+      defines=()
+      [ $variant = macros ] && defines=(+define+BMB_MACROS)
+      build_tb tb_bmb_ram "$build/obj_$variant" "${defines[@]}" \
+        "$RTL/common/bmb_ram_sp.sv" "$RTL/common/bmb_ram_1r1w.sv" \
+        "$RTL/macros/fakeram7_64x256.sv" "$RTL/macros/fakeregfile_64x64.sv" \
+        "$RTL/macros/fakeregfile_32x46.sv" "$dir/tb_bmb_ram.sv"
+      run_seeds "$build/obj_$variant/Vtb_bmb_ram" "1"
+    done
+    ;;
+  quant)
+    python3 "$dir/gen_vectors.py" "$build/vectors.hex"
+    build_tb tb_bmb_quant "$build/obj" -f "$dir/files.f"
+    run_seeds "$build/obj/Vtb_bmb_quant" "1 2" "+vectors=$build/vectors.hex"
+    ;;
+  smax)
+    python3 "$dir/gen_vectors.py" "$build/vectors"
+    build_tb tb_bmb_smax "$build/obj" -f "$dir/files.f"
+    run_seeds "$build/obj/Vtb_bmb_smax" "1" "+vectors=$build/vectors"
+    ;;
+  sched)
+    build_tb tb_bmb_sched "$build/obj" -f "$dir/files.f"
+    run_seeds "$build/obj/Vtb_bmb_sched" "1 2 3 4 5 6 7 8"
+    run_seeds "$build/obj/Vtb_bmb_sched" "9" +ready=30 +latency=10
+    run_seeds "$build/obj/Vtb_bmb_sched" "10" +ready=95 +latency=300
+    ;;
+  wdma)
+    build_tb tb_bmb_wdma "$build/obj" -f "$dir/files.f"
+    run_seeds "$build/obj/Vtb_bmb_wdma" "1 2 3 4 5 6 7 8"
+    ;;
+  *)
+    echo "FAIL $unit: unknown unit"
+    exit 1
+    ;;
+esac
+echo "PASS tb_bmb_$unit"
