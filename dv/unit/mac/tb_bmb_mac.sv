@@ -1,0 +1,905 @@
+// bmb_mac against an integer model, with behavioral kvbuf, qload, smax and norm
+module tb_bmb_mac;
+  import bmb_pkg::*;
+
+  // The behavioral models update their own state at once, so other models see
+  // it in the same cycle. Integer indices use only their low bits.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int MAX_TILES = 96;
+  localparam int MAX_PAGES = 512;
+  localparam int MAX_DIMS = 128;
+  localparam longint CYCLE_LIMIT = 1_000_000;
+  localparam longint STALL_LIMIT = 20_000;
+  localparam int SEED = 32'h1bad_5eed;
+  localparam int PERF_FIRST = 2;
+  localparam int PERF_LAST = 10;
+  localparam int HALF_WORDS = ACC_WORDS / 2;
+
+  // Tile kinds
+  localparam int KIND_RANDOM = 0;
+  localparam int KIND_SATURATE = 1;
+  localparam int KIND_SHIFTS = 2;
+  localparam int KIND_EXTREME = 3;
+
+  // Backpressure, per tile
+  localparam int BP_SLOT = 1;
+  localparam int BP_CMD = 2;
+  localparam int BP_QBUF = 4;
+  localparam int BP_SMAX = 8;
+  localparam int BP_P = 16;
+  localparam int BP_NORM = 32;
+  localparam int SLOW_SMAX = 64;
+  localparam int SLOW_NORM = 128;
+  localparam int BP_ALL = 63;
+
+  // Directed accumulate controls
+  localparam int SHIFT_CASES = 14;
+  localparam int CASE_OLD[SHIFT_CASES] = '{0, 0, 0, 63, 63, 1, 8, 31, 32, 0, 2, 0, 33, 62};
+  localparam int CASE_PART[SHIFT_CASES] = '{0, 8, -63, 0, 8, -1, -8, 3, -20, -19, -2, 7, 8, -62};
+  localparam int OLD_LIST[10] = '{0, 0, 0, 1, 8, 9, 31, 32, 63, -1};
+  localparam int PART_LIST[10] = '{0, 0, 8, -63, 1, -1, -8, -20, 5, 99};
+
+  typedef enum int {
+    SLOT_FREE,
+    SLOT_FILLING,
+    SLOT_READY
+  } slot_state_e;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  longint last_progress;
+  int progress;
+  int last_progress_count;
+  int errors = 0;
+  int unsigned rng = SEED;
+
+  // DUT ports
+  logic cmd_valid = 1'b0;
+  logic cmd_ready;
+  mac_cmd_t cmd = '0;
+  logic load_valid;
+  slot_t load_slot;
+  word_addr_t load_word;
+  bit [AXI_DATA_W-1:0] load_data;
+  bit [NUM_SLOTS-1:0] slot_ready;
+  logic release_valid;
+  slot_t release_slot;
+  logic qbuf_rd_valid;
+  logic qbuf_rd_buf;
+  word_addr_t qbuf_rd_word;
+  bit [AXI_DATA_W-1:0] qbuf_rd_data;
+  logic [1:0] qbuf_ready;
+  logic [1:0] score_full;
+  logic score_rd_valid = 1'b0;
+  logic score_rd_bank = 1'b0;
+  row_t score_rd_row = '0;
+  logic [SCORE_ROW_W-1:0] score_rd_data;
+  logic score_release_valid = 1'b0;
+  logic score_release_bank = 1'b0;
+  logic [1:0] p_full;
+  logic p_rd_valid;
+  logic p_rd_buf;
+  row_t p_rd_row;
+  p_row_t p_rd_data;
+  logic p_release_valid;
+  logic p_release_buf;
+  logic acc_tile_done_valid;
+  logic acc_rd_valid = 1'b0;
+  logic acc_rd_ready;
+  word_addr_t acc_rd_word = '0;
+  logic acc_rd_data_valid;
+  logic [ACC_WORD_W-1:0] acc_rd_data;
+  logic acc_release_valid = 1'b0;
+  logic acc_release_half = 1'b0;
+  logic acc_release_full = 1'b0;
+
+  // Scenario
+  int tile_count = 0;
+  int page_count = 0;
+  int half_tiles = 0;
+  bit tile_d128[MAX_TILES];
+  int tile_rows[MAX_TILES];
+  int tile_pages[MAX_TILES];
+  int tile_first_page[MAX_TILES];
+  int tile_bp[MAX_TILES];
+  bit tile_acc_full[MAX_TILES];
+  bit tile_acc_half[MAX_TILES];
+  byte q_data[MAX_TILES][MAX_ROWS][MAX_DIMS];
+  byte k_data[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
+  byte v_data[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
+  byte unsigned p_data[MAX_PAGES][MAX_ROWS][PAGE_TOKENS];
+  bit p_clear[MAX_PAGES][MAX_ROWS];
+  int p_old_shift[MAX_PAGES][MAX_ROWS];
+  int p_part_shift[MAX_PAGES][MAX_ROWS];
+  int score_expected[MAX_PAGES][MAX_ROWS][PAGE_TOKENS];
+  int acc_expected[MAX_TILES][MAX_ROWS][MAX_DIMS];
+  int saturations = 0;
+
+  // Behavioral neighbours
+  slot_state_e slot_state[NUM_SLOTS];
+  longint slot_ready_at[NUM_SLOTS];
+  logic [AXI_DATA_W-1:0] kv_mem[NUM_SLOTS][SLOT_WORDS];
+  logic [AXI_DATA_W-1:0] qbuf_mem[2][SLOT_WORDS];
+  int qbuf_loads[2];
+  int qbuf_claims[2];
+  int qbuf_frees[2];
+  int p_writes[2];
+  int p_releases[2];
+  p_row_t p_mem[2][MAX_ROWS];
+  mac_cmd_t cmd_queue[$];
+  int cmd_tile_queue[$];
+  int score_page = 0;
+  bit score_check_valid;
+  int score_check_page;
+  int score_check_row;
+  int acc_check_queue[$];
+  int tiles_done;
+  bit smax_finished = 1'b0;
+  bit norm_finished = 1'b0;
+  int scores_checked;
+  int words_checked;
+  int commands_taken = 0;
+  longint qk_start[MAX_PAGES];
+  int qk_starts;
+
+  bmb_mac u_dut (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_cmd_valid          (cmd_valid),
+      .o_cmd_ready          (cmd_ready),
+      .i_cmd                (cmd),
+      .o_load_valid         (load_valid),
+      .o_load_slot          (load_slot),
+      .o_load_word          (load_word),
+      .i_load_data          (load_data),
+      .i_slot_ready         (slot_ready),
+      .o_release_valid      (release_valid),
+      .o_release_slot       (release_slot),
+      .o_qbuf_rd_valid      (qbuf_rd_valid),
+      .o_qbuf_rd_buf        (qbuf_rd_buf),
+      .o_qbuf_rd_word       (qbuf_rd_word),
+      .i_qbuf_rd_data       (qbuf_rd_data),
+      .i_qbuf_ready         (qbuf_ready),
+      .o_score_full         (score_full),
+      .i_score_rd_valid     (score_rd_valid),
+      .i_score_rd_bank      (score_rd_bank),
+      .i_score_rd_row       (score_rd_row),
+      .o_score_rd_data      (score_rd_data),
+      .i_score_release_valid(score_release_valid),
+      .i_score_release_bank (score_release_bank),
+      .i_p_full             (p_full),
+      .o_p_rd_valid         (p_rd_valid),
+      .o_p_rd_buf           (p_rd_buf),
+      .o_p_rd_row           (p_rd_row),
+      .i_p_rd_data          (p_rd_data),
+      .o_p_release_valid    (p_release_valid),
+      .o_p_release_buf      (p_release_buf),
+      .o_acc_tile_done_valid(acc_tile_done_valid),
+      .i_acc_rd_valid       (acc_rd_valid),
+      .o_acc_rd_ready       (acc_rd_ready),
+      .i_acc_rd_word        (acc_rd_word),
+      .o_acc_rd_data_valid  (acc_rd_data_valid),
+      .o_acc_rd_data        (acc_rd_data),
+      .i_acc_release_valid  (acc_release_valid),
+      .i_acc_release_half   (acc_release_half),
+      .i_acc_release_full   (acc_release_full)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_buffer
+    assign qbuf_ready[b] = qbuf_loads[b] != qbuf_frees[b];
+    assign p_full[b] = p_writes[b] != p_releases[b];
+  end
+
+  // Random numbers
+  function automatic int unsigned next_random();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'(next_random() % unsigned'(high - low + 1));
+  endfunction
+
+  function automatic int pause(int tile, int mask, int longest);
+    if ((tile_bp[tile] & mask) == 0 || pick(0, 1) == 0) begin
+      return 0;
+    end
+    return pick(0, longest);
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("FAIL tb_bmb_mac: cycle %0d: %s", cycle, message);
+  endtask
+
+  // Reference arithmetic
+  function automatic longint rshr(longint value, int shift);
+    if (shift == 0) begin
+      return value;
+    end
+    if (shift >= 64) begin
+      return 0;
+    end
+    return (value + (longint'(1) << (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint saturate(longint value);
+    longint limit = (longint'(1) << 31) - 1;
+    if (value > limit) begin
+      return limit;
+    end
+    if (value < -limit) begin
+      return -limit;
+    end
+    return value;
+  endfunction
+
+  // Scenario build
+  function automatic byte data_byte(int kind, int index);
+    if (kind == KIND_EXTREME) begin
+      return index % 3 == 0 ? 8'sd127 : -8'sd127;
+    end
+    return byte'(pick(-128, 127));
+  endfunction
+
+  function automatic void add_tile(bit d128, int rows, int pages, int kind, int bp);
+    int tile = tile_count;
+    int dims = d128 ? 128 : 64;
+    int start_page[MAX_ROWS];
+
+    if (tile >= MAX_TILES || page_count + pages > MAX_PAGES) begin
+      $fatal(1, "tb_bmb_mac: scenario too large");
+    end
+    tile_count++;
+    tile_d128[tile] = d128;
+    tile_rows[tile] = rows;
+    tile_pages[tile] = pages;
+    tile_first_page[tile] = page_count;
+    tile_bp[tile] = bp;
+    tile_acc_full[tile] = rows * dims > ACC_WORDS * SLICE_DIMS / 2;
+    tile_acc_half[tile] = 1'b0;
+    if (!tile_acc_full[tile]) begin
+      tile_acc_half[tile] = half_tiles[0];
+      half_tiles++;
+    end
+
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      for (int i = 0; i < MAX_DIMS; i++) begin
+        q_data[tile][r][i] = kind == KIND_EXTREME ? (r % 2 == 0 ? -8'sd127 : 8'sd127) :
+            data_byte(kind, i);
+      end
+      start_page[r] = pick(0, 1) == 0 ? 0 : pick(0, pages - 1);
+      if (kind != KIND_RANDOM) begin
+        start_page[r] = 0;
+      end
+    end
+
+    for (int p = 0; p < pages; p++) begin
+      int page = page_count + p;
+      for (int t = 0; t < PAGE_TOKENS; t++) begin
+        for (int i = 0; i < MAX_DIMS; i++) begin
+          k_data[page][t][i] = kind == KIND_EXTREME ? (t % 2 == 0 ? -8'sd127 : 8'sd127) :
+              data_byte(kind, i + t);
+          v_data[page][t][i] = data_byte(kind, i + t);
+          if (kind == KIND_SATURATE) begin
+            v_data[page][t][i] = i < dims / 2 ? 8'sd127 : -8'sd128;
+          end
+        end
+      end
+
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        int pattern = pick(0, 7);
+        int combo = (p * MAX_ROWS + r) % SHIFT_CASES;
+        for (int t = 0; t < PAGE_TOKENS; t++) begin
+          p_data[page][r][t] = pattern == 0 ? 8'd255 : pattern == 1 ? 8'd0 : 8'(pick(0, 255));
+          if (kind == KIND_SATURATE || kind == KIND_EXTREME) begin
+            p_data[page][r][t] = 8'd255;
+          end
+        end
+        p_clear[page][r] = 1'b0;
+        p_old_shift[page][r] = OLD_LIST[pick(0, 9)];
+        p_part_shift[page][r] = PART_LIST[pick(0, 9)];
+        if (p_old_shift[page][r] < 0) begin
+          p_old_shift[page][r] = pick(0, 63);
+        end
+        if (p_part_shift[page][r] > 8) begin
+          p_part_shift[page][r] = pick(-63, 8);
+        end
+        if (kind == KIND_SHIFTS) begin
+          p_old_shift[page][r]  = CASE_OLD[combo];
+          p_part_shift[page][r] = CASE_PART[combo];
+        end
+        if (kind == KIND_SATURATE) begin
+          p_old_shift[page][r]  = 0;
+          p_part_shift[page][r] = 8;
+          if (p == pages - 1 && r % 3 == 0) begin
+            p_old_shift[page][r]  = 1;
+            p_part_shift[page][r] = -63;
+          end else if (p == pages - 1 && r % 3 == 1) begin
+            p_old_shift[page][r]  = 63;
+            p_part_shift[page][r] = 0;
+          end
+        end
+        if (p < start_page[r]) begin
+          for (int t = 0; t < PAGE_TOKENS; t++) begin
+            p_data[page][r][t] = 8'd0;
+          end
+          p_clear[page][r] = 1'b1;
+          p_old_shift[page][r] = 0;
+          p_part_shift[page][r] = 0;
+        end else if (p == start_page[r]) begin
+          p_clear[page][r] = 1'b1;
+        end
+      end
+    end
+
+    // Expected scores
+    for (int p = 0; p < pages; p++) begin
+      int page = page_count + p;
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        for (int t = 0; t < PAGE_TOKENS; t++) begin
+          int dot = 0;
+          for (int i = 0; i < dims; i++) begin
+            dot += int'(q_data[tile][r][i]) * int'(k_data[page][t][i]);
+          end
+          if (dot >= (1 << (DOT_W - 1)) || dot < -(1 << (DOT_W - 1))) begin
+            $fatal(1, "tb_bmb_mac: dot product beyond the score width");
+          end
+          score_expected[page][r][t] = dot;
+        end
+      end
+    end
+
+    // Expected accumulators
+    for (int r = 0; r < rows; r++) begin
+      for (int j = 0; j < dims; j++) begin
+        longint acc = 0;
+        for (int p = 0; p < pages; p++) begin
+          int page = page_count + p;
+          longint part = 0;
+          longint old_term;
+          longint part_term;
+          for (int t = 0; t < PAGE_TOKENS; t++) begin
+            part += longint'(p_data[page][r][t]) * longint'(v_data[page][t][j]);
+          end
+          old_term = p_clear[page][r] ? 0 : rshr(acc, p_old_shift[page][r]);
+          part_term = p_part_shift[page][r] >= 0 ? part <<< p_part_shift[page][r] :
+              rshr(part, -p_part_shift[page][r]);
+          acc = saturate(old_term + part_term);
+          if (acc != old_term + part_term) begin
+            saturations++;
+          end
+        end
+        acc_expected[tile][r][j] = int'(acc);
+      end
+    end
+
+    page_count += pages;
+  endfunction
+
+  function automatic void build_scenario();
+    int shapes[3] = '{1, 5, 16};
+
+    // Throughput, every input ready
+    add_tile(1'b0, 16, 12, KIND_RANDOM, 0);
+    add_tile(1'b1, 16, 12, KIND_RANDOM, 0);
+
+    // Row counts and sizes
+    foreach (shapes[s]) begin
+      add_tile(1'b0, shapes[s], 3 + s, KIND_RANDOM, BP_ALL);
+      add_tile(1'b1, shapes[s], 2 + s, KIND_RANDOM, BP_ALL);
+    end
+
+    // Single-page tiles back to back with a slow smax
+    for (int i = 0; i < 6; i++) begin
+      add_tile(1'b0, 16, 1, KIND_RANDOM, i % 2 == 0 ? SLOW_SMAX : 0);
+    end
+    for (int i = 0; i < 6; i++) begin
+      add_tile(1'b1, 16, 1, KIND_RANDOM, i % 2 == 0 ? SLOW_SMAX | BP_ALL : 0);
+    end
+
+    // A slow smax that frees score banks after handing back P
+    add_tile(1'b0, 16, 5, KIND_RANDOM, SLOW_SMAX);
+    add_tile(1'b1, 5, 4, KIND_RANDOM, SLOW_SMAX);
+
+    // A half-size tile that norm reads slowly, then a full-size tile
+    add_tile(1'b1, 8, 2, KIND_RANDOM, SLOW_NORM);
+    add_tile(1'b1, 16, 4, KIND_RANDOM, 0);
+    add_tile(1'b0, 16, 1, KIND_RANDOM, SLOW_NORM);
+    add_tile(1'b0, 16, 1, KIND_RANDOM, 0);
+    add_tile(1'b0, 16, 1, KIND_RANDOM, 0);
+
+    // Saturation, shifts and extreme operands
+    add_tile(1'b0, 4, 20, KIND_SATURATE, BP_ALL);
+    add_tile(1'b1, 3, 18, KIND_SATURATE, 0);
+    add_tile(1'b0, 16, 6, KIND_SHIFTS, BP_ALL);
+    add_tile(1'b1, 8, 4, KIND_SHIFTS, 0);
+    add_tile(1'b0, 16, 2, KIND_EXTREME, 0);
+    add_tile(1'b1, 16, 2, KIND_EXTREME, BP_ALL);
+
+    // Random tiles and backpressure
+    for (int i = 0; i < 40; i++) begin
+      int rows = pick(0, 3) == 0 ? shapes[pick(0, 2)] : pick(1, 16);
+      int bp = pick(0, BP_ALL);
+      if (pick(0, 7) == 0) begin
+        bp |= pick(0, 1) == 0 ? SLOW_SMAX : SLOW_NORM;
+      end
+      add_tile(pick(0, 1) == 1, rows, pick(1, 6), KIND_RANDOM, bp);
+    end
+  endfunction
+
+  // Clock count and watchdog
+  assign progress = commands_taken + scores_checked + words_checked;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (progress != last_progress_count) begin
+      last_progress <= cycle;
+      last_progress_count <= progress;
+    end
+    if (cycle > CYCLE_LIMIT) begin
+      $fatal(1, "FAIL tb_bmb_mac: cycle limit reached");
+    end
+    if (cycle - last_progress > STALL_LIMIT) begin
+      $display("FAIL tb_bmb_mac: no progress, %0d commands taken, %0d scores, %0d words checked",
+               commands_taken, scores_checked, words_checked);
+      $fatal(1, "FAIL tb_bmb_mac: watchdog");
+    end
+  end
+
+  // Command source and slot allocation, in the array's consumption order
+  task automatic allocate_slot(int tile, output int slot);
+    slot = -1;
+    while (slot < 0) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slot < 0 && slot_state[s] == SLOT_FREE) begin
+          slot = s;
+        end
+      end
+      if (slot < 0) begin
+        @(posedge clk);
+      end
+    end
+    slot_state[slot] = SLOT_FILLING;
+    slot_ready_at[slot] = cycle + 1 + longint'(pause(tile, BP_SLOT, 40));
+  endtask
+
+  task automatic push_command(int tile, int page_in_tile, bit qk, ref int page_slot[MAX_PAGES]);
+    int page = tile_first_page[tile] + page_in_tile;
+    int slices = tile_d128[tile] ? 4 : 2;
+    mac_cmd_t command = '0;
+    int slot;
+
+    if (qk || tile_d128[tile]) begin
+      allocate_slot(tile, slot);
+      for (int word = 0; word < SLOT_WORDS; word++) begin
+        kv_mem[slot][word] = 'x;
+      end
+      for (int t = 0; t < PAGE_TOKENS; t++) begin
+        for (int c = 0; c < slices; c++) begin
+          for (int i = 0; i < SLICE_DIMS; i++) begin
+            if (tile_d128[tile]) begin
+              kv_mem[slot][t*4+c][8*i+:8] = qk ? k_data[page][t][32*c+i] : v_data[page][t][32*c+i];
+            end else begin
+              kv_mem[slot][t*2+c][8*i+:8] = k_data[page][t][32*c+i];
+              kv_mem[slot][32+t*2+c][8*i+:8] = v_data[page][t][32*c+i];
+            end
+          end
+        end
+      end
+      page_slot[page] = slot;
+    end
+
+    command.qk = qk;
+    command.slot = slot_t'(page_slot[page]);
+    command.d128 = tile_d128[tile];
+    command.rows_m1 = row_t'(tile_rows[tile] - 1);
+    command.qbuf = tile % 2 == 1;
+    command.bank = page % 2 == 1;
+    command.acc_half = tile_acc_half[tile];
+    command.acc_full = tile_acc_full[tile];
+    command.tile_first = page_in_tile == 0;
+    command.tile_last = page_in_tile == tile_pages[tile] - 1;
+    command.release_slot = !qk || tile_d128[tile];
+    cmd_queue.push_back(command);
+    cmd_tile_queue.push_back(tile);
+  endtask
+
+  initial begin : sched_model
+    int page_slot[MAX_PAGES];
+    foreach (slot_state[s]) begin
+      slot_state[s] = SLOT_FREE;
+    end
+    wait (rst_n);
+    for (int tile = 0; tile < tile_count; tile++) begin
+      automatic int pages = tile_pages[tile];
+      push_command(tile, 0, 1'b1, page_slot);
+      for (int p = 1; p < pages; p++) begin
+        push_command(tile, p, 1'b1, page_slot);
+        push_command(tile, p - 1, 1'b0, page_slot);
+      end
+      push_command(tile, pages - 1, 1'b0, page_slot);
+    end
+  end
+
+  initial begin : command_driver
+    automatic int gap = 0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      if (cmd_valid && cmd_ready) begin
+        void'(cmd_queue.pop_front());
+        void'(cmd_tile_queue.pop_front());
+        commands_taken++;
+        gap = cmd_tile_queue.size() > 0 ? pause(cmd_tile_queue[0], BP_CMD, 6) : 0;
+      end
+      if (!(cmd_valid && !cmd_ready)) begin
+        if (cmd_queue.size() > 0 && gap == 0) begin
+          cmd_valid <= 1'b1;
+          cmd <= cmd_queue[0];
+        end else begin
+          cmd_valid <= 1'b0;
+          gap = gap > 0 ? gap - 1 : 0;
+        end
+      end
+    end
+  end
+
+  function automatic int tile_of_page(int page);
+    for (int tile = 0; tile < tile_count; tile++) begin
+      if (page < tile_first_page[tile] + tile_pages[tile]) begin
+        return tile;
+      end
+    end
+    return tile_count - 1;
+  endfunction
+
+  // kvbuf: slot states, array load port and releases
+  always @(posedge clk) begin
+    if (load_valid) begin
+      if (slot_state[load_slot] != SLOT_READY) begin
+        fail($sformatf("load from slot %0d that is not ready", load_slot));
+      end
+      load_data <= kv_mem[load_slot][load_word];
+    end
+    if (release_valid) begin
+      if (slot_state[release_slot] != SLOT_READY) begin
+        fail($sformatf("release of slot %0d that is not ready", release_slot));
+      end
+      slot_state[release_slot] = SLOT_FREE;
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_state[s] == SLOT_FILLING && cycle >= slot_ready_at[s]) begin
+        slot_state[s] = SLOT_READY;
+      end
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_ready[s] <= slot_state[s] == SLOT_READY;
+    end
+  end
+
+  // qload: Q buffers in tile order
+  initial begin : qload_model
+    wait (rst_n);
+    for (int tile = 0; tile < tile_count; tile++) begin
+      automatic int buffer = tile % 2;
+      automatic int slices = tile_d128[tile] ? 4 : 2;
+      while (qbuf_claims[buffer] != qbuf_frees[buffer]) begin
+        @(posedge clk);
+      end
+      qbuf_claims[buffer]++;
+      repeat (pause(tile, BP_QBUF, 60)) @(posedge clk);
+      for (int word = 0; word < SLOT_WORDS; word++) begin
+        qbuf_mem[buffer][word] = 'x;
+      end
+      for (int r = 0; r < tile_rows[tile]; r++) begin
+        for (int c = 0; c < slices; c++) begin
+          for (int i = 0; i < SLICE_DIMS; i++) begin
+            qbuf_mem[buffer][r*slices+c][8*i+:8] = q_data[tile][r][32*c+i];
+          end
+        end
+      end
+      @(posedge clk);
+      qbuf_loads[buffer] <= qbuf_loads[buffer] + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (qbuf_rd_valid) begin
+      if (!qbuf_ready[qbuf_rd_buf]) begin
+        fail("Q read from a buffer that is not ready");
+      end
+      qbuf_rd_data <= qbuf_mem[qbuf_rd_buf][qbuf_rd_word];
+      if (qbuf_rd_word == '0) begin
+        qk_start[qk_starts] = cycle;
+        qk_starts++;
+      end
+    end
+  end
+
+  // smax: check each page's scores, then hand back its P rows
+  task automatic release_scores(int tile, int bank);
+    repeat (pause(tile, BP_SMAX, 10)) @(posedge clk);
+    score_release_valid <= 1'b1;
+    score_release_bank  <= bank % 2 == 1;
+    @(posedge clk);
+    score_release_valid <= 1'b0;
+  endtask
+
+  initial begin : smax_model
+    wait (rst_n);
+    for (int page = 0; page < page_count; page++) begin
+      automatic int tile = tile_of_page(page);
+      automatic int bank = page % 2;
+      automatic int row = 0;
+      automatic bit last_page = page == tile_first_page[tile] + tile_pages[tile] - 1;
+      automatic bit late_release = pause(tile, BP_SMAX | SLOW_SMAX, 1) > 0;
+
+      score_page = page;
+      while (!score_full[bank]) begin
+        @(posedge clk);
+      end
+      repeat (pause(tile, BP_SMAX, 20)) @(posedge clk);
+      if ((tile_bp[tile] & SLOW_SMAX) != 0) begin
+        repeat (200) @(posedge clk);
+      end
+
+      while (row < tile_rows[tile]) begin
+        @(posedge clk);
+        if (pause(tile, BP_SMAX, 2) > 0) begin
+          score_rd_valid <= 1'b0;
+        end else begin
+          score_rd_valid <= 1'b1;
+          score_rd_bank  <= bank[0];
+          score_rd_row   <= row_t'(row);
+          row++;
+        end
+      end
+      @(posedge clk);
+      score_rd_valid <= 1'b0;
+      @(posedge clk);
+      if (!late_release) begin
+        release_scores(tile, bank);
+      end
+
+      if (last_page) begin
+        qbuf_frees[tile%2] <= qbuf_frees[tile%2] + 1;
+      end
+
+      while (p_full[bank]) begin
+        @(posedge clk);
+      end
+      repeat (pause(tile, BP_P, 40)) @(posedge clk);
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        automatic p_row_t p_row = '0;
+        if (r < tile_rows[tile]) begin
+          for (int t = 0; t < PAGE_TOKENS; t++) begin
+            p_row.p[8*t+:8] = p_data[page][r][t];
+          end
+          p_row.clear = p_clear[page][r];
+          p_row.old_shift = OLD_SHIFT_W'(p_old_shift[page][r]);
+          p_row.part_shift = PART_SHIFT_W'(p_part_shift[page][r]);
+        end
+        p_mem[bank][r] = p_row;
+      end
+      p_writes[bank] <= p_writes[bank] + 1;
+
+      // smax may also hand back P before it frees the score bank
+      if (late_release) begin
+        if ((tile_bp[tile] & SLOW_SMAX) != 0) begin
+          repeat (200) @(posedge clk);
+        end
+        release_scores(tile, bank);
+      end
+    end
+    smax_finished = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (score_check_valid) begin
+      for (int t = 0; t < PAGE_TOKENS; t++) begin
+        automatic logic signed [31:0] got = 32'($signed(score_rd_data[DOT_W*t+:DOT_W]));
+        automatic int want = score_expected[score_check_page][score_check_row][t];
+        if (got !== want) begin
+          fail($sformatf(
+               "page %0d row %0d token %0d score %0d, expected %0d",
+               score_check_page,
+               score_check_row,
+               t,
+               got,
+               want
+               ));
+        end
+      end
+      scores_checked++;
+    end
+    score_check_valid <= score_rd_valid;
+    score_check_row   <= int'(score_rd_row);
+    score_check_page  <= score_page;
+  end
+
+  always @(posedge clk) begin
+    if (p_rd_valid) begin
+      if (!p_full[p_rd_buf]) begin
+        fail("P read from a buffer that is not full");
+      end
+      p_rd_data <= p_mem[p_rd_buf][p_rd_row];
+    end
+    if (p_release_valid) begin
+      if (!p_full[p_release_buf]) begin
+        fail("release of a P buffer that is not full");
+      end
+      p_releases[p_release_buf] <= p_releases[p_release_buf] + 1;
+    end
+  end
+
+  // norm: read each finished tile, then free its accumulator half or halves
+  always @(posedge clk) begin
+    if (acc_tile_done_valid) begin
+      tiles_done++;
+      if (tiles_done > tile_count) begin
+        fail("more tile-done pulses than tiles");
+      end
+    end
+  end
+
+  initial begin : norm_model
+    wait (rst_n);
+    for (int tile = 0; tile < tile_count; tile++) begin
+      automatic int slices = tile_d128[tile] ? 4 : 2;
+      automatic int words = tile_rows[tile] * slices;
+      automatic int base = tile_acc_full[tile] ? 0 : (tile_acc_half[tile] ? HALF_WORDS : 0);
+      automatic int word = 0;
+
+      while (tiles_done <= tile) begin
+        @(posedge clk);
+      end
+      repeat (pause(tile, BP_NORM, 30)) @(posedge clk);
+      if ((tile_bp[tile] & SLOW_NORM) != 0) begin
+        repeat (300) @(posedge clk);
+      end
+
+      while (word < words) begin
+        @(posedge clk);
+        if (acc_rd_valid && acc_rd_ready) begin
+          acc_check_queue.push_back(tile * ACC_WORDS + word);
+          word++;
+        end
+        if (!(acc_rd_valid && !acc_rd_ready)) begin
+          if (word < words && pause(tile, BP_NORM, 3) == 0) begin
+            acc_rd_valid <= 1'b1;
+            acc_rd_word  <= word_addr_t'(base + word);
+          end else begin
+            acc_rd_valid <= 1'b0;
+          end
+        end
+      end
+      acc_rd_valid <= 1'b0;
+      while (acc_check_queue.size() > 0) begin
+        @(posedge clk);
+      end
+
+      repeat (pause(tile, BP_NORM, 30)) @(posedge clk);
+      if ((tile_bp[tile] & SLOW_NORM) != 0) begin
+        repeat (100) @(posedge clk);
+      end
+      @(posedge clk);
+      acc_release_valid <= 1'b1;
+      acc_release_half  <= tile_acc_half[tile];
+      acc_release_full  <= tile_acc_full[tile];
+      @(posedge clk);
+      acc_release_valid <= 1'b0;
+    end
+    norm_finished = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (acc_rd_data_valid) begin
+      if (acc_check_queue.size() == 0) begin
+        fail("accumulator data without a request");
+      end else begin
+        automatic int entry = acc_check_queue.pop_front();
+        automatic int tile = entry / ACC_WORDS;
+        automatic int word = entry % ACC_WORDS;
+        automatic int slices = tile_d128[tile] ? 4 : 2;
+        automatic int row = word / slices;
+        automatic int block = word % slices;
+        for (int i = 0; i < SLICE_DIMS; i++) begin
+          automatic logic signed [31:0] got = acc_rd_data[ACC_W*i+:ACC_W];
+          automatic int want = acc_expected[tile][row][SLICE_DIMS*block+i];
+          if (got !== want) begin
+            fail($sformatf(
+                 "tile %0d row %0d dim %0d accumulator %0d, expected %0d",
+                 tile,
+                 row,
+                 SLICE_DIMS * block + i,
+                 got,
+                 want
+                 ));
+          end
+        end
+        words_checked++;
+      end
+    end
+  end
+
+  // Test sequence
+  initial begin : main
+    automatic int score_rows = 0;
+    automatic int acc_words = 0;
+
+    build_scenario();
+    for (int tile = 0; tile < tile_count; tile++) begin
+      score_rows += tile_rows[tile] * tile_pages[tile];
+      acc_words += tile_rows[tile] * (tile_d128[tile] ? 4 : 2);
+    end
+    $display("tb_bmb_mac: %0d tiles, %0d pages, %0d saturating updates", tile_count, page_count,
+             saturations);
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (norm_finished && smax_finished);
+    repeat (20) @(posedge clk);
+
+    // Throughput of the first two tiles
+    for (int tile = 0; tile < 2; tile++) begin
+      automatic int first = tile_first_page[tile] + PERF_FIRST;
+      automatic int last = tile_first_page[tile] + PERF_LAST;
+      automatic int dims = tile_d128[tile] ? 128 : 64;
+      automatic
+      real
+      per_page = real'(qk_start[last] - qk_start[first]) / real'(PERF_LAST - PERF_FIRST);
+      $display("tb_bmb_mac: D%0d R%0d %0.1f cycles per page (QK plus PV)", dims, tile_rows[tile],
+               per_page);
+      if (per_page != real'(dims)) begin
+        fail($sformatf("D%0d throughput %0.1f cycles per page, expected %0d", dims, per_page, dims
+             ));
+      end
+    end
+
+    // End state
+    if (scores_checked != score_rows) begin
+      fail($sformatf("%0d score rows checked, expected %0d", scores_checked, score_rows));
+    end
+    if (words_checked != acc_words) begin
+      fail($sformatf("%0d accumulator words checked, expected %0d", words_checked, acc_words));
+    end
+    if (tiles_done != tile_count) begin
+      fail($sformatf("%0d tile-done pulses, expected %0d", tiles_done, tile_count));
+    end
+    if (qk_starts != page_count) begin
+      fail($sformatf("%0d QK phases, expected %0d", qk_starts, page_count));
+    end
+    foreach (slot_state[s]) begin
+      if (slot_state[s] != SLOT_FREE) begin
+        fail($sformatf("slot %0d not released", s));
+      end
+    end
+    if (score_full != '0 || p_full != '0 || cmd_queue.size() != 0) begin
+      fail("banks or commands left over");
+    end
+
+    $display("tb_bmb_mac: %0d commands, %0d score rows, %0d accumulator words, %0d cycles",
+             commands_taken, scores_checked, words_checked, cycle);
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_bmb_mac: %0d errors", errors);
+    end
+    $display("PASS tb_bmb_mac");
+    $finish;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on BLKSEQ */
+
+endmodule

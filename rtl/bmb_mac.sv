@@ -1,0 +1,189 @@
+// QK and PV engine: the MAC array, its phase controller, the two partial-score
+// banks and the accumulator file. QK holds K stationary and broadcasts Q rows,
+// and sums each slice into a score bank for smax. PV holds V stationary,
+// broadcasts P rows twice over and folds each row into the accumulators.
+module bmb_mac
+  import bmb_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // sched
+    input  logic                         i_cmd_valid,
+    output logic                         o_cmd_ready,
+    input  mac_cmd_t                     i_cmd,
+    // kvbuf
+    output logic                         o_load_valid,
+    output slot_t                        o_load_slot,
+    output word_addr_t                   o_load_word,
+    input  logic       [ AXI_DATA_W-1:0] i_load_data,
+    input  logic       [  NUM_SLOTS-1:0] i_slot_ready,
+    output logic                         o_release_valid,
+    output slot_t                        o_release_slot,
+    // qload
+    output logic                         o_qbuf_rd_valid,
+    output logic                         o_qbuf_rd_buf,
+    output word_addr_t                   o_qbuf_rd_word,
+    input  logic       [ AXI_DATA_W-1:0] i_qbuf_rd_data,
+    input  logic       [            1:0] i_qbuf_ready,
+    // smax
+    output logic       [            1:0] o_score_full,
+    input  logic                         i_score_rd_valid,
+    input  logic                         i_score_rd_bank,
+    input  row_t                         i_score_rd_row,
+    output logic       [SCORE_ROW_W-1:0] o_score_rd_data,
+    input  logic                         i_score_release_valid,
+    input  logic                         i_score_release_bank,
+    input  logic       [            1:0] i_p_full,
+    output logic                         o_p_rd_valid,
+    output logic                         o_p_rd_buf,
+    output row_t                         o_p_rd_row,
+    input  p_row_t                       i_p_rd_data,
+    output logic                         o_p_release_valid,
+    output logic                         o_p_release_buf,
+    // norm
+    output logic                         o_acc_tile_done_valid,
+    input  logic                         i_acc_rd_valid,
+    output logic                         o_acc_rd_ready,
+    input  word_addr_t                   i_acc_rd_word,
+    output logic                         o_acc_rd_data_valid,
+    output logic       [ ACC_WORD_W-1:0] o_acc_rd_data,
+    input  logic                         i_acc_release_valid,
+    input  logic                         i_acc_release_half,
+    input  logic                         i_acc_release_full
+);
+
+  localparam int PART_W = 20;
+  localparam int LANE_SUM_W = PART_W + 1;
+
+  logic                                           array_load_valid;
+  logic                                           array_load_transpose;
+  logic       [$clog2(LANES)-1:0]                 array_load_index;
+  logic                                           array_swap;
+  logic                                           array_qk;
+  logic       [  LANE_MACS*8-1:0]                 bcast_data;
+  logic       [        LANES-1:0][LANE_SUM_W-1:0] sum_lo;
+  logic       [        LANES-1:0][    PART_W-1:0] sum_hi;
+  logic                                           score_valid;
+  logic                                           score_first;
+  logic                                           score_bank;
+  row_t                                           score_row;
+  logic                                           acc_valid;
+  word_addr_t                                     acc_word;
+  logic                                           acc_clear;
+  logic       [  OLD_SHIFT_W-1:0]                 acc_old_shift;
+  logic       [ PART_SHIFT_W-1:0]                 acc_part_shift;
+  logic                                           acc_tile_done;
+
+  bmb_mac_ctrl u_ctrl (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_cmd_valid           (i_cmd_valid),
+      .o_cmd_ready           (o_cmd_ready),
+      .i_cmd                 (i_cmd),
+      .o_load_valid          (o_load_valid),
+      .o_load_slot           (o_load_slot),
+      .o_load_word           (o_load_word),
+      .i_slot_ready          (i_slot_ready),
+      .o_release_valid       (o_release_valid),
+      .o_release_slot        (o_release_slot),
+      .o_array_load_valid    (array_load_valid),
+      .o_array_load_transpose(array_load_transpose),
+      .o_array_load_index    (array_load_index),
+      .o_array_swap          (array_swap),
+      .o_array_qk            (array_qk),
+      .o_qbuf_rd_valid       (o_qbuf_rd_valid),
+      .o_qbuf_rd_buf         (o_qbuf_rd_buf),
+      .o_qbuf_rd_word        (o_qbuf_rd_word),
+      .i_qbuf_ready          (i_qbuf_ready),
+      .i_p_full              (i_p_full),
+      .o_p_rd_valid          (o_p_rd_valid),
+      .o_p_rd_buf            (o_p_rd_buf),
+      .o_p_rd_row            (o_p_rd_row),
+      .i_p_clear             (i_p_rd_data.clear),
+      .i_p_old_shift         (i_p_rd_data.old_shift),
+      .i_p_part_shift        (i_p_rd_data.part_shift),
+      .o_p_release_valid     (o_p_release_valid),
+      .o_p_release_buf       (o_p_release_buf),
+      .o_score_full          (o_score_full),
+      .i_score_release_valid (i_score_release_valid),
+      .i_score_release_bank  (i_score_release_bank),
+      .o_score_valid         (score_valid),
+      .o_score_first         (score_first),
+      .o_score_bank          (score_bank),
+      .o_score_row           (score_row),
+      .o_acc_valid           (acc_valid),
+      .o_acc_word            (acc_word),
+      .o_acc_clear           (acc_clear),
+      .o_acc_old_shift       (acc_old_shift),
+      .o_acc_part_shift      (acc_part_shift),
+      .o_acc_tile_done       (acc_tile_done),
+      .i_acc_release_valid   (i_acc_release_valid),
+      .i_acc_release_half    (i_acc_release_half),
+      .i_acc_release_full    (i_acc_release_full)
+  );
+
+  // Broadcast row: Q as it is, or the page's 16 P values twice over
+  assign bcast_data = array_qk ? i_qbuf_rd_data : {2{i_p_rd_data.p}};
+
+  bmb_mac_array u_array (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_load_valid    (array_load_valid),
+      .i_load_transpose(array_load_transpose),
+      .i_load_index    (array_load_index),
+      .i_load_data     (i_load_data),
+      .i_swap          (array_swap),
+      .i_bcast_signed  (array_qk),
+      .i_split         (!array_qk),
+      .i_bcast_data    (bcast_data),
+      .o_sum_lo        (sum_lo),
+      .o_sum_hi        (sum_hi)
+  );
+
+  bmb_mac_score u_score (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (score_valid),
+      .i_first   (score_first),
+      .i_bank    (score_bank),
+      .i_row     (score_row),
+      .i_lane_sum(sum_lo),
+      .i_rd_valid(i_score_rd_valid),
+      .i_rd_bank (i_score_rd_bank),
+      .i_rd_row  (i_score_rd_row),
+      .o_rd_data (o_score_rd_data)
+  );
+
+  bmb_mac_acc u_acc (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (acc_valid),
+      .i_word         (acc_word),
+      .i_clear        (acc_clear),
+      .i_old_shift    (acc_old_shift),
+      .i_part_shift   (acc_part_shift),
+      .i_tile_done    (acc_tile_done),
+      .i_sum_lo       (sum_lo),
+      .i_sum_hi       (sum_hi),
+      .o_tile_done    (o_acc_tile_done_valid),
+      .i_rd_valid     (i_acc_rd_valid),
+      .o_rd_ready     (o_acc_rd_ready),
+      .i_rd_word      (i_acc_rd_word),
+      .o_rd_data_valid(o_acc_rd_data_valid),
+      .o_rd_data      (o_acc_rd_data)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_score_read_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_score_rd_valid |-> o_score_full[i_score_rd_bank])
+  else $error("bmb_mac: smax reads score bank %0d before it is full", i_score_rd_bank);
+
+  a_acc_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_acc_tile_done_valid |=> !o_acc_tile_done_valid)
+  else $error("bmb_mac: tile done held for two cycles");
+`endif
+
+endmodule

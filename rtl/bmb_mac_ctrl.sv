@@ -1,0 +1,396 @@
+// Phase controller of bmb_mac. Every command is cut into slice jobs of 16 cycles
+// (D/32 per phase). A job's 16 loads fill the array's shadow register while the
+// previous job broadcasts its rows, and the job advances into the compute stage
+// once that stage is free and its phase may start. Each broadcast row carries a
+// tag down the pipeline to the score and accumulator read-modify-writes.
+module bmb_mac_ctrl
+  import bmb_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    // Commands
+    input  logic                           i_cmd_valid,
+    output logic                           o_cmd_ready,
+    input  mac_cmd_t                       i_cmd,
+    // Slot loads
+    output logic                           o_load_valid,
+    output slot_t                          o_load_slot,
+    output word_addr_t                     o_load_word,
+    input  logic       [    NUM_SLOTS-1:0] i_slot_ready,
+    output logic                           o_release_valid,
+    output slot_t                          o_release_slot,
+    // Array
+    output logic                           o_array_load_valid,
+    output logic                           o_array_load_transpose,
+    output logic       [$clog2(LANES)-1:0] o_array_load_index,
+    output logic                           o_array_swap,
+    output logic                           o_array_qk,
+    // Broadcast rows
+    output logic                           o_qbuf_rd_valid,
+    output logic                           o_qbuf_rd_buf,
+    output word_addr_t                     o_qbuf_rd_word,
+    input  logic       [              1:0] i_qbuf_ready,
+    input  logic       [              1:0] i_p_full,
+    output logic                           o_p_rd_valid,
+    output logic                           o_p_rd_buf,
+    output row_t                           o_p_rd_row,
+    input  logic                           i_p_clear,
+    input  logic       [  OLD_SHIFT_W-1:0] i_p_old_shift,
+    input  logic       [ PART_SHIFT_W-1:0] i_p_part_shift,
+    output logic                           o_p_release_valid,
+    output logic                           o_p_release_buf,
+    // Score banks
+    output logic       [              1:0] o_score_full,
+    input  logic                           i_score_release_valid,
+    input  logic                           i_score_release_bank,
+    output logic                           o_score_valid,
+    output logic                           o_score_first,
+    output logic                           o_score_bank,
+    output row_t                           o_score_row,
+    // Accumulators
+    output logic                           o_acc_valid,
+    output word_addr_t                     o_acc_word,
+    output logic                           o_acc_clear,
+    output logic       [  OLD_SHIFT_W-1:0] o_acc_old_shift,
+    output logic       [ PART_SHIFT_W-1:0] o_acc_part_shift,
+    output logic                           o_acc_tile_done,
+    input  logic                           i_acc_release_valid,
+    input  logic                           i_acc_release_half,
+    input  logic                           i_acc_release_full
+);
+
+  localparam int SLICE_W = 2;
+  localparam int BEAT_W = $clog2(PAGE_TOKENS);
+  localparam int LAST_BEAT = PAGE_TOKENS - 1;
+  localparam int LAST_CYCLE = MAX_ROWS - 1;
+  localparam int READ_STAGE = 4;
+  localparam int HALF_WORDS = ACC_WORDS / 2;
+
+  typedef enum logic [1:0] {
+    LD_IDLE,
+    LD_RUN,
+    LD_FULL
+  } load_state_e;
+
+  typedef struct packed {
+    logic valid;
+    logic qk;
+    logic bank;
+    row_t row;
+    logic first;
+    logic phase_last;
+    word_addr_t acc_word;
+    logic tile_done;
+  } row_tag_t;
+
+  typedef struct packed {
+    logic clear;
+    logic [OLD_SHIFT_W-1:0] old_shift;
+    logic [PART_SHIFT_W-1:0] part_shift;
+  } acc_ctrl_t;
+
+  // Load stage
+  load_state_e               ld_state_r;
+  load_state_e               ld_state_nxt;
+  mac_cmd_t                  ld_cmd_r;
+  mac_cmd_t                  ld_cmd_nxt;
+  logic        [SLICE_W-1:0] ld_slice_r;
+  logic        [SLICE_W-1:0] ld_slice_nxt;
+  logic        [ BEAT_W-1:0] ld_beat_r;
+  logic        [ BEAT_W-1:0] ld_beat_nxt;
+  logic                      ld_last_slice;
+  logic                      ld_last_beat;
+  logic                      ld_done;
+  logic                      release_valid_r;
+  slot_t                     release_slot_r;
+  logic                      array_load_valid_r;
+  logic                      array_load_transpose_r;
+  logic        [ BEAT_W-1:0] array_load_index_r;
+
+  // Compute stage
+  logic                      cp_active_r;
+  logic        [ BEAT_W-1:0] cp_row_r;
+  // The compute stage reads only some fields of the command
+  /* verilator lint_off UNUSEDSIGNAL */
+  mac_cmd_t                  cp_cmd_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [SLICE_W-1:0] cp_slice_r;
+  logic                      cp_free_next;
+  logic                      cp_last_slice;
+  word_addr_t                cp_row_word;
+
+  // Phase start and busy state
+  logic                      start_ok;
+  logic                      advance;
+  logic                      take_cmd;
+  logic        [        1:0] acc_need;
+  logic        [        1:0] acc_busy_r;
+  logic        [        1:0] score_busy_r;
+  logic        [        1:0] score_full_r;
+  logic        [        1:0] acc_release;
+
+  // Row tags
+  row_tag_t                  tag0;
+  row_tag_t                  tag_r                  [1:READ_STAGE + 1];
+  acc_ctrl_t                 ctrl_r                 [    2:READ_STAGE];
+
+  // Load stage
+  assign ld_last_slice = ld_cmd_r.d128 ? ld_slice_r == 2'd3 : ld_slice_r == 2'd1;
+  assign ld_last_beat = ld_state_r == LD_RUN && ld_beat_r == BEAT_W'(LAST_BEAT);
+  assign ld_done = ld_last_beat || ld_state_r == LD_FULL;
+
+  assign o_load_valid = ld_state_r == LD_RUN;
+  assign o_load_slot = ld_cmd_r.slot;
+  assign o_load_word = ld_cmd_r.d128 ? {ld_beat_r, ld_slice_r} :
+      {!ld_cmd_r.qk, ld_beat_r, ld_slice_r[0]};
+
+  // Phase start conditions, checked only for the first slice
+  assign acc_need = ld_cmd_r.acc_full ? 2'b11 : ld_cmd_r.acc_half ? 2'b10 : 2'b01;
+
+  always_comb begin
+    start_ok = 1'b1;
+    if (ld_slice_r == '0) begin
+      if (ld_cmd_r.qk) begin
+        start_ok = !score_busy_r[ld_cmd_r.bank] && i_qbuf_ready[ld_cmd_r.qbuf];
+      end else begin
+        start_ok = i_p_full[ld_cmd_r.bank] && !(ld_cmd_r.tile_first && |(acc_need & acc_busy_r));
+      end
+    end
+  end
+
+  assign cp_free_next = !cp_active_r || cp_row_r == BEAT_W'(LAST_CYCLE);
+  assign advance = ld_done && cp_free_next && start_ok;
+
+  // A new command starts loading when the shadow register is free for it
+  assign take_cmd = (ld_state_r == LD_IDLE || (advance && ld_last_slice)) &&
+      i_slot_ready[i_cmd.slot];
+  assign o_cmd_ready = take_cmd;
+
+  always_comb begin
+    ld_state_nxt = ld_state_r;
+    ld_cmd_nxt   = ld_cmd_r;
+    ld_slice_nxt = ld_slice_r;
+    ld_beat_nxt  = ld_beat_r;
+
+    if (ld_state_r == LD_RUN && !ld_last_beat) begin
+      ld_beat_nxt = ld_beat_r + 1'b1;
+    end else if (ld_done && advance && !ld_last_slice) begin
+      ld_state_nxt = LD_RUN;
+      ld_slice_nxt = ld_slice_r + 1'b1;
+      ld_beat_nxt  = '0;
+    end else if (ld_done && !advance) begin
+      ld_state_nxt = LD_FULL;
+    end else if (ld_done) begin
+      ld_state_nxt = LD_IDLE;
+    end
+
+    if (i_cmd_valid && take_cmd) begin
+      ld_state_nxt = LD_RUN;
+      ld_cmd_nxt   = i_cmd;
+      ld_slice_nxt = '0;
+      ld_beat_nxt  = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ld_state_r <= LD_IDLE;
+      ld_cmd_r   <= '0;
+      ld_slice_r <= '0;
+      ld_beat_r  <= '0;
+    end else begin
+      ld_state_r <= ld_state_nxt;
+      ld_cmd_r   <= ld_cmd_nxt;
+      ld_slice_r <= ld_slice_nxt;
+      ld_beat_r  <= ld_beat_nxt;
+    end
+  end
+
+  // Array load one cycle after the slot read, slot release after the last data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      array_load_valid_r     <= 1'b0;
+      array_load_transpose_r <= 1'b0;
+      array_load_index_r     <= '0;
+      release_valid_r        <= 1'b0;
+      release_slot_r         <= '0;
+    end else begin
+      array_load_valid_r     <= o_load_valid;
+      array_load_transpose_r <= !ld_cmd_r.qk;
+      array_load_index_r     <= ld_beat_r;
+      release_valid_r        <= ld_last_beat && ld_last_slice && ld_cmd_r.release_slot;
+      release_slot_r         <= ld_cmd_r.slot;
+    end
+  end
+
+  assign o_array_load_valid = array_load_valid_r;
+  assign o_array_load_transpose = array_load_transpose_r;
+  assign o_array_load_index = array_load_index_r;
+  assign o_release_valid = release_valid_r;
+  assign o_release_slot = release_slot_r;
+
+  // Compute stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cp_active_r <= 1'b0;
+      cp_row_r    <= '0;
+      cp_cmd_r    <= '0;
+      cp_slice_r  <= '0;
+    end else if (advance) begin
+      cp_active_r <= 1'b1;
+      cp_row_r    <= '0;
+      cp_cmd_r    <= ld_cmd_r;
+      cp_slice_r  <= ld_slice_r;
+    end else if (cp_active_r) begin
+      cp_active_r <= cp_row_r != BEAT_W'(LAST_CYCLE);
+      cp_row_r    <= cp_row_r + 1'b1;
+    end
+  end
+
+  // The first row's operand reaches the multipliers two cycles after its read,
+  // so the stationary register is swapped in the cycle after that read.
+  assign o_array_swap  = cp_active_r && cp_row_r == BEAT_W'(1);
+
+  assign cp_last_slice = cp_cmd_r.d128 ? cp_slice_r == 2'd3 : cp_slice_r == 2'd1;
+  assign cp_row_word   = cp_cmd_r.d128 ? {cp_row_r, cp_slice_r} : {1'b0, cp_row_r, cp_slice_r[0]};
+
+  always_comb begin
+    tag0.valid = cp_active_r && cp_row_r <= cp_cmd_r.rows_m1;
+    tag0.qk = cp_cmd_r.qk;
+    tag0.bank = cp_cmd_r.bank;
+    tag0.row = cp_row_r;
+    tag0.first = cp_slice_r == '0;
+    tag0.phase_last = cp_last_slice && cp_row_r == cp_cmd_r.rows_m1;
+    tag0.acc_word = cp_row_word;
+    if (!cp_cmd_r.acc_full && cp_cmd_r.acc_half) begin
+      tag0.acc_word = cp_row_word | WORD_ADDR_W'(HALF_WORDS);
+    end
+    tag0.tile_done = !cp_cmd_r.qk && cp_cmd_r.tile_last && tag0.phase_last;
+  end
+
+  assign o_qbuf_rd_valid = tag0.valid && cp_cmd_r.qk;
+  assign o_qbuf_rd_buf = cp_cmd_r.qbuf;
+  assign o_qbuf_rd_word = cp_row_word;
+  assign o_p_rd_valid = tag0.valid && !cp_cmd_r.qk;
+  assign o_p_rd_buf = cp_cmd_r.bank;
+  assign o_p_rd_row = cp_row_r;
+
+  // Row tag pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= READ_STAGE + 1; stage++) begin
+        tag_r[stage] <= '0;
+      end
+      for (int stage = 2; stage <= READ_STAGE; stage++) begin
+        ctrl_r[stage] <= '0;
+      end
+    end else begin
+      tag_r[1] <= tag0;
+      for (int stage = 2; stage <= READ_STAGE + 1; stage++) begin
+        tag_r[stage] <= tag_r[stage-1];
+      end
+      ctrl_r[2] <= '{clear: i_p_clear, old_shift: i_p_old_shift, part_shift: i_p_part_shift};
+      for (int stage = 3; stage <= READ_STAGE; stage++) begin
+        ctrl_r[stage] <= ctrl_r[stage-1];
+      end
+    end
+  end
+
+  assign o_array_qk = tag_r[1].qk;
+  assign o_p_release_valid = tag_r[1].valid && !tag_r[1].qk && tag_r[1].phase_last;
+  assign o_p_release_buf = tag_r[1].bank;
+
+  assign o_score_valid = tag_r[READ_STAGE].valid && tag_r[READ_STAGE].qk;
+  assign o_score_first = tag_r[READ_STAGE].first;
+  assign o_score_bank = tag_r[READ_STAGE].bank;
+  assign o_score_row = tag_r[READ_STAGE].row;
+
+  assign o_acc_valid = tag_r[READ_STAGE].valid && !tag_r[READ_STAGE].qk;
+  assign o_acc_word = tag_r[READ_STAGE].acc_word;
+  assign o_acc_clear = ctrl_r[READ_STAGE].clear;
+  assign o_acc_old_shift = ctrl_r[READ_STAGE].old_shift;
+  assign o_acc_part_shift = ctrl_r[READ_STAGE].part_shift;
+  assign o_acc_tile_done = tag_r[READ_STAGE].tile_done;
+
+  // Busy state of score banks and accumulator halves
+  assign acc_release = !i_acc_release_valid ? 2'b00 :
+      i_acc_release_full ? 2'b11 : i_acc_release_half ? 2'b10 : 2'b01;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      score_busy_r <= '0;
+      score_full_r <= '0;
+      acc_busy_r   <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (i_score_release_valid && i_score_release_bank == bank[0]) begin
+          score_busy_r[bank] <= 1'b0;
+          score_full_r[bank] <= 1'b0;
+        end
+        if (advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.bank == bank[0]) begin
+          score_busy_r[bank] <= 1'b1;
+        end
+        if (tag_r[READ_STAGE+1].valid && tag_r[READ_STAGE+1].qk &&
+            tag_r[READ_STAGE+1].phase_last && tag_r[READ_STAGE+1].bank == bank[0]) begin
+          score_full_r[bank] <= 1'b1;
+        end
+      end
+      acc_busy_r <= acc_busy_r & ~acc_release;
+      if (advance && !ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_first) begin
+        acc_busy_r <= (acc_busy_r & ~acc_release) | acc_need;
+      end
+    end
+  end
+
+  assign o_score_full = score_full_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_cmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ))
+  else $error("bmb_mac_ctrl: command changed while waiting");
+
+  a_load_slot_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_valid |-> i_slot_ready[o_load_slot])
+  else $error("bmb_mac_ctrl: load from slot %0d that is not ready", o_load_slot);
+
+  a_qbuf_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_qbuf_rd_valid |-> i_qbuf_ready[o_qbuf_rd_buf])
+  else $error("bmb_mac_ctrl: Q read from a buffer that is not ready");
+
+  a_p_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p_rd_valid |-> i_p_full[o_p_rd_buf])
+  else $error("bmb_mac_ctrl: P read from a buffer that is not full");
+
+  a_score_release_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_score_release_valid |-> score_full_r[i_score_release_bank])
+  else $error("bmb_mac_ctrl: release of score bank %0d that is not full", i_score_release_bank);
+
+  a_acc_release_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acc_release_valid |-> (acc_release & ~acc_busy_r) == '0)
+  else $error("bmb_mac_ctrl: release of an accumulator half that is not in use");
+
+  a_half_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag0.valid && !cp_cmd_r.qk && !cp_cmd_r.acc_full |-> cp_row_word < WORD_ADDR_W'(HALF_WORDS))
+  else $error("bmb_mac_ctrl: tile does not fit one accumulator half");
+
+  a_score_write_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_score_valid |-> score_busy_r[o_score_bank] && !score_full_r[o_score_bank])
+  else $error("bmb_mac_ctrl: score write to bank %0d that is not in use", o_score_bank);
+
+  a_part_shift_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_valid |-> $signed(
+      o_acc_part_shift
+  ) <= 8)
+  else $error("bmb_mac_ctrl: part_shift %0d above 8", $signed(o_acc_part_shift));
+`endif
+
+endmodule
