@@ -1,0 +1,363 @@
+// Page-slot pool: eight single-port banks, one per slot, and the shared scale bank.
+// A slot is allocated with its user and burst counts, filled by bmb_rdma, turns
+// READY when every expected burst is done, and goes back to FREE when its last
+// user releases it. A bank is written only before READY and read only while READY,
+// so the fill port and the two read ports never meet on a bank.
+module bmb_kvbuf
+  import bmb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation
+    input  logic                      i_alloc_valid,
+    output logic                      o_alloc_ready,
+    input  logic  [ SLOT_USERS_W-1:0] i_alloc_users,
+    input  logic  [SLOT_BURSTS_W-1:0] i_alloc_bursts,
+    output slot_t                     o_alloc_slot,
+
+    // Fill from bmb_rdma
+    input logic                        i_slot_wr_valid,
+    input slot_t                       i_slot_wr_slot,
+    input word_addr_t                  i_slot_wr_word,
+    input logic       [AXI_DATA_W-1:0] i_slot_wr_data,
+    input logic                        i_scale_wr_valid,
+    input word_addr_t                  i_scale_wr_word,
+    input logic       [AXI_DATA_W-1:0] i_scale_wr_data,
+    input logic                        i_burst_done_valid,
+    input slot_t                       i_burst_done_slot,
+    // No consumer port carries a slot's read error, so the flag is not kept here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                        i_burst_done_error,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic [NUM_SLOTS-1:0] o_slot_ready,
+
+    // Array load port
+    input  logic                        i_load_valid,
+    input  slot_t                       i_load_slot,
+    input  word_addr_t                  i_load_word,
+    output logic       [AXI_DATA_W-1:0] o_load_data,
+
+    // Quantizer port
+    input  logic                        i_quant_rd_valid,
+    input  slot_t                       i_quant_rd_slot,
+    input  word_addr_t                  i_quant_rd_word,
+    output logic       [AXI_DATA_W-1:0] o_quant_rd_data,
+
+    // Scale port
+    input  logic                        i_scale_rd_valid,
+    input  word_addr_t                  i_scale_rd_word,
+    output logic                        o_scale_rd_grant,
+    output logic       [AXI_DATA_W-1:0] o_scale_rd_data,
+
+    // Releases
+    input logic  i_mac_release_valid,
+    input slot_t i_mac_release_slot,
+    input logic  i_smax_release_valid,
+    input slot_t i_smax_release_slot,
+    input logic  i_quant_release_valid,
+    input slot_t i_quant_release_slot,
+
+    // Cancel
+    input logic                      i_cancel_valid,
+    input slot_t                     i_cancel_slot,
+    input logic  [SLOT_BURSTS_W-1:0] i_cancel_bursts
+);
+
+  localparam int RELEASE_W = 2;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE      = 2'd0,
+    SLOT_ALLOCATED = 2'd1,
+    SLOT_FILLING   = 2'd2,
+    SLOT_READY     = 2'd3
+  } slot_state_e;
+
+  slot_state_e                     state_r       [NUM_SLOTS];
+  slot_state_e                     state_nxt     [NUM_SLOTS];
+  logic        [ SLOT_USERS_W-1:0] users_r       [NUM_SLOTS];
+  logic        [ SLOT_USERS_W-1:0] users_nxt     [NUM_SLOTS];
+  logic        [SLOT_BURSTS_W-1:0] expected_r    [NUM_SLOTS];
+  logic        [SLOT_BURSTS_W-1:0] expected_nxt  [NUM_SLOTS];
+  logic        [SLOT_BURSTS_W-1:0] done_r        [NUM_SLOTS];
+  logic        [SLOT_BURSTS_W-1:0] done_nxt      [NUM_SLOTS];
+  logic        [    NUM_SLOTS-1:0] cancelled_r;
+  logic        [    NUM_SLOTS-1:0] cancelled_nxt;
+
+  // Per-slot events
+  logic        [    NUM_SLOTS-1:0] slot_free;
+  logic        [    NUM_SLOTS-1:0] alloc_hit;
+  logic        [    NUM_SLOTS-1:0] write_hit;
+  logic        [    NUM_SLOTS-1:0] done_hit;
+  logic        [    NUM_SLOTS-1:0] cancel_hit;
+  logic        [    NUM_SLOTS-1:0] load_hit;
+  logic        [    NUM_SLOTS-1:0] quant_hit;
+  logic        [    RELEASE_W-1:0] release_count [NUM_SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_free[s] = state_r[s] == SLOT_FREE;
+      write_hit[s] = i_slot_wr_valid && i_slot_wr_slot == SLOT_W'(s);
+      done_hit[s] = i_burst_done_valid && i_burst_done_slot == SLOT_W'(s);
+      cancel_hit[s] = i_cancel_valid && i_cancel_slot == SLOT_W'(s);
+      load_hit[s] = i_load_valid && i_load_slot == SLOT_W'(s);
+      quant_hit[s] = i_quant_rd_valid && i_quant_rd_slot == SLOT_W'(s);
+      release_count[s] = RELEASE_W'(i_mac_release_valid && i_mac_release_slot == SLOT_W'(s)) +
+          RELEASE_W'(i_smax_release_valid && i_smax_release_slot == SLOT_W'(s)) +
+          RELEASE_W'(i_quant_release_valid && i_quant_release_slot == SLOT_W'(s));
+    end
+  end
+
+  // Lowest free slot
+  always_comb begin
+    o_alloc_slot = '0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (slot_free[s]) begin
+        o_alloc_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign o_alloc_ready = slot_free != '0;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      alloc_hit[s] = i_alloc_valid && o_alloc_ready && o_alloc_slot == SLOT_W'(s);
+    end
+  end
+
+  // Slot state
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      state_nxt[s] = state_r[s];
+      users_nxt[s] = users_r[s];
+      expected_nxt[s] = expected_r[s];
+      done_nxt[s] = done_r[s] + SLOT_BURSTS_W'(done_hit[s]);
+      cancelled_nxt[s] = cancelled_r[s];
+
+      if (cancel_hit[s]) begin
+        expected_nxt[s]  = i_cancel_bursts;
+        cancelled_nxt[s] = 1'b1;
+      end
+
+      case (state_r[s])
+        SLOT_FREE: begin
+          if (alloc_hit[s]) begin
+            state_nxt[s] = SLOT_ALLOCATED;
+            users_nxt[s] = i_alloc_users;
+            expected_nxt[s] = i_alloc_bursts;
+            done_nxt[s] = '0;
+            cancelled_nxt[s] = 1'b0;
+          end
+        end
+        SLOT_ALLOCATED, SLOT_FILLING: begin
+          if (done_nxt[s] == expected_nxt[s]) begin
+            state_nxt[s] = SLOT_READY;
+          end else if (write_hit[s] || done_hit[s]) begin
+            state_nxt[s] = SLOT_FILLING;
+          end
+        end
+        SLOT_READY: begin
+          users_nxt[s] = users_r[s] - SLOT_USERS_W'(release_count[s]);
+          if (users_nxt[s] == '0) begin
+            state_nxt[s] = SLOT_FREE;
+            cancelled_nxt[s] = 1'b0;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        state_r[s] <= SLOT_FREE;
+        users_r[s] <= '0;
+        expected_r[s] <= '0;
+        done_r[s] <= '0;
+      end
+      cancelled_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        state_r[s] <= state_nxt[s];
+        users_r[s] <= users_nxt[s];
+        expected_r[s] <= expected_nxt[s];
+        done_r[s] <= done_nxt[s];
+      end
+      cancelled_r <= cancelled_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      o_slot_ready[s] = state_r[s] == SLOT_READY;
+    end
+  end
+
+  // Slot banks
+  logic [AXI_DATA_W-1:0] bank_rdata[NUM_SLOTS];
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_bank
+    word_addr_t bank_addr;
+
+    always_comb begin
+      if (write_hit[s]) begin
+        bank_addr = i_slot_wr_word;
+      end else if (load_hit[s]) begin
+        bank_addr = i_load_word;
+      end else begin
+        bank_addr = i_quant_rd_word;
+      end
+    end
+
+    bmb_ram_sp #(
+        .DEPTH(SLOT_WORDS),
+        .WIDTH(AXI_DATA_W)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_ce   (write_hit[s] || load_hit[s] || quant_hit[s]),
+        .i_we   (write_hit[s]),
+        .i_addr (bank_addr),
+        .i_wdata(i_slot_wr_data),
+        .o_rdata(bank_rdata[s])
+    );
+  end
+
+  // Read data select
+  slot_t load_slot_r;
+  slot_t quant_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_slot_r  <= '0;
+      quant_slot_r <= '0;
+    end else begin
+      if (i_load_valid) begin
+        load_slot_r <= i_load_slot;
+      end
+      if (i_quant_rd_valid) begin
+        quant_slot_r <= i_quant_rd_slot;
+      end
+    end
+  end
+
+  assign o_load_data = bank_rdata[load_slot_r];
+  assign o_quant_rd_data = bank_rdata[quant_slot_r];
+
+  // Scale bank, where an rdma write wins and smax retries
+  word_addr_t scale_addr;
+
+  assign o_scale_rd_grant = i_scale_rd_valid && !i_scale_wr_valid;
+  assign scale_addr = i_scale_wr_valid ? i_scale_wr_word : i_scale_rd_word;
+
+  bmb_ram_sp #(
+      .DEPTH(SCALE_WORDS),
+      .WIDTH(AXI_DATA_W)
+  ) u_scale_bank (
+      .i_clk  (i_clk),
+      .i_ce   (i_scale_wr_valid || i_scale_rd_valid),
+      .i_we   (i_scale_wr_valid),
+      .i_addr (scale_addr),
+      .i_wdata(i_scale_wr_data),
+      .o_rdata(o_scale_rd_data)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Scale words 2s and 2s+1 belong to slot s
+  localparam int SCALE_SLOT_WORDS = 2 * NUM_SLOTS;
+
+  logic  scale_wr_owned;
+  slot_t scale_wr_owner;
+
+  assign scale_wr_owned = 32'(i_scale_wr_word) < SCALE_SLOT_WORDS;
+  assign scale_wr_owner = i_scale_wr_word[SLOT_W:1];
+
+  a_alloc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid && !o_alloc_ready |=>
+      i_alloc_valid && $stable(
+      {i_alloc_users, i_alloc_bursts}
+  ))
+  else $error("bmb_kvbuf: allocation request dropped or changed while stalled");
+
+  a_alloc_users :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid && o_alloc_ready |-> i_alloc_users != '0)
+  else $error("bmb_kvbuf: slot allocated with no users");
+
+  a_two_readers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (load_hit & quant_hit) == '0)
+  else $error("bmb_kvbuf: load and quantizer ports read one bank in the same cycle");
+
+  a_scale_write_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scale_wr_valid && scale_wr_owned |-> state_r[scale_wr_owner] != SLOT_READY)
+  else
+    $error("bmb_kvbuf: scale write to word %0d of READY slot %0d", i_scale_wr_word, scale_wr_owner);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_check
+    a_write_before_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_hit[s] |-> state_r[s] == SLOT_ALLOCATED || state_r[s] == SLOT_FILLING)
+    else $error("bmb_kvbuf: fill write to slot %0d in state %s", s, state_r[s].name());
+
+    a_done_before_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        done_hit[s] |-> state_r[s] == SLOT_ALLOCATED || state_r[s] == SLOT_FILLING)
+    else $error("bmb_kvbuf: burst done for slot %0d in state %s", s, state_r[s].name());
+
+    a_done_within_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[s] != SLOT_FREE |-> done_r[s] <= expected_r[s])
+    else
+      $error(
+          "bmb_kvbuf: slot %0d has %0d bursts done of %0d expected", s, done_r[s], expected_r[s]
+      );
+
+    a_load_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        load_hit[s] |-> state_r[s] == SLOT_READY)
+    else $error("bmb_kvbuf: load read of slot %0d in state %s", s, state_r[s].name());
+
+    a_quant_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        quant_hit[s] |-> state_r[s] == SLOT_READY)
+    else $error("bmb_kvbuf: quantizer read of slot %0d in state %s", s, state_r[s].name());
+
+    a_release_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        release_count[s] != '0 |-> state_r[s] == SLOT_READY)
+    else $error("bmb_kvbuf: release of slot %0d in state %s", s, state_r[s].name());
+
+    a_users_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        release_count[s] != '0 |-> 32'(release_count[s]) <= 32'(users_r[s]))
+    else
+      $error("bmb_kvbuf: %0d releases of slot %0d with %0d users", release_count[s], s, users_r[s]);
+
+    a_users_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[s] != SLOT_FREE |-> users_r[s] != '0)
+    else $error("bmb_kvbuf: slot %0d in use with no users", s);
+
+    a_cancel_in_use :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cancel_hit[s] |-> !slot_free[s] && i_cancel_bursts >= done_nxt[s])
+    else
+      $error(
+          "bmb_kvbuf: cancel of slot %0d with %0d bursts, %0d already done",
+          s,
+          i_cancel_bursts,
+          done_nxt[s]
+      );
+
+    a_cancelled_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cancelled_r[s] |-> !slot_free[s])
+    else $error("bmb_kvbuf: free slot %0d still marked cancelled", s);
+  end
+`endif
+
+endmodule
