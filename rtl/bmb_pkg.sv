@@ -50,7 +50,6 @@ package bmb_pkg;
   localparam int LANES = 16;
   localparam int LANE_MACS = 32;
   localparam int SLICE_DIMS = 32;
-  localparam int BCAST_W = 9;
 
   // Number formats, see the numerics section of the design specification
   localparam int BF16_W = 16;
@@ -137,6 +136,8 @@ package bmb_pkg;
     addr_t app_ptr;
   } desc_t;
 
+  // The reserved bytes 59 to 63 are not decoded
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic desc_t desc_unpack(input logic [DESC_W-1:0] raw);
     desc_t d;
     d.seq_id = raw[8*DESC_OFF_SEQ+:16];
@@ -157,6 +158,7 @@ package bmb_pkg;
     d.app_ptr = raw[8*DESC_OFF_APPPTR+:AXI_ADDR_W];
     return d;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read requests to bmb_rdma
   typedef enum logic [1:0] {
