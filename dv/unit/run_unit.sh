@@ -14,7 +14,8 @@ build_tb() {
   local top=$1 obj=$2
   shift 2
   verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-    -Wno-fatal -j "$(nproc)" -MAKEFLAGS OPT_FAST=-O2 --top-module "$top" \
+    -Wno-fatal -j "$(nproc)" -MAKEFLAGS OPT_FAST=-O1 --output-split 20000 \
+    --output-split-cfuncs 500 --top-module "$top" \
     -Mdir "$obj" -o "V$top" "$@" > "$obj.log" 2>&1 || {
     grep -m5 "%Error" "$obj.log"
     echo "FAIL $unit: build"
@@ -61,6 +62,15 @@ case $unit in
     run_seeds "$build/obj/Vtb_bmb_sched" "1 2 3 4 5 6 7 8"
     run_seeds "$build/obj/Vtb_bmb_sched" "9" +ready=30 +latency=10
     run_seeds "$build/obj/Vtb_bmb_sched" "10" +ready=95 +latency=300
+    ;;
+  rdma_kvbuf)
+    build_tb tb_bmb_rdma_kvbuf "$build/obj" -f "$dir/files.f"
+    run_seeds "$build/obj/Vtb_bmb_rdma_kvbuf" "1"
+    ;;
+  mac)
+    # Unrolling the array's lane loops fully makes the C++ build take minutes
+    build_tb tb_bmb_mac "$build/obj" --unroll-count 4 -f "$dir/files.f"
+    run_seeds "$build/obj/Vtb_bmb_mac" "1"
     ;;
   wdma)
     build_tb tb_bmb_wdma "$build/obj" -f "$dir/files.f"
