@@ -1,0 +1,42 @@
+# Bamburgh-ATTN build targets
+BUILD ?= build
+NPROC := $(shell nproc)
+VERILATOR ?= verilator
+SIM_LIST := rtl/bmb_sim.f
+SYN_LIST := rtl/bmb_syn.f
+MACRO_LIST := rtl/bmb_macros.f
+
+.PHONY: lint test elab model mutants synth accuracy tables clean
+
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module bmb_top -f $(SIM_LIST)
+	$(VERILATOR) --lint-only -Wall --top-module bmb_top -f $(SYN_LIST) -f $(MACRO_LIST)
+	slang --top bmb_top -f $(SIM_LIST) -q
+	slang --top bmb_top -f $(SYN_LIST) -f $(MACRO_LIST) -q
+
+test:
+	python3 dv/run_tests.py --build $(BUILD)/tb
+
+elab:
+	mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log syn/elab.ys
+
+model:
+	bash dv/protocol/run_models.sh $(BUILD)/model
+
+mutants:
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+synth:
+	mkdir -p $(BUILD)/synth
+	$(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
+	python3 syn/area.py $(BUILD)/synth
+
+accuracy:
+	python3 dv/run_tests.py --build $(BUILD)/tb --only accuracy_full
+
+tables:
+	python3 rtl/gen_tables.py
+
+clean:
+	rm -rf $(BUILD)
