@@ -265,7 +265,9 @@ module bmb_mac_ctrl
     if (!cp_cmd_r.acc_full && cp_cmd_r.acc_half) begin
       tag0.acc_word = cp_row_word | WORD_ADDR_W'(HALF_WORDS);
     end
-    tag0.tile_done = !cp_cmd_r.qk && cp_cmd_r.tile_last && tag0.phase_last;
+    // Gated by valid because the row counter rests at 0 after a job, where a
+    // one-row phase would match its last row again and repeat the pulse
+    tag0.tile_done = tag0.valid && !cp_cmd_r.qk && cp_cmd_r.tile_last && tag0.phase_last;
   end
 
   assign o_qbuf_rd_valid = tag0.valid && cp_cmd_r.qk;
@@ -385,6 +387,10 @@ module bmb_mac_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_score_valid |-> score_busy_r[o_score_bank] && !score_full_r[o_score_bank])
   else $error("bmb_mac_ctrl: score write to bank %0d that is not in use", o_score_bank);
+
+  a_tile_done_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_tile_done |-> o_acc_valid)
+  else $error("bmb_mac_ctrl: tile done without an accumulator row");
 
   a_part_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_valid |-> $signed(

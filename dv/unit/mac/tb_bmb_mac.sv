@@ -32,6 +32,7 @@ module tb_bmb_mac;
   localparam int BP_NORM = 32;
   localparam int SLOW_SMAX = 64;
   localparam int SLOW_NORM = 128;
+  localparam int SLOW_QBUF = 256;
   localparam int BP_ALL = 63;
 
   // Directed accumulate controls
@@ -419,6 +420,12 @@ module tb_bmb_mac;
     add_tile(1'b0, 16, 1, KIND_RANDOM, 0);
     add_tile(1'b0, 16, 1, KIND_RANDOM, 0);
 
+    // One-row tiles, then Q rows that come late, so the array idles right after
+    // a one-row tile-done row
+    add_tile(1'b0, 1, 2, KIND_RANDOM, 0);
+    add_tile(1'b1, 1, 1, KIND_RANDOM, 0);
+    add_tile(1'b0, 16, 2, KIND_RANDOM, SLOW_QBUF);
+
     // Saturation, shifts and extreme operands
     add_tile(1'b0, 4, 20, KIND_SATURATE, BP_ALL);
     add_tile(1'b1, 3, 18, KIND_SATURATE, 0);
@@ -599,6 +606,9 @@ module tb_bmb_mac;
       end
       qbuf_claims[buffer]++;
       repeat (pause(tile, BP_QBUF, 60)) @(posedge clk);
+      if ((tile_bp[tile] & SLOW_QBUF) != 0) begin
+        repeat (300) @(posedge clk);
+      end
       for (int word = 0; word < SLOT_WORDS; word++) begin
         qbuf_mem[buffer][word] = 'x;
       end
