@@ -175,10 +175,10 @@ def case_growth(rng):
 
 
 def case_plateau(rng):
-    # DR-4: first page at 0, then every page on a plateau 8 units above, with one
-    # V dimension at +127 for every token
+    # DR-4: 32,768 tokens, the first page at 0 and every later page on a plateau 8 units
+    # above, with one V dimension at +127 for every token
     d = 64
-    levels = [0] + [8] * 63
+    levels = [0] + [8] * 2047
     pages = []
     for index, level in enumerate(levels):
         values = [[127] + [rng.randint(-127, 127) for _ in range(d - 1)] for _ in range(TOKENS)]

@@ -7,8 +7,8 @@ module tb_bmb_smax;
   import bmb_pkg::*;
 
   localparam int MAX_CASES = 32;
-  localparam int MAX_CMDS = 1024;
-  localparam int MAX_PAGES = 512;
+  localparam int MAX_CMDS = 4096;
+  localparam int MAX_PAGES = 4096;
   localparam int MAX_TILES = 64;
   localparam int MAX_NORMS = 128;
   localparam int WATCHDOG_IDLE = 20000;
