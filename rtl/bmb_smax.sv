@@ -145,7 +145,7 @@ module bmb_smax
   logic                           tile_done;
 
   // P buffers
-  p_row_t                         p_buffer_r   [2][MAX_ROWS];
+  p_row_t                         p_bank_rd    [2];
   row_t       [1:0]               p_rows_m1_r;
   p_row_t                         p_rd_data_r;
 
@@ -478,15 +478,25 @@ module bmb_smax
   assign page_done = ctl_valid && ctl_grp.last_row;
   assign tile_done = page_done && ctl_grp.tile_last;
 
+  // One array per buffer keeps each below the flop-array limit of 4,096 bits
+  for (genvar bank = 0; bank < 2; bank++) begin : g_p_bank
+    p_row_t rows_r[MAX_ROWS];
+
+    always_ff @(posedge i_clk) begin
+      if (pw_valid && pw_grp.bank == bank[0]) begin
+        rows_r[pw_grp.row].p[SMAX_LANES*P_W*pw_grp.group+:SMAX_LANES*P_W] <= pw_data;
+      end
+      if (ctl_valid && ctl_grp.bank == bank[0]) begin
+        rows_r[ctl_grp.row].clear <= ctl_clear;
+        rows_r[ctl_grp.row].old_shift <= ctl_old_shift;
+        rows_r[ctl_grp.row].part_shift <= ctl_part_shift;
+      end
+    end
+
+    assign p_bank_rd[bank] = rows_r[i_p_rd_row];
+  end
+
   always_ff @(posedge i_clk) begin
-    if (pw_valid) begin
-      p_buffer_r[pw_grp.bank][pw_grp.row].p[SMAX_LANES*P_W*pw_grp.group+:SMAX_LANES*P_W] <= pw_data;
-    end
-    if (ctl_valid) begin
-      p_buffer_r[ctl_grp.bank][ctl_grp.row].clear <= ctl_clear;
-      p_buffer_r[ctl_grp.bank][ctl_grp.row].old_shift <= ctl_old_shift;
-      p_buffer_r[ctl_grp.bank][ctl_grp.row].part_shift <= ctl_part_shift;
-    end
     if (issue_load) begin
       p_rows_m1_r[pend_page_r.bank] <= pend_page_r.rows_m1;
     end
@@ -511,7 +521,7 @@ module bmb_smax
       if (i_p_rd_row > p_rows_m1_r[i_p_rd_buf]) begin
         p_rd_data_r <= '0;
       end else begin
-        p_rd_data_r <= p_buffer_r[i_p_rd_buf][i_p_rd_row];
+        p_rd_data_r <= p_bank_rd[i_p_rd_buf];
       end
     end
   end
