@@ -480,6 +480,11 @@ module bmb_norm
 
   // Assertions
 `ifndef SYNTHESIS
+  // The array can finish at most one tile per accumulator half ahead of us
+  a_tiles_done_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tiles_done_r <= 4'd2);
+
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(o_wr_req))
