@@ -1,0 +1,437 @@
+Interface
+=========
+
+Bamburgh-ATTN is one block on one clock. The host writes descriptors into a ring in
+memory and programs the ring through APB registers. The engine fetches each
+descriptor, appends the new tokens to the paged KV cache, computes the attention of the
+query rows against the context, writes the outputs and log-sum-exp values, and writes a
+completion record into a second ring. All data moves through one AXI4 read master and
+one AXI4 write master.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Engine clock, 400 MHz target, also the APB and AXI clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB byte address of a 32-bit register
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``o_pready``
+     - out
+     - 1
+     - High in the access phase when out of reset (no wait states), low in reset
+   * - ``o_pslverr``
+     - out
+     - 1
+     - Access to an unmapped offset
+   * - ``o_arvalid``, ``i_arready``
+     - out, in
+     - 1
+     - AXI4 read address handshake
+   * - ``o_arid``
+     - out
+     - 5
+     - Read ID, 0 to 23
+   * - ``o_araddr``
+     - out
+     - 40
+     - Byte address, 32-byte aligned
+   * - ``o_arlen``
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - ``o_arsize``, ``o_arburst``
+     - out
+     - 3, 2
+     - Always 32 bytes (5) and INCR (1)
+   * - ``i_rvalid``, ``o_rready``
+     - in, out
+     - 1
+     - Read data handshake, ``o_rready`` is high whenever out of reset
+   * - ``i_rid``, ``i_rdata``, ``i_rresp``, ``i_rlast``
+     - in
+     - 5, 256, 2, 1
+     - Read data
+   * - ``o_awvalid``, ``i_awready``
+     - out, in
+     - 1
+     - AXI4 write address handshake
+   * - ``o_awid``
+     - out
+     - 5
+     - Always 0
+   * - ``o_awaddr``, ``o_awlen``, ``o_awsize``, ``o_awburst``
+     - out
+     - 40, 8, 3, 2
+     - As for reads
+   * - ``o_wvalid``, ``i_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``o_wdata``, ``o_wstrb``, ``o_wlast``
+     - out
+     - 256, 32, 1
+     - Write data and byte strobes
+   * - ``i_bvalid``, ``o_bready``
+     - in, out
+     - 1
+     - Write response handshake, ``o_bready`` is high whenever out of reset
+   * - ``i_bid``, ``i_bresp``
+     - in
+     - 5, 2
+     - Write response
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, the OR of ``INT_STATUS & INT_ENABLE``
+
+AXI usage
+---------
+
+Every burst starts on a 32-byte boundary, has 1 to 16 beats of 32 bytes and never
+crosses a 4 KB boundary. Reads use IDs 0 to 23 and never more than 24 reads are
+outstanding. The read data of different IDs may return in any order and with their
+beats interleaved. ``o_rready`` and ``o_bready`` stay high, because every read has its
+landing place reserved before the address is issued. All writes use ID 0, so their
+responses return in issue order. A write's data is complete inside the engine before
+its address is issued, so the W beats of a burst are sent without gaps while
+``i_wready`` is high.
+
+Registers
+---------
+
+Registers are 32 bits wide at the byte offsets below. Fields not listed read as 0 and
+ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - VERSION
+     - RO
+     - 0x0001_0000
+   * - 0x004
+     - CTRL
+     - RW
+     - Bit 0 ENABLE. Descriptor fetch runs while it is 1. A 0 to 1 change sets
+       RING_HEAD and CPL_TAIL to 0
+   * - 0x008
+     - STATUS
+     - RO
+     - Bit 0 IDLE (nothing queued, in flight or outstanding), bit 1 FETCH_STOPPED
+       (a descriptor read returned an error)
+   * - 0x010
+     - RING_BASE_LO
+     - RW
+     - Descriptor ring base bits 31:6, bits 5:0 read as 0
+   * - 0x014
+     - RING_BASE_HI
+     - RW
+     - Descriptor ring base bits 39:32 in bits 7:0
+   * - 0x018
+     - RING_SIZE
+     - RW
+     - Entries in the ring, a power of two from 2 to 65,536
+   * - 0x01C
+     - RING_TAIL
+     - RW
+     - Host producer index, the entry after the last one written
+   * - 0x020
+     - RING_HEAD
+     - RO
+     - Engine consumer index, the oldest entry whose fetch has not yet returned. The
+       host may rewrite every entry before it
+   * - 0x024
+     - CPL_BASE_LO
+     - RW
+     - Completion ring base bits 31:5, bits 4:0 read as 0
+   * - 0x028
+     - CPL_BASE_HI
+     - RW
+     - Completion ring base bits 39:32 in bits 7:0
+   * - 0x02C
+     - CPL_SIZE
+     - RW
+     - Records in the completion ring, a power of two from 2 to 65,536
+   * - 0x030
+     - CPL_HEAD
+     - RW
+     - Host consumer index of the completion ring
+   * - 0x034
+     - CPL_TAIL
+     - RO
+     - Engine producer index, the next record the engine writes
+   * - 0x038
+     - INT_STATUS
+     - W1C
+     - Bit 0 CPL (a record was written), bit 1 FETCH_ERR, bit 2 SEQ_ABORT (reserved
+       for sequence abort)
+   * - 0x03C
+     - INT_ENABLE
+     - RW
+     - Enables for the INT_STATUS bits
+   * - 0x040
+     - ERR_STATUS
+     - RO
+     - Reserved for error reporting, reads 0
+   * - 0x044
+     - ABORT_SEQ
+     - RW
+     - Reserved for sequence abort
+   * - 0x048
+     - ABORT_CTRL
+     - RW
+     - Reserved for sequence abort
+
+The descriptor ring is empty when RING_HEAD equals RING_TAIL, so the host keeps at most
+RING_SIZE - 1 descriptors outstanding. The engine writes a record only while
+(CPL_TAIL + 1) mod CPL_SIZE differs from CPL_HEAD, so a full completion ring stalls
+retirement but loses nothing. Writes to RING_BASE, RING_SIZE, CPL_BASE and CPL_SIZE
+are ignored while ENABLE is 1. The host clears ENABLE only when STATUS.IDLE is 1.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes at ring base + 64 x index. Fields are little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0-1
+     - seq_id
+     - Sequence and KV head the descriptor works on
+   * - 2
+     - flags
+     - Bit 0 D128 (head dimension 128, else 64), bit 1 CAUSAL, other bits 0
+   * - 3
+     - group
+     - Query heads per KV head G, 1 to 16
+   * - 4-5
+     - q_count
+     - Query tokens, 0 for an append-only descriptor
+   * - 6-7
+     - app_count
+     - Tokens to append
+   * - 8-11
+     - q_pos
+     - Position of the first query token
+   * - 12-15
+     - ctx_len
+     - Context length after the append, 1 to 32,768
+   * - 16-19
+     - window
+     - Sliding window W in tokens, 0 for none
+   * - 20-23
+     - pool_pages
+     - Physical pages in the KV pool
+   * - 24-28
+     - q_ptr
+     - BF16 query rows
+   * - 29-33
+     - out_ptr
+     - BF16 output rows
+   * - 34-38
+     - lse_ptr
+     - FP32 log-sum-exp values
+   * - 39-43
+     - bt_ptr
+     - Block table
+   * - 44-48
+     - kv_base
+     - KV pool base, 4 KB aligned
+   * - 49-53
+     - scale_base
+     - Scale table base, 64-byte aligned
+   * - 54-58
+     - app_ptr
+     - BF16 K and V rows to append
+   * - 59-63
+     - reserved
+     - 0
+
+Pointers are 40-bit byte addresses, 32-byte aligned unless the table says otherwise. A
+descriptor is malformed when a reserved flag bit is set, G is 0 or above 16, ctx_len is
+0 or above 32,768, app_count exceeds ctx_len, or a pointer is misaligned. A malformed
+descriptor reads and writes nothing and completes with status MALFORMED.
+
+The context holds positions 0 to ctx_len - 1, and the appended tokens take the last
+app_count of them. Query token i sits at position q_pos + i, and its G query heads are
+rows i x G to i x G + G - 1. A key at position t is visible to a query at position p
+when t < ctx_len, when t <= p if CAUSAL is set, and when p - t < W if W is not 0. A query
+position may lie beyond the context. A row with no visible key is empty.
+
+Memory layouts
+--------------
+
+For head dimension D, physical page P of the pool takes 32 x D bytes at
+kv_base + 32 x D x P. Its first half holds the K rows of its 16 tokens and the second
+half the V rows, each row D INT8 values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Data
+     - Address
+     - Contents
+   * - K row of token j of page P
+     - kv_base + 32 D P + D j
+     - D INT8
+   * - V row of token j of page P
+     - kv_base + 32 D P + 16 D + D j
+     - D INT8
+   * - Scale line of page P
+     - scale_base + 64 P
+     - 16 BF16 K scales (token j at byte 2j), then 16 BF16 V scales at byte 32 + 2j
+   * - Block table entry of logical page L
+     - bt_ptr + 4 L
+     - 32-bit physical page number, table padded by the host to 32 bytes
+   * - Query row r
+     - q_ptr + 2 D r
+     - D BF16
+   * - Output row r
+     - out_ptr + 2 D r
+     - D BF16
+   * - Log-sum-exp of row r
+     - lse_ptr + 4 r
+     - FP32, 0xFF80_0000 for an empty row
+   * - K row of appended token i
+     - app_ptr + 4 D i
+     - D BF16
+   * - V row of appended token i
+     - app_ptr + 4 D i + 2 D
+     - D BF16
+   * - Completion record n
+     - cpl_base + 32 n
+     - 32 bytes, below
+
+Token position t lives in logical page t / 16 and token slot t mod 16 of that page. The
+numeric formats of the scales, outputs and log-sum-exp are given in the numerics
+section of the design.
+
+The completion record is written as one beat with all strobes set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0-1
+     - seq_id
+     - From the descriptor
+   * - 2
+     - status
+     - Status code, below
+   * - 3
+     - flags
+     - 0
+   * - 4-7
+     - ring_index
+     - Ring index of the descriptor
+   * - 8-31
+     - reserved
+     - 0
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - OK
+     - Completed
+   * - 1
+     - MALFORMED
+     - Descriptor fields out of range, nothing done
+   * - 2
+     - PAGE_RANGE
+     - A block-table entry was at or above pool_pages
+   * - 3
+     - READ_ERROR
+     - A read of the descriptor returned an error response
+   * - 4
+     - WRITE_ERROR
+     - A write of the descriptor returned an error response
+   * - 5
+     - ABORTED
+     - Aborted by the host
+
+Ordering
+--------
+
+Descriptors complete in ring order. A completion record is written only after every
+output, log-sum-exp and append write of its descriptor has its B response, and records
+are written in ring order.
+
+Requests can meet on one address or resource in these cases:
+
+- An append and a read of the same page. The read of a descriptor's page is issued only
+  after every append write to that page by the same or an earlier descriptor has its B
+  response, so a descriptor always reads its own appended tokens.
+- An append and an earlier read of the same page. An append write of a descriptor is
+  issued only after every page read of the earlier queued descriptors of the same
+  sequence has returned its data, so a speculative rollback that rewrites a slot never
+  changes what an earlier step reads.
+- Two appends to one token slot. They are written in descriptor order and the later
+  value stays.
+- Two sequences on one page. Different sequences must never share a page, and the
+  engine does not check it.
+- An APB write to RING_TAIL or CPL_HEAD while the engine updates RING_HEAD or CPL_TAIL.
+  These are separate registers with one writer each, so both take effect. The engine
+  samples RING_TAIL and CPL_HEAD every cycle.
+- A completion record and a host read of the completion ring. The host reads a record
+  only after CPL_TAIL has moved past it, and CPL_TAIL moves only after the record's B
+  response.
+- Output buffers of different descriptors that overlap. Outputs are written in
+  descriptor order, so the later descriptor's values stay.
+
+Reset
+-----
+
+The block has one clock and one reset, so a reset always covers the whole block. While
+``i_rst_n`` is low ``o_pready`` is low, every AXI valid output is low, and
+``o_rready`` and ``o_bready`` are low, so no port accepts a transfer. Every register
+returns to its reset value: CTRL is 0, the ring registers are 0 and INT_STATUS is 0.
+Transfers that were outstanding on AXI when reset was asserted are forgotten, so the
+system must reset the interconnect and memory with the block. The first APB access in
+the cycle after reset ends completes normally.

@@ -1,0 +1,226 @@
+Numerics
+========
+
+This section defines every bit of the datapath arithmetic. The RTL and the reference
+model (``dv/model/bmb_numerics.py``) both follow it exactly, so the engine's outputs,
+log-sum-exp values and appended bytes are compared bit for bit. The constant tables are
+in ``rtl/bmb_tables_pkg.sv``, written by ``rtl/gen_tables.py`` from the formulas below.
+
+We write ``rshr(v, s)`` for a right shift with rounding half up, ``(v + 2^(s-1)) >> s``
+for s of at least 1, ``v`` for s = 0, and 0 for s of 64 or more. ``>>`` on a signed value
+is an arithmetic shift.
+
+Inputs
+------
+
+A BF16 value has a sign, an 8-bit exponent field ``ef`` and a 7-bit fraction ``f``. A
+normal value is ``(-1)^s x M x 2^(ef - 134)`` with the integer mantissa
+``M = 128 + f``. An exponent field of 0 is read as zero, so subnormals flush. Infinities
+and NaNs must not be given to the engine. K and V are INT8, and each token has one BF16
+K scale and one BF16 V scale.
+
+Row quantizer
+-------------
+
+Query rows and appended K and V rows are quantized by absmax. For a row of D values the
+absmax ``a`` is the element of largest magnitude. Because BF16 magnitudes order like
+their integer bits, this is an integer compare. Let ``MA`` be its mantissa, ``EA`` its
+exponent field and ``fa`` its fraction.
+
+If every element is zero, every output is 0, the K or V scale is 0x0000 and the query
+scale is zero. Otherwise each element ``x`` with mantissa ``MX`` (0 for a zero element),
+exponent field ``ex`` and sign ``s`` becomes
+
+.. code-block:: text
+
+   RQ[f]  = floor(2^24 x 127 / (128 + f) + 1/2)          f = 0..127
+   k      = EA - ex
+   mag    = min(127, rshr(MX x RQ[fa], 24 + k))
+   q      = s ? -mag : mag
+
+The K or V scale is ``a / 127`` rounded to nearest even in BF16. For each fraction
+``f`` a table gives the rounded value of ``(128 + f) / 127`` as a 7-bit fraction and an
+exponent step of 0 or 1, and the scale's exponent field is ``EA - 7 + step``. A scale
+whose exponent field would be 0 or less is written as 0x0000. For example an absmax of
+1.0 gives a scale of 0x3C01 (0.0078735).
+
+A query row's scale also carries ``log2(e) / sqrt(D)``, so that scores come out in
+base-2 units. The constant ``log2(e) / sqrt(D) / 127`` is ``KD x 2^-25`` with
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - D
+     - KD
+     - Value of KD x 2^-25
+   * - 64
+     - 0xBA1E (47,646)
+     - 0.00141997
+   * - 128
+     - 0x839B (33,691)
+     - 0.00100407
+
+and the query scale is kept as a 16-bit mantissa ``QM = rshr(MA x KD, 8)`` with the
+exponent ``QE = EA - 134 - 25 + 8``.
+
+Scores
+------
+
+The array forms the exact dot product of a query row and a K row, at most 22 bits
+signed. The softmax scales it to a fixed-point score in log2 units with 10 fraction bits:
+
+.. code-block:: text
+
+   KM   = K scale mantissa (0 when its exponent field is 0),  KEXP = ef - 134
+   prod = |dot| x QM x KM
+   sh   = QE + KEXP + 10
+   mag  = min(2^23 - 1, sh >= 0 ? prod << sh : rshr(prod, -sh))
+   S    = sign(dot) x mag
+
+An all-zero K token has scale 0 and therefore the score 0. It is not masked.
+
+Masks and page ranges
+---------------------
+
+Row r of a tile belongs to query token ``u = r / G`` (counted, not divided) at position
+``p``. A key at position ``t`` is masked when ``t >= ctx_len``, when CAUSAL is set and
+``t > p``, or when the window W is not 0 and ``t + W <= p``. A masked score takes no part
+in anything below. A tile reads only pages that hold a key visible to at least one of its
+rows: from ``max(0, p_first - W + 1)`` (or 0 without a window) to
+``min(ctx_len - 1, p_last)`` (or ``ctx_len - 1`` without CAUSAL), in whole pages. When the
+first is above the last the tile reads no page and every row is empty.
+
+Online softmax
+--------------
+
+Each row carries its state from page to page within a tile: the integer running maximum
+``m`` in log2 units, the row sum ``L`` (48 bits with 32 fraction bits, worth
+``L x 2^(m - 32)``), the accumulator exponent ``Eacc``, a magnitude bound ``U`` and two
+flags, started_m (a key was visible) and started_a (the accumulator holds data). The
+state is cleared at the first page of a tile. For one row on one page:
+
+1. A row with no visible key on the page gets an all-zero P row. Its accumulator control
+   is ``clear = !started_a``, no shifts. Its state is unchanged.
+2. ``Mx`` is the largest visible score and ``mc = (Mx + 1023) >> 10``, its ceiling. The new
+   maximum is ``m' = mc`` for the row's first visible page, else ``max(m, mc)``, and the old
+   sum becomes ``L >> (m' - m)`` (0 for shifts of 48 or more).
+3. Each visible score gives ``d = 1024 m' - S``, with ``n = d >> 10``, ``i`` the next 5 bits
+   and ``u`` the low 5 bits. The exponential is read from a 33-entry table with linear
+   interpolation, and the row sum adds a term truncated to 32 fraction bits:
+
+   .. code-block:: text
+
+      T[k] = floor(2^15 x 2^(-k/32) + 1/2)                   k = 0..32
+      E    = T[i] - (((T[i] - T[i+1]) x u + 16) >> 5)        16384..32768
+      c    = n >= 48 ? 0 : (E << 17) >> n
+      L    = L_old + sum of c
+
+4. The V scale is folded into each weight, ``Z = E x VM`` with ``VM`` the V scale mantissa
+   (0 for a zero scale) and the exponent ``e = VE - n`` where ``VE = ef - 134``. For a
+   non-zero Z the leading bit sits at ``lz = floor(log2 Z) + e - 15``. The block exponent
+   is ``Bmax``, the largest ``lz`` of the row on this page, and every weight is rounded to
+   an unsigned 8-bit P under it:
+
+   .. code-block:: text
+
+      P   = min(255, rshr(Z, Bmax + 8 - e))       0 for masked keys and Z = 0
+      Pexp = Bmax - 7 + m'                        value of one P unit is 2^Pexp
+      b   = 128 x sum of P                        bound on any page partial
+
+   If every visible Z is 0 the P row is zero and the accumulator is left as in step 1,
+   but the row sum keeps the update of step 3.
+
+5. The accumulator control follows the page exponent, with ``BOUND = 2^30``:
+
+   .. code-block:: text
+
+      if !started_a:         clear, Eacc = Pexp, U = b
+      else g = Pexp - Eacc
+        g > 8, or 1 <= g <= 8 and U + (b << g) >= BOUND:
+                             old_shift = min(g, 63), Eacc = Pexp,
+                             U = (U >> old_shift) + 1 + b
+        1 <= g <= 8:         part_shift = g, U = U + (b << g)
+        g <= 0:              bt = (-g >= 32) ? 1 : (b >> -g) + 1
+                             if U + bt < BOUND: part_shift = max(g, -63), U = U + bt
+                             else old_shift = 1, part_shift = max(g - 1, -63),
+                                  Eacc = Eacc + 1,
+                                  U = (U >> 1) + 1 + ((1 - g >= 32) ? 1 : (b >> (1 - g)) + 1)
+
+   The old contents are shifted only when a page's exponent grows by more than 8, which
+   is the deferred rescale, or when the bound would be reached. A page partial is never
+   shifted left by more than 8, and the bound keeps the accumulator below 2^31 for any
+   data, so the saturation below is a backstop that ordinary data never reaches.
+
+Because the reference follows each page's block exponent, which includes the V scale, a
+long tail of pages far below the maximum keeps about 8 significant bits per page instead
+of rounding to nothing.
+
+PV accumulate
+-------------
+
+The page partial of row r and dimension j is the exact sum of ``P x v`` over the 16
+tokens, below 2^19 + 2^15 in magnitude. Each accumulator word is updated in one
+read-modify-write:
+
+.. code-block:: text
+
+   part' = part_shift >= 0 ? part << part_shift : rshr(part, -part_shift)
+   old'  = clear ? 0 : rshr(old, old_shift)
+   new   = saturate(old' + part')      to [-(2^31 - 1), 2^31 - 1]
+
+Normalization
+-------------
+
+At the end of a tile each row's state goes to bmb_norm. An empty row (no visible key in
+the tile) writes +0.0 in every output and 0xFF80_0000 as its log-sum-exp. A row whose
+accumulator never started (every visible V scale was zero) writes zeros and a normal
+log-sum-exp. For the other rows:
+
+1. ``nl = floor(log2 L)`` and ``X`` is the 16 bits of L from its leading one, truncated.
+2. The reciprocal starts from a 32-entry seed indexed by the 5 bits below the leading one
+   and takes two Newton steps, each truncated:
+
+   .. code-block:: text
+
+      R0[i] = floor(2^16 / (1 + (i + 0.5) / 32) + 1/2)        i = 0..31
+      Y0    = R0[X[14:10]]
+      t     = X x Yk,  Yk+1 = (Yk x (2^32 - t)) >> 31         k = 0, 1
+      Y     = Y2                                              about 2^31 / X
+
+3. Each output is ``A x Y x 2^(Eacc - m + 16 - nl)`` for the signed accumulator A. The
+   exact product is rounded to BF16, to nearest even on the bits below the 7 fraction
+   bits, with a carry renormalizing the exponent. A zero product gives 0x0000. A biased
+   exponent of 255 or more gives an infinity of the product's sign, and one of 0 or less
+   gives 0x0000.
+4. The log-sum-exp is written in base 2, ``log2`` of the sum of ``2^(S / 1024)`` over the
+   row's visible keys. A host that wants natural units multiplies it by ln 2.
+
+   .. code-block:: text
+
+      LG[i] = floor(2^16 x log2(1 + i / 32) + 1/2)             i = 0..32
+      lg    = LG[i] + (((LG[i+1] - LG[i]) x X[9:0] + 512) >> 10),  i = X[14:10]
+      F     = (m - 32 + nl) x 2^16 + lg
+      LSE   = F / 2^16 rounded to nearest even in FP32 (0 for F = 0)
+
+Error budget
+------------
+
+The target compares the outputs with float64 attention over the dequantized K and V and
+the BF16 queries. The dequantized K and V are exactly what the engine reads, so their own
+INT8 rounding is not counted. What remains is as follows.
+
+- Query rounding to INT8. The query is rounded to 1 part in 254 of its absmax, which
+  moves each score by up to about 0.5 % of its spread. At spreads of 40 nats two
+  competing tokens can trade weight by over 1 % of the V difference. This is the largest
+  term and can exceed the 1.5 % limit on some heads.
+- Score rounding to 2^-10 log2 units and the interpolated exponential, each below 0.1 %.
+- P rounding to 8 bits under a per-row, per-page block exponent. The largest weight on a
+  page keeps at least 7 bits, and tokens far below it lose theirs, but those carry little
+  weight. Averaged over many tokens the rounding is unbiased.
+- The accumulator alignment shift and the rescale, each rounding half an accumulator unit
+  against a page partial of up to 2^19.
+- The reciprocal, about 2^-16 after two Newton steps, and the BF16 output rounding of
+  2^-9, which alone is 0.2 % of the output's own magnitude.
+
+The README gives the measured figures and the make target that measured them.
