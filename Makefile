@@ -6,7 +6,7 @@ SIM_LIST := rtl/bmb_sim.f
 SYN_LIST := rtl/bmb_syn.f
 MACRO_LIST := rtl/bmb_macros.f
 
-.PHONY: lint test elab model mutants synth accuracy tables clean
+.PHONY: lint test elab model mutants formal coverage synth accuracy tables clean
 
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module bmb_top -f $(SIM_LIST)
@@ -26,6 +26,9 @@ model:
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+formal:
+	bash dv/formal/run_formal.sh $(BUILD)/formal
 
 synth:
 	mkdir -p $(BUILD)/synth

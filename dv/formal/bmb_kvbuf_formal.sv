@@ -1,0 +1,269 @@
+// Slot side of the reorder buffer: bmb_kvbuf against a fill source that keeps the bmb_rdma
+// contract proven in bmb_rob_formal (beats and one credit per burst, only while the burst
+// is in flight). We count bursts in flight per slot and check the slot states against it.
+module bmb_kvbuf_formal
+  import bmb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Slot owner choices
+    input logic                                 i_alloc_go,
+    input logic [ SLOT_USERS_W-1:0]             i_alloc_users,
+    input logic [SLOT_BURSTS_W-1:0]             i_alloc_bursts,
+    input logic [              2:0]             i_release_go,
+    input logic [              2:0][SLOT_W-1:0] i_release_slot,
+
+    // Fill source choices
+    input logic       i_issue_go,
+    input slot_t      i_issue_slot,
+    input logic       i_write_go,
+    input slot_t      i_write_slot,
+    input word_addr_t i_write_word,
+    input logic       i_scale_go,
+    input slot_t      i_scale_slot,
+    input logic       i_scale_half,
+    input logic       i_done_go,
+    input slot_t      i_done_slot,
+    input logic       i_done_error,
+
+    // Consumer reads
+    input logic       i_load_go,
+    input slot_t      i_load_slot,
+    input logic       i_quant_go,
+    input slot_t      i_quant_slot,
+    input logic       i_scale_rd_go,
+    input word_addr_t i_scale_rd_word
+);
+
+  localparam int CREDIT_W = SLOT_BURSTS_W + 1;
+
+  // Design under test. Read data is not looked at.
+  logic                           alloc_valid_r;
+  logic       [ SLOT_USERS_W-1:0] alloc_users_r;
+  logic       [SLOT_BURSTS_W-1:0] alloc_bursts_r;
+  logic                           alloc_ready;
+  slot_t                          alloc_slot;
+  logic       [    NUM_SLOTS-1:0] slot_ready;
+  logic       [              2:0] release_valid;
+  logic                           write_valid;
+  logic                           scale_valid;
+  word_addr_t                     scale_word;
+  logic                           done_valid;
+  logic                           load_valid;
+  logic                           quant_valid;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bmb_kvbuf u_kvbuf (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_alloc_valid        (alloc_valid_r),
+      .o_alloc_ready        (alloc_ready),
+      .i_alloc_users        (alloc_users_r),
+      .i_alloc_bursts       (alloc_bursts_r),
+      .o_alloc_slot         (alloc_slot),
+      .i_slot_wr_valid      (write_valid),
+      .i_slot_wr_slot       (i_write_slot),
+      .i_slot_wr_word       (i_write_word),
+      .i_slot_wr_data       ('0),
+      .i_scale_wr_valid     (scale_valid),
+      .i_scale_wr_word      (scale_word),
+      .i_scale_wr_data      ('0),
+      .i_burst_done_valid   (done_valid),
+      .i_burst_done_slot    (i_done_slot),
+      .i_burst_done_error   (i_done_error),
+      .o_slot_ready         (slot_ready),
+      .i_load_valid         (load_valid),
+      .i_load_slot          (i_load_slot),
+      .i_load_word          ('0),
+      .o_load_data          (),
+      .i_quant_rd_valid     (quant_valid),
+      .i_quant_rd_slot      (i_quant_slot),
+      .i_quant_rd_word      ('0),
+      .o_quant_rd_data      (),
+      .i_scale_rd_valid     (i_scale_rd_go),
+      .i_scale_rd_word      (i_scale_rd_word),
+      .o_scale_rd_grant     (),
+      .o_scale_rd_data      (),
+      .i_mac_release_valid  (release_valid[0]),
+      .i_mac_release_slot   (i_release_slot[0]),
+      .i_smax_release_valid (release_valid[1]),
+      .i_smax_release_slot  (i_release_slot[1]),
+      .i_quant_release_valid(release_valid[2]),
+      .i_quant_release_slot (i_release_slot[2]),
+      .i_cancel_valid       (1'b0),
+      .i_cancel_slot        ('0),
+      .i_cancel_bursts      ('0)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Slot owner model
+  logic [    NUM_SLOTS-1:0] owned_r;
+  logic [SLOT_BURSTS_W-1:0] expected_r   [NUM_SLOTS];
+  logic [SLOT_BURSTS_W-1:0] issued_r     [NUM_SLOTS];
+  logic [ SLOT_USERS_W-1:0] users_r      [NUM_SLOTS];
+  logic [     CREDIT_W-1:0] flight_r     [NUM_SLOTS];
+  logic [     CREDIT_W-1:0] credited_r   [NUM_SLOTS];
+  logic [    NUM_SLOTS-1:0] ready_seen_r;
+  logic [    NUM_SLOTS-1:0] alloc_hit;
+  logic [     CREDIT_W-1:0] release_count[NUM_SLOTS];
+  logic                     issue;
+
+  assign alloc_hit = (alloc_valid_r && alloc_ready) ? NUM_SLOTS'(1) << alloc_slot : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_valid_r  <= 1'b0;
+      alloc_users_r  <= '0;
+      alloc_bursts_r <= '0;
+    end else if (!alloc_valid_r || alloc_ready) begin
+      alloc_valid_r <= i_alloc_go;
+      alloc_users_r <= (i_alloc_users == '0) ? SLOT_USERS_W'(1) : i_alloc_users;
+      alloc_bursts_r <= (i_alloc_bursts == '0) ? SLOT_BURSTS_W'(1) :
+          (i_alloc_bursts == '1) ? SLOT_BURSTS_W'(6) : i_alloc_bursts;
+    end
+  end
+
+  always_comb begin
+    logic [SLOT_USERS_W-1:0] left;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      release_count[s] = '0;
+    end
+    for (int p = 0; p < 3; p++) begin
+      left = users_r[i_release_slot[p]] - SLOT_USERS_W'(release_count[i_release_slot[p]]);
+      release_valid[p] = i_release_go[p] && slot_ready[i_release_slot[p]] && left != '0;
+      if (release_valid[p]) begin
+        release_count[i_release_slot[p]] = release_count[i_release_slot[p]] + CREDIT_W'(1);
+      end
+    end
+  end
+
+  // Fill source: beats and credits only for a burst in flight
+  assign issue = i_issue_go && owned_r[i_issue_slot] && issued_r[i_issue_slot] != expected_r[i_issue_slot];
+  assign write_valid = i_write_go && flight_r[i_write_slot] != '0;
+  assign scale_valid = i_scale_go && flight_r[i_scale_slot] != '0;
+  assign scale_word = WORD_ADDR_W'({i_scale_slot, i_scale_half});
+  assign done_valid = i_done_go && flight_r[i_done_slot] != '0;
+  assign load_valid = i_load_go && slot_ready[i_load_slot];
+  assign quant_valid = i_quant_go && slot_ready[i_quant_slot] && !(load_valid && i_load_slot == i_quant_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owned_r <= '0;
+      ready_seen_r <= '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        expected_r[s] <= '0;
+        issued_r[s] <= '0;
+        users_r[s] <= '0;
+        flight_r[s] <= '0;
+        credited_r[s] <= '0;
+      end
+    end else begin
+      ready_seen_r <= slot_ready;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic issue_hit;
+        logic done_hit;
+        issue_hit = issue && i_issue_slot == SLOT_W'(s);
+        done_hit  = done_valid && i_done_slot == SLOT_W'(s);
+        if (alloc_hit[s]) begin
+          owned_r[s] <= 1'b1;
+          expected_r[s] <= alloc_bursts_r;
+          issued_r[s] <= '0;
+          users_r[s] <= alloc_users_r;
+          flight_r[s] <= '0;
+          credited_r[s] <= '0;
+        end else begin
+          issued_r[s] <= issued_r[s] + SLOT_BURSTS_W'(issue_hit);
+          flight_r[s] <= flight_r[s] + CREDIT_W'(issue_hit) - CREDIT_W'(done_hit);
+          credited_r[s] <= credited_r[s] + CREDIT_W'(done_hit);
+          users_r[s] <= users_r[s] - SLOT_USERS_W'(release_count[s]);
+          if (release_count[s] != '0 && users_r[s] == SLOT_USERS_W'(release_count[s])) begin
+            owned_r[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Proof helper: kvbuf agrees with the owner model
+  logic [NUM_SLOTS-1:0] slot_ok;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_ok[s] = owned_r[s] == (u_kvbuf.state_r[s] != 2'd0) && !u_kvbuf.cancelled_r[s] &&
+          CREDIT_W'(issued_r[s]) == credited_r[s] + flight_r[s] && issued_r[s] <= expected_r[s] &&
+          credited_r[s] <= CREDIT_W'(issued_r[s]) && flight_r[s] <= CREDIT_W'(issued_r[s]);
+      if (owned_r[s]) begin
+        slot_ok[s] = slot_ok[s] && u_kvbuf.expected_r[s] == expected_r[s] &&
+            CREDIT_W'(u_kvbuf.done_r[s]) == credited_r[s] && u_kvbuf.users_r[s] == users_r[s] &&
+            users_r[s] != '0 && expected_r[s] != '0 && expected_r[s] <= 3'd6;
+      end else begin
+        slot_ok[s] = slot_ok[s] && flight_r[s] == '0;
+      end
+    end
+  end
+
+  // Properties
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_r) assume (!i_rst_n);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      h_slots : assert (slot_ok == '1);
+      h_alloc :
+      assert (!alloc_valid_r || (alloc_users_r != '0 && alloc_bursts_r != '0 &&
+          alloc_bursts_r <= 3'd6));
+      p_alloc_free_slot : assert (alloc_hit == '0 || (alloc_hit & owned_r) == '0);
+      c_slot_cycle : cover (alloc_hit[1] && ready_seen_r[0] && credited_r[1] == 3'd0);
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    always_ff @(posedge i_clk) begin
+      if (i_rst_n) begin
+        p_ready_when_done :
+        assert (!owned_r[s] || slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s])));
+        p_ready_rise :
+        assert (!slot_ready[s] || ready_seen_r[s] ||
+            (credited_r[s] == CREDIT_W'(expected_r[s]) && flight_r[s] == '0));
+        p_not_ready_in_flight : assert (flight_r[s] == '0 || !slot_ready[s]);
+        p_free_after_release : assert (owned_r[s] == (u_kvbuf.state_r[s] != 2'd0));
+      end
+    end
+  end
+`else
+  a_helper_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_ok == '1);
+
+  a_alloc_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_hit != '0 |-> (alloc_hit & owned_r) == '0);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    a_ready_when_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        owned_r[s] |-> slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s])));
+
+    a_ready_rise :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        slot_ready[s]
+    ) |-> credited_r[s] == CREDIT_W'(expected_r[s]) && flight_r[s] == '0);
+
+    a_not_ready_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[s] != '0 |-> !slot_ready[s]);
+
+    a_free_after_release :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        release_count[s] != '0 && users_r[s] == SLOT_USERS_W'(release_count[s]) |=> !slot_ready[s] &&
+        u_kvbuf.state_r[s] == 2'd0);
+  end
+`endif
+
+endmodule
