@@ -74,16 +74,4 @@ package bmb_smax_pkg;
     gap_t ctx_gap;
   } smax_page_t;
 
-  // Position of the leading one, 0 for a zero input
-  function automatic logic [5:0] leading_one(input logic [63:0] value);
-    logic [5:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < 64; bit_index++) begin
-      if (value[bit_index]) begin
-        position = 6'(bit_index);
-      end
-    end
-    return position;
-  endfunction
-
 endpackage
