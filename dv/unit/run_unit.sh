@@ -10,11 +10,18 @@ dir=$root/dv/unit/$unit
 mkdir -p "$build"
 cd "$root"
 
+# BMB_COVERAGE=1 adds line and user coverage, one data file per seed
+coverage_build=()
+if [ -n "${BMB_COVERAGE:-}" ]; then
+  coverage_build=(--coverage-line --coverage-user)
+  rm -f "$build"/coverage_*.dat
+fi
+
 build_tb() {
   local top=$1 obj=$2
   shift 2
   verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-    -Wno-fatal -j "$(nproc)" -MAKEFLAGS OPT_FAST=-O1 --output-split 20000 \
+    -Wno-fatal -j "$(nproc)" -MAKEFLAGS OPT_FAST=-O1 --output-split 20000 "${coverage_build[@]}" \
     --output-split-cfuncs 500 --top-module "$top" \
     -Mdir "$obj" -o "V$top" "$@" > "$obj.log" 2>&1 || {
     grep -m5 "%Error" "$obj.log"
@@ -27,11 +34,15 @@ run_seeds() {
   local binary=$1 seeds=$2
   shift 2
   for seed in $seeds; do
-    "$binary" "+seed=$seed" "+verilator+seed+$seed" "$@" > "$build/run_$seed.log" 2>&1 || {
+    local dat=()
+    [ -n "${BMB_COVERAGE:-}" ] && dat=("+verilator+coverage+file+$build/coverage_$(basename "$(dirname "$binary")")_$seed.dat")
+    # A run passes only with a zero exit, a PASS line and no FAIL line
+    if ! "$binary" "+seed=$seed" "+verilator+seed+$seed" "${dat[@]}" "$@" > "$build/run_$seed.log" 2>&1 ||
+      ! grep -q "^PASS" "$build/run_$seed.log" || grep -q "FAIL" "$build/run_$seed.log"; then
       grep -m5 "FAIL\|Error" "$build/run_$seed.log"
       echo "FAIL $unit: seed $seed"
       exit 1
-    }
+    fi
   done
 }
 

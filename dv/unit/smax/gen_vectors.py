@@ -279,6 +279,40 @@ def case_tile_rate(rng):
     return tiles, True
 
 
+def case_score_floor(rng):
+    # Near-full products (|dot| x QM x KM >= 2^44) at sh = -44 and -45 still round to a
+    # score of 2 or 1, while sh = -46 rounds to 0. Every score of these rows is that small,
+    # so P and m depend on the two lowest shift amounts that are not forced to 0.
+    tiles = []
+    for qexp_list in ([-16], [-15, -16, -17]):
+        rows = 16
+        qscale = [(rng.randrange(0xF000, 0x10000), rng.choice(qexp_list)) for _ in range(rows)]
+        pages = []
+        for index in range(3):
+            kscale = [bf16(0, 124 + 16 - rng.choice([44, 45, 46]), rng.randrange(112, 128))
+                      for _ in range(TOKENS)]
+            vscale = [random_scale(rng) for _ in range(TOKENS)]
+            dots = []
+            for _ in range(rows):
+                row = [rng.choice([-1, 1]) * rng.randint(2_000_000, 127 * 127 * 128) for _ in range(TOKENS)]
+                row[rng.randrange(TOKENS)] = 127 * 127 * 128
+                dots.append(row)
+            values = [[rng.randint(-127, 127) for _ in range(128)] for _ in range(TOKENS)]
+            pages.append(Page(16 * index, kscale, vscale, dots, values))
+        tiles.append(Tile(rows, 1, 100, 48, 0, 0, 1, qscale, pages))
+
+    floor_hits = 0
+    for tile in tiles:
+        for page in tile.pages:
+            for row, (qm, qe) in enumerate(tile.qscale):
+                for bits, dot in zip(page.kscale, page.dots[row]):
+                    ef = (bits >> 7) & 0xFF
+                    prod = abs(dot) * qm * (128 + (bits & 0x7F))
+                    floor_hits += prod >= 1 << 44 and -(qe + ef - 124) in (44, 45)
+    assert floor_hits >= 100, floor_hits
+    return tiles, False
+
+
 CASES = {
     "random": case_random,
     "growth": case_growth,
@@ -289,6 +323,7 @@ CASES = {
     "long": case_long,
     "rate": case_rate,
     "tile_rate": case_tile_rate,
+    "score_floor": case_score_floor,
 }
 
 

@@ -384,10 +384,10 @@ module tb_bmb_wdma;
       $display("tb_bmb_wdma: %0d bursts, %0d W beats in %0d cycles", resps_seen, w_beats_total,
                cycle);
       $display("PASS tb_bmb_wdma");
+      $finish;
     end else begin
-      $display("FAIL tb_bmb_wdma: %0d errors", errors);
+      $fatal(1, "FAIL tb_bmb_wdma: %0d errors", errors);
     end
-    $finish;
   end
 
 endmodule
