@@ -27,6 +27,11 @@ model:
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
 
+# The report runs after failing tests too, then the target returns the tests' status
+coverage:
+	python3 dv/run_tests.py --coverage --build $(BUILD)/cov --jobs $(NPROC); status=$$?; \
+	python3 dv/coverage/report.py $(BUILD)/cov && exit $$status
+
 formal:
 	bash dv/formal/run_formal.sh $(BUILD)/formal
 

@@ -329,7 +329,9 @@ buffer, the previous page's P buffer), and all slots of a tile are allocated bef
 item of the next tile. Therefore the work already pushed always finishes and frees its
 slots without any further allocation, and a step waiting for a slot cannot deadlock the
 pool. The shared quantizer is granted per row, round-robin between qload and kvapp, and
-a client asks only for a row whose slot is READY and which it can finish.
+a client asks only for a row whose slot is READY and which it can finish. The last beat
+of a row carries the row's scale: the BF16 scale for a K or V row with the query fields
+zero, and QM and QE for a query row with the BF16 field zero.
 
 A slot also has a cancel port (``i_cancel_valid``, ``i_cancel_slot``,
 ``i_cancel_bursts``) that sets its expected bursts to the number actually issued and

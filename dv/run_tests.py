@@ -63,9 +63,10 @@ def read_list(path):
     return rows
 
 
-def build(build_dir, rtl, jobs):
+def build(build_dir, rtl, jobs, coverage):
     obj = build_dir / "obj"
     cmd = ["verilator", "--binary", "--timing", "--assert", "--top-module", "tb_top",
+           *(["--coverage-line", "--coverage-user"] if coverage else []),
            "--timescale", "1ns/1ps", "--x-assign", "unique", "--x-initial", "unique",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", f"-I{ROOT / 'dv/tb'}", "-j", str(jobs),
            "-MAKEFLAGS", "OPT_FAST=-O2", "--Mdir", str(obj), "-o", "Vtb",
@@ -92,7 +93,7 @@ def generate(case, build_dir):
     return None
 
 
-def run_top(test, binary, build_dir):
+def run_top(test, binary, build_dir, coverage):
     """Returns (status, detail) with status PASS, FAIL or ERROR."""
     casedir = build_dir / "cases" / pathlib.Path(test.case).stem
     testdir = build_dir / "tests" / test.name
@@ -105,6 +106,8 @@ def run_top(test, binary, build_dir):
 
     cmd = [str(binary), f"+case={testdir}", *test.plusargs,
            "+verilator+rand+reset+2", f"+verilator+seed+{test.seed()}"]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{testdir / 'coverage.dat'}")
     try:
         result = subprocess.run(cmd, cwd=testdir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, errors="replace", timeout=test.timeout)
@@ -132,10 +135,12 @@ def run_top(test, binary, build_dir):
     return "PASS", util
 
 
-def run_unit(test, build_dir, rtl):
+def run_unit(test, build_dir, rtl, coverage):
     unit_build = build_dir / "unit" / test.name
     unit_build.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, RTL=str(rtl), BUILD=str(unit_build))
+    if coverage:
+        env["BMB_COVERAGE"] = "1"
     try:
         result = subprocess.run(["bash", "-c", test.command], cwd=ROOT, env=env, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, text=True, errors="replace", timeout=test.timeout)
@@ -156,6 +161,8 @@ def main():
     parser.add_argument("--rtl", default=os.environ.get("RTL", str(ROOT / "rtl")),
                         help="RTL folder holding bmb_sim.f (default $RTL, else rtl)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, each test writes its own coverage.dat")
     args = parser.parse_args()
     build_dir = (ROOT / args.build).resolve()
     rtl = (ROOT / args.rtl).resolve()
@@ -196,7 +203,7 @@ def main():
     binary = None
     if top:
         start = time.time()
-        binary, error = build(build_dir, rtl, args.jobs)
+        binary, error = build(build_dir, rtl, args.jobs, args.coverage)
         if error:
             for test in top:
                 report(test.name, "ERROR", error)
@@ -211,11 +218,11 @@ def main():
         def run(test):
             start = time.time()
             if test.kind == "unit":
-                status, detail = run_unit(test, build_dir, rtl)
+                status, detail = run_unit(test, build_dir, rtl, args.coverage)
             elif problems[test.case]:
                 status, detail = "ERROR", problems[test.case]
             else:
-                status, detail = run_top(test, binary, build_dir)
+                status, detail = run_top(test, binary, build_dir, args.coverage)
             if status == "PASS":
                 detail = f"{time.time() - start:.0f} s  {detail}".strip()
             report(test.name, status, detail)

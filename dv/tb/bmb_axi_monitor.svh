@@ -37,6 +37,11 @@ class bmb_axi_monitor;
   int unsigned run_cycles;
   bit trace;
 
+  // cover points
+  cover_events_t events;
+  range_t last_append_page;
+  longint unsigned last_append_b;
+
   function new(virtual bmb_axi_if vif, virtual bmb_apb_if apb, bmb_case tc, bmb_scoreboard sb);
     this.vif = vif;
     this.apb = apb;
@@ -67,13 +72,17 @@ class bmb_axi_monitor;
     window_beats_before = 0;
     window_beats_through = 0;
     run_cycles = 0;
+    last_append_page = '0;
+    last_append_b = 0;
     sb.restart();
   endfunction
 
   function void tick(longint unsigned now);
+    events = '0;
     if (!vif.rst_n) begin
       // The first cycle of reset still shows the state from before the reset edge
       if (reset_cycles != 0) check_reset_quiet();
+      if (reset_cycles == 0 && (rd_open.size() != 0 || wr_open.size() != 0)) events.reset_in_traffic = 1;
       if (reset_cycles == 0) restart();
       reset_cycles++;
       return;
@@ -93,7 +102,7 @@ class bmb_axi_monitor;
     if (vif.rvalid && vif.rready) take_r(now);
     if (vif.awvalid && vif.awready) take_aw();
     if (vif.wvalid && vif.wready) take_w();
-    if (vif.bvalid && vif.bready) take_b();
+    if (vif.bvalid && vif.bready) take_b(now);
   endfunction
 
   // One line per handshake, for debugging a failure
@@ -133,6 +142,7 @@ class bmb_axi_monitor;
     rd_open.push_back(burst);
     if (rd_open.size() > MAX_READS_OUTSTANDING)
       bmb_report::fail($sformatf("%0d reads outstanding after AR %010h", rd_open.size(), start));
+    cover_ar(now, start);
 
     // block tables
     foreach (tc.tables[t]) begin
@@ -193,6 +203,11 @@ class bmb_axi_monitor;
       return;
     end
 
+    // An older burst still open means this one overtook it
+    if (index != 0) events.r_out_of_order = 1;
+    foreach (rd_open[i]) if (i != index && rd_open[i].beat != 0) events.r_interleaved = 1;
+    if (rd_open.size() == NUM_RD_IDS) events.r_taken_at_full_load = 1;
+
     a = burst.beat_addr(burst.beat);
     b = a[AXI_ADDR_W-1:5];
     if (vif.rlast != (burst.beat == burst.len)) bmb_report::fail($sformatf("RLAST %0b on beat %0d of a %0d-beat burst", vif.rlast, burst.beat, burst.len + 1));
@@ -219,6 +234,7 @@ class bmb_axi_monitor;
       if (rd_pending.exists(b))
         bmb_report::fail($sformatf("write-after-read: AW %010h writes beat %010h while a read of it is outstanding", start, a));
       wr_pending[b] = (wr_pending.exists(b) ? wr_pending[b] : 0) + 1;
+      if (tc.page_opener.exists(b)) events.append_new_page = 1;
     end
     wr_open.push_back(burst);
     if (start >= tc.cpl_base && start < tc.cpl_base + 32 * tc.cpl_size) check_record_order(int'((start - tc.cpl_base) >> 5));
@@ -265,6 +281,10 @@ class bmb_axi_monitor;
       next_cpl = (next_cpl + 1) & (tc.cpl_size - 1);
     end
 
+    for (int lane = 0; lane < AXI_STRB_W / 4; lane++)
+      if (strb[4*lane+:4] == 4'hf && data[32*lane+:32] == LSE_EMPTY && tc.in_lse(a + axi_addr_t'(4 * lane)))
+        events.lse_empty_row = 1;
+
     sb.check_beat(a, data, strb);
     return 1;
   endfunction
@@ -285,7 +305,7 @@ class bmb_axi_monitor;
     end
   endfunction
 
-  function void take_b();
+  function void take_b(longint unsigned now);
     bmb_axi_burst burst = null;
     int index = -1;
     foreach (wr_open[i]) begin
@@ -303,10 +323,33 @@ class bmb_axi_monitor;
     for (int unsigned n = 0; n <= burst.len; n++) begin
       beat_t b = burst.beat_addr(n) >> 5;
       acked[b] = (acked.exists(b) ? acked[b] : '0) | burst.strb[n];
+      if (tc.append_page.exists(b)) begin
+        last_append_page = tc.append_page[b];
+        last_append_b = now;
+      end
       if (wr_pending[b] == 1) wr_pending.delete(b);
       else wr_pending[b]--;
     end
     wr_open.delete(index);
+  endfunction
+
+  // Read-side cover points of one AR
+  function void cover_ar(longint unsigned now, axi_addr_t start);
+    logic [NUM_RD_IDS-1:0] busy = '0;
+    foreach (rd_open[i]) busy[rd_open[i].id] = 1'b1;
+    if (&busy) events.all_ids_busy = 1;
+
+    // A read of the page an append has just finished, which it had to wait for
+    if (last_append_b != 0 && now - last_append_b <= APPEND_READ_WINDOW &&
+        start >= last_append_page.base && start < last_append_page.limit)
+      events.read_after_append = 1;
+
+    // Page read of a one-page descriptor before the record of the one-page descriptor ahead of it
+    foreach (tc.single_page[k]) begin
+      if (k != 0 && tc.single_page.exists(k - 1) && next_cpl < k &&
+          start >= tc.single_page[k].base && start < tc.single_page[k].limit)
+        events.one_page_back_to_back = 1;
+    end
   endfunction
 
   function void final_check();

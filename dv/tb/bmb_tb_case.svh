@@ -38,6 +38,12 @@ class bmb_case;
   // per descriptor, only for those expected to complete with ST_OK
   bmb_desc_writes desc_writes[int unsigned];
 
+  // cover point lookups, also only for ST_OK descriptors
+  range_t lse_ranges[$];
+  range_t append_page[beat_t];
+  bit page_opener[beat_t];
+  range_t single_page[int unsigned];
+
   function new(string dir);
     int cut;
     this.dir = dir;
@@ -163,6 +169,7 @@ class bmb_case;
 
       for (int unsigned r = 0; r < rows; r++) writes.add(d.out_ptr + axi_addr_t'(r * 2 * dim), 2 * dim);
       writes.add(d.lse_ptr, 4 * rows);
+      if (rows != 0) lse_ranges.push_back('{base: d.lse_ptr, limit: d.lse_ptr + axi_addr_t'(4 * rows)});
 
       // appended tokens land at their slot of the page the block table names
       for (int unsigned i = 0; i < d.app_count; i++) begin
@@ -177,9 +184,26 @@ class bmb_case;
         writes.add(base + axi_addr_t'(16 * dim + slot * dim), dim);
         writes.add(scales + axi_addr_t'(2 * slot), 2);
         writes.add(scales + axi_addr_t'(32 + 2 * slot), 2);
+        for (int unsigned n = 0; n < dim; n += BEAT_BYTES) begin
+          append_page[beat_t'((base + axi_addr_t'(slot * dim + n)) >> 5)] = '{base: base, limit: base + axi_addr_t'(32 * dim)};
+          append_page[beat_t'((base + axi_addr_t'(16 * dim + slot * dim + n)) >> 5)] = '{base: base, limit: base + axi_addr_t'(32 * dim)};
+        end
+        if (slot == 0) page_opener[beat_t'(base >> 5)] = 1;
+      end
+
+      // whole context on logical page 0
+      if (d.q_count != 0 && d.ctx_len <= PAGE_TOKENS) begin
+        data_t line = initial_beat(d.bt_ptr);
+        axi_addr_t base = d.kv_base + axi_addr_t'(line[8*d.bt_ptr[4:0]+:32]) * axi_addr_t'(32 * dim);
+        single_page[k] = '{base: base, limit: base + axi_addr_t'(32 * dim)};
       end
       desc_writes[k] = writes;
     end
+  endfunction
+
+  function bit in_lse(axi_addr_t addr);
+    foreach (lse_ranges[i]) if (addr >= lse_ranges[i].base && addr < lse_ranges[i].limit) return 1;
+    return 0;
   endfunction
 
   function bit in_pool(axi_addr_t addr);

@@ -12,8 +12,24 @@ package bmb_tb_pkg;
     axi_addr_t limit;
   } range_t;
 
+  // Events the monitor saw this cycle, sampled by the cover points in tb_top
+  typedef struct packed {
+    bit all_ids_busy;
+    bit r_out_of_order;
+    bit r_interleaved;
+    bit r_taken_at_full_load;
+    bit lse_empty_row;
+    bit append_new_page;
+    bit read_after_append;
+    bit one_page_back_to_back;
+    bit reset_in_traffic;
+  } cover_events_t;
+
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam int MAX_READS_OUTSTANDING = NUM_RD_IDS;
+
+  // Cycles from an append's B to a read of its page that still counts as having waited for it
+  localparam int APPEND_READ_WINDOW = 32;
 
   // Register offsets
   localparam logic [11:0] REG_VERSION = 12'h000;

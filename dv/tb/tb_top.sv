@@ -61,13 +61,19 @@ module tb_top;
   );
 
   bmb_env env;
+  cover_events_t events_r;
 
   initial begin
     env = new(axi, apb);
     env.run();
   end
 
-  always @(posedge clk) if (env != null) env.tick();
+  always @(posedge clk) begin
+    if (env != null) begin
+      env.tick();
+      events_r <= env.mon.events;
+    end
+  end
 
   function automatic void tb_fail(string reason);
     bmb_report::fail(reason);
@@ -88,5 +94,16 @@ module tb_top;
   assert property (@(posedge clk) disable iff (!apb.rst_n)
       axi.wvalid && !axi.wready |=> axi.wvalid && $stable({axi.wdata, axi.wstrb, axi.wlast}))
   else tb_fail("WVALID dropped or W payload changed while WREADY was low");
+
+  // Test plan cover points, one cycle after the monitor saw them
+  all_read_ids_busy : cover property (@(posedge clk) events_r.all_ids_busy);
+  read_out_of_order : cover property (@(posedge clk) events_r.r_out_of_order);
+  read_interleaved : cover property (@(posedge clk) events_r.r_interleaved);
+  rready_at_full_load : cover property (@(posedge clk) events_r.r_taken_at_full_load);
+  lse_empty_row : cover property (@(posedge clk) events_r.lse_empty_row);
+  append_new_page : cover property (@(posedge clk) events_r.append_new_page);
+  read_after_append : cover property (@(posedge clk) events_r.read_after_append);
+  one_page_back_to_back : cover property (@(posedge clk) events_r.one_page_back_to_back);
+  reset_in_traffic : cover property (@(posedge clk) events_r.reset_in_traffic);
 
 endmodule

@@ -656,6 +656,20 @@ module tb_bmb_quant;
     end
   end
 
+  // Unused scale fields of the quantizer beats are zero: the BF16 scale on query rows,
+  // and QM and QE on K and V rows
+  always @(negedge clk) begin
+    if (rst_n && u_qload.quant_beat_valid && u_qload.quant_beat_ready && u_qload.quant_beat.last) begin
+      if (!u_qload.quant_beat_tag.app && u_qload.quant_beat.scale != '0) begin
+        fail($sformatf("query row %0d beat carries BF16 scale %04h", u_qload.quant_beat_tag.row,
+                       u_qload.quant_beat.scale));
+      end
+      if (u_qload.quant_beat_tag.app && (u_qload.quant_beat.q_mant != '0 || u_qload.quant_beat.q_exp != '0)) begin
+        fail("K or V row beat carries a query scale");
+      end
+    end
+  end
+
   // Watchdog
   initial begin
     wait (cycle == WATCHDOG_CYCLES);

@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Merges the coverage data of a test run and reports RTL line, branch and cover-point coverage."""
+import argparse
+import collections
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+TARGET = 90.0
+EXCLUSION_LINE = re.compile(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
+
+
+class Measure(Exception):
+    pass
+
+
+def read_points(path):
+    """Yields (fields, count) for every point of a Verilator coverage file."""
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not line.startswith("C '"):
+            continue
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            raise Measure(f"{path}:{number}: cannot parse coverage point")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        yield fields, int(match.group(2))
+
+
+def rtl_name(path):
+    """rtl/... for a file of the design, None for testbenches and macro models."""
+    parts = pathlib.PurePosixPath(path).parts
+    if "rtl" not in parts:
+        return None
+    rest = parts[len(parts) - parts[::-1].index("rtl"):]
+    if not rest or rest[0] == "macros":
+        return None
+    return "/".join(("rtl",) + rest)
+
+
+def line_set(text):
+    lines = set()
+    for item in filter(None, text.split(",")):
+        first, _, last = item.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_exclusions(path):
+    if not path.exists():
+        raise Measure(f"missing exclusions file {path}")
+    ranges = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        match = EXCLUSION_LINE.match(line.strip())
+        if not match:
+            raise Measure(f"{path.name}:{number}: expected 'file:line reason' or 'file:start-end reason'")
+        first = int(match.group(2))
+        ranges.append((match.group(1), first, int(match.group(3) or first), number))
+    return ranges
+
+
+def ranges(numbers):
+    spans = []
+    for n in sorted(numbers):
+        if spans and n == spans[-1][1] + 1:
+            spans[-1][1] = n
+        else:
+            spans.append([n, n])
+    return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("build", help="build folder of run_tests.py --coverage")
+    parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
+    args = parser.parse_args()
+    build = (ROOT / args.build).resolve()
+    out = build / "report"
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Gather and merge
+    data = sorted(list(build.glob("tests/*/coverage.dat")) + list(build.glob("unit/*/coverage_*.dat")))
+    if not data:
+        raise Measure(f"no coverage data under {build}")
+    silent = [d.name for d in sorted(build.glob("tests/*")) if d.is_dir() and not (d / "coverage.dat").exists()]
+    merged = out / "merged.dat"
+    result = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)],
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0 or not merged.exists():
+        raise Measure("verilator_coverage --write failed: " + result.stdout.strip()[-300:])
+
+    # Instances of one module share their points, so counts are summed by source position
+    counts = collections.Counter()
+    attached = collections.defaultdict(set)
+    body = collections.defaultdict(set)
+    branch_points = collections.defaultdict(set)
+    cover_points = collections.Counter()
+    rtl_lines = []
+    for fields, count in read_points(merged):
+        kind = fields.get("t", "")
+        name = rtl_name(fields.get("f", ""))
+        if kind not in ("line", "branch", "toggle", "expr"):
+            where = f"{pathlib.PurePosixPath(fields.get('f', '?')).name}:{fields.get('l', '?')}"
+            cover_points[(fields.get("o", "?"), where)] += count
+            continue
+        if name is None or kind not in ("line", "branch"):
+            continue
+        point = (name, kind, fields.get("l"), fields.get("n"), fields.get("o"))
+        counts[point] += count
+        if kind == "branch":
+            branch_points[name].add(point)
+        for number in line_set(fields.get("S", "")):
+            attached[(name, number)].add(point)
+            body[point].add(number)
+        fields["f"] = name
+        key = "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
+        rtl_lines.append(f"C '{key}' {count}")
+    if not attached:
+        raise Measure("no RTL line coverage points in the merged data")
+
+    # Annotated sources, resolved from the repository root
+    rtl_data = out / "rtl.dat"
+    rtl_data.write_text("# SystemC::Coverage-3\n" + "\n".join(rtl_lines) + "\n")
+    result = subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
+                             str(rtl_data)], cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0:
+        raise Measure("verilator_coverage --annotate failed: " + result.stdout.strip()[-300:])
+
+    # Exclusions
+    exclusions = read_exclusions(pathlib.Path(args.exclusions))
+    excluded = set()
+    exclusions_lines = {}
+    for name, first, last, number in exclusions:
+        lines = {(name, n) for n in range(first, last + 1)} & attached.keys()
+        if not lines:
+            print(f"warning: exclusion on line {number} ({name}:{first}-{last}) matches no coverage point")
+        excluded |= lines
+        exclusions_lines[number] = lines
+
+    # A branch goes with the lines of its body, or with its own line when it has none. A line
+    # is hit when every branch and block on it that is not excluded was hit.
+    def is_excluded(point):
+        name, _, line, _, _ = point
+        lines = body[point] - {int(line)} or {int(line)}
+        return all((name, n) in excluded for n in lines)
+
+    dropped = {p for points in branch_points.values() for p in points if is_excluded(p)}
+    for number, lines in exclusions_lines.items():
+        hit = sorted(key[1] for key in lines if all(counts[p] for p in attached[key]))
+        if hit:
+            print(f"warning: exclusion on line {number} takes in lines that were hit: {ranges(hit)}")
+
+    def line_hit(key):
+        return all(counts[p] for p in attached[key] if p not in dropped)
+
+    # Per-file table
+    files = sorted({name for name, _ in attached})
+    totals = [0, 0, 0, 0, 0]
+    missed_lines = {}
+    print(f"{'file':28} {'lines':>16} {'branches':>16} {'excluded':>9}")
+    for name in files:
+        lines = [key for key in attached if key[0] == name and key not in excluded]
+        lines_hit = sum(1 for key in lines if line_hit(key))
+        missed_lines[name] = [n for (_, n) in lines if not line_hit((name, n))]
+        branches = [p for p in branch_points[name] if not is_excluded(p)]
+        branches_hit = sum(1 for p in branches if counts[p])
+        skipped = sum(1 for key in excluded if key[0] == name)
+        row = [lines_hit, len(lines), branches_hit, len(branches), skipped]
+        totals = [a + b for a, b in zip(totals, row)]
+        print(f"{name:28} {lines_hit:5}/{len(lines):<5} {percent(lines_hit, len(lines)):5.1f}% "
+              f"{branches_hit:5}/{len(branches):<5} {percent(branches_hit, len(branches)):5.1f}% {skipped:9}")
+    print(f"{'total':28} {totals[0]:5}/{totals[1]:<5} {percent(totals[0], totals[1]):5.1f}% "
+          f"{totals[2]:5}/{totals[3]:<5} {percent(totals[2], totals[3]):5.1f}% {totals[4]:9}")
+
+    print("\nlines not covered")
+    for name, numbers in missed_lines.items():
+        if numbers:
+            print(f"  {name:28} {ranges(numbers)}")
+
+    # Cover points
+    print(f"\ncover points ({len(cover_points)})")
+    for (label, where), count in sorted(cover_points.items()):
+        print(f"  {label:32} {where:24} {count}")
+    missed = [label for (label, _), count in sorted(cover_points.items()) if count == 0]
+    print(f"cover points never hit: {', '.join(missed) if missed else 'none'}")
+    if silent:
+        print(f"warning: no coverage data from {len(silent)} top-level tests: {', '.join(silent)}")
+    print(f"data: {len(data)} files, annotated sources in {out / 'annotated'}")
+
+    print(f"branches: {percent(totals[2], totals[3]):.1f}% (target {TARGET:.0f}%)")
+    print(f"coverage: lines {percent(totals[0], totals[1]):.1f}% (target {TARGET:.0f}%)")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (Measure, OSError, ValueError) as error:
+        print(f"coverage: not measured: {error}")
+        sys.exit(2)
