@@ -425,6 +425,25 @@ Requests can meet on one address or resource in these cases:
 - Output buffers of different descriptors that overlap. Outputs are written in
   descriptor order, so the later descriptor's values stay.
 
+Errors and abort
+----------------
+
+The engine does not yet abort a sequence. The rules below are the specification that the
+abort will follow, and the status codes and registers for it are reserved.
+
+- An error response on any read or write of a descriptor, an out-of-range page number or
+  an abort written by the host aborts that descriptor. It also aborts every later
+  descriptor of the same sequence, whether already queued or fetched afterwards, until the
+  host clears the sequence through ABORT_CTRL. Each of them completes with a non-OK
+  status. Descriptors of other sequences run on.
+- Writes of an aborted descriptor that were already issued complete, so an aborted
+  append may have written some of its tokens. The host must treat the pages touched by an
+  aborted append as unknown.
+- An append whose own source read fails, or that was never issued, is withdrawn from the
+  pending-append table, so later reads of its page do not wait for it.
+- A descriptor keeps its queue entry until every read it issued has returned and every
+  write has its B response, aborted or not.
+
 Reset
 -----
 
