@@ -83,8 +83,8 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Accuracy, worst element error over 2,000 heads | at most 1.5 % | 3.17 % (missed) | `make accuracy` |
 | Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.042 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 1.08 % and 0.031 % | `make test` (accuracy_ci) |
-| SRAM macros | at most 40 KB | not yet measured | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | not yet measured | `make synth` |
+| SRAM macros | at most 40 KB | 36.9 KB in 48 macros | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | 2.19 (missed): 79,767 um2 of logic, 36,341 um2 of it in the array | `make synth` |
 | Unit and top-level tests | all pass | 37 passed, 0 failed | `make test` |
 | Mutants | every row killed, at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 100 % of branch points | `make coverage` |
@@ -128,9 +128,12 @@ the largest dequantized V magnitude of the row's visible keys.
   about 10 rows do not gain from their smaller size.
 - The combined proof of the read master and the slot pool is bounded at depth 10. Its
   two halves are proved unbounded on their own.
-- `make synth` has not yet completed on the full design, so the area and the macro total
-  are not measured, and no timing analysis has been run. The gate-level check of the
-  netlist and place and route have not been run either.
+- The logic area outside the macros is 2.19 times the MAC array's, above the 2.0 target.
+  Without the array itself the rest of the logic is 1.19 times the array. The largest
+  blocks outside the array are the softmax (13,000 um2 with its lanes), the normalizer
+  (9,600 um2), the accumulator read-modify-write and the quantizer.
+- Only synthesis has been run. There is no timing analysis of the full design yet, and
+  the gate-level check of the netlist and place and route have not been run.
 
 ## Tools
 
