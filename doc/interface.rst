@@ -151,7 +151,7 @@ ignore writes.
      - STATUS
      - RO
      - Bit 0 IDLE (nothing queued, in flight or outstanding), bit 1 FETCH_STOPPED
-       (a descriptor read returned an error)
+       (a ring error stopped descriptor fetch, see Ring errors)
    * - 0x010
      - RING_BASE_LO
      - RW
@@ -196,24 +196,33 @@ ignore writes.
    * - 0x038
      - INT_STATUS
      - W1C
-     - Bit 0 CPL (a record was written), bit 1 FETCH_ERR, bit 2 SEQ_ABORT (reserved
-       for sequence abort)
+     - Bit 0 CPL (a record was written), bit 1 RING_ERR (a descriptor fetch or a
+       completion-record write returned an error), bit 2 SEQ_ABORT (a record with
+       status PAGE_RANGE, READ_ERROR, WRITE_ERROR or ABORTED was written)
    * - 0x03C
      - INT_ENABLE
      - RW
      - Enables for the INT_STATUS bits
    * - 0x040
      - ERR_STATUS
-     - RO
-     - Reserved for error reporting, reads 0
+     - RO, bit 31 W1C
+     - Bit 31 VALID, bits 27:24 CODE, bits 15:0 SEQ_ID of the first error since
+       VALID was last cleared. Writing 1 to bit 31 clears the record, after which
+       every field reads 0
    * - 0x044
      - ABORT_SEQ
      - RW
-     - Reserved for sequence abort
+     - Bits 15:0, the sequence that ABORT_CTRL acts on
    * - 0x048
      - ABORT_CTRL
      - RW
-     - Reserved for sequence abort
+     - Write: bit 0 ABORT, bit 1 CLEAR. Read: bits 1:0 read 0, bit 8 PRESENT
+       (ABORT_SEQ is in the aborted set), bit 9 FULL (the set holds 16 sequences),
+       bits 20:16 COUNT (sequences in the set)
+   * - 0x04C
+     - ERR_INDEX
+     - RO
+     - Bits 15:0, the ring index that belongs to ERR_STATUS, 0 while VALID is 0
 
 The descriptor ring is empty when RING_HEAD equals RING_TAIL, so the host keeps at most
 RING_SIZE - 1 descriptors outstanding. The engine writes a record only while
@@ -394,7 +403,7 @@ The completion record is written as one beat with all strobes set.
      - A write of the descriptor returned an error response
    * - 5
      - ABORTED
-     - Aborted by the host
+     - Aborted by the host, or because its sequence was aborted
 
 Ordering
 --------
@@ -428,21 +437,136 @@ Requests can meet on one address or resource in these cases:
 Errors and abort
 ----------------
 
-The engine does not yet abort a sequence. The rules below are the specification that the
-abort will follow, and the status codes and registers for it are reserved.
+A descriptor is aborted by the first of these events that reaches it, and its
+completion record carries the status of that event:
 
-- An error response on any read or write of a descriptor, an out-of-range page number or
-  an abort written by the host aborts that descriptor. It also aborts every later
-  descriptor of the same sequence, whether already queued or fetched afterwards, until the
-  host clears the sequence through ABORT_CTRL. Each of them completes with a non-OK
-  status. Descriptors of other sequences run on.
-- Writes of an aborted descriptor that were already issued complete, so an aborted
-  append may have written some of its tokens. The host must treat the pages touched by an
-  aborted append as unknown.
-- An append whose own source read fails, or that was never issued, is withdrawn from the
-  pending-append table, so later reads of its page do not wait for it.
-- A descriptor keeps its queue entry until every read it issued has returned and every
-  write has its B response, aborted or not.
+.. list-table::
+   :header-rows: 1
+   :widths: 44 16 40
+
+   * - Event
+     - Status
+     - Descriptors aborted
+   * - An error response (SLVERR or DECERR) to a read of the descriptor's work: a
+       K or V page burst, a scale line, Q rows, append source rows or block-table
+       beats
+     - READ_ERROR
+     - This one and every later one of its sequence
+   * - An error response to a write of the descriptor: output rows, log-sum-exp
+       values, appended K or V rows or their scales
+     - WRITE_ERROR
+     - This one and every later one of its sequence
+   * - A block-table entry that the descriptor reads is at or above pool_pages
+     - PAGE_RANGE
+     - This one and every later one of its sequence
+   * - The host writes ABORT for the sequence
+     - ABORTED
+     - Every queued descriptor of the sequence whose record has not been written
+   * - The sequence is in the aborted set when the descriptor is fetched, or an
+       earlier descriptor of the sequence is aborted while this one is queued
+     - ABORTED
+     - This one
+
+A malformed descriptor always completes with MALFORMED, and it aborts nothing.
+"Later" means later in ring order. An abort never reaches an earlier descriptor of the
+same sequence, so those complete as if nothing had happened. A descriptor that is
+already aborted keeps its first status, whatever happens to it afterwards. Descriptors
+of other sequences are never affected and stay bit-exact.
+
+A descriptor that is aborted issues no further read or write of its own. Reads and
+writes that were issued before the abort complete, and their data is dropped. So some
+of its output rows, log-sum-exp values and appended tokens may have been written and
+the rest are not. The host must treat every output of an aborted descriptor as
+unknown, and every page it appends to as unknown until it rewrites that page. For a
+PAGE_RANGE entry nothing is read from or written to any page for that entry, and no
+page stands in for it. Block-table beats that the walker requested before the abort
+may still be read, but no beat past the last page of the descriptor's context is ever
+read.
+
+An aborted descriptor keeps its queue entry until every read it issued has returned
+and every write it issued has its B response. Its completion record is then written in
+ring order like any other. Every page within the context of an aborted descriptor is
+read at most once per tile, and none beyond it.
+
+Aborted set
+~~~~~~~~~~~
+
+The engine keeps a set of up to 16 aborted sequences. A sequence enters the set when an
+error event aborts one of its descriptors or when the host writes ABORT, and leaves it
+only when the host writes CLEAR or on reset. While a sequence is in the set every
+descriptor of it that is fetched completes with ABORTED and reads and writes nothing.
+
+The host aborts a sequence by writing its seq_id to ABORT_SEQ and then 1 to
+ABORT_CTRL.ABORT. This may happen at any time, also while pages of the sequence are in
+flight. A write of ABORT for a sequence with nothing queued only enters it in the set.
+A write of ABORT for a sequence already in the set changes nothing. If the set is full
+and the sequence is not in it, the write is refused with PSLVERR and nothing changes.
+
+The host clears a sequence by writing its seq_id to ABORT_SEQ and 1 to
+ABORT_CTRL.CLEAR. It must do so only after the records of every descriptor of that
+sequence it has posted have been written, and after it has rewritten any page that an
+aborted append may have touched. A CLEAR for a sequence not in the set changes nothing.
+A write with both bits set changes nothing. Descriptors of the sequence fetched after
+the CLEAR run normally.
+
+If an error event must enter a sequence into a full set, the descriptor that had the
+error does not retire until the host has cleared a sequence and this one has entered
+the set. Retirement is in ring order, so completions stop until then. ERR_STATUS and
+ABORT_CTRL.FULL tell the host why.
+
+Error record and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ERR_STATUS and ERR_INDEX keep the first error after ERR_STATUS.VALID was cleared. Later
+errors do not change them until the host writes 1 to ERR_STATUS bit 31.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - CODE
+     - Error
+     - SEQ_ID and ERR_INDEX
+   * - 2
+     - PAGE_RANGE
+     - The descriptor's seq_id and ring index
+   * - 3
+     - READ_ERROR
+     - The descriptor's seq_id and ring index
+   * - 4
+     - WRITE_ERROR
+     - The descriptor's seq_id and ring index
+   * - 8
+     - FETCH_ERROR, a descriptor read returned an error
+     - SEQ_ID 0 and the ring index of the descriptor that failed
+   * - 9
+     - CPL_ERROR, a completion-record write returned an error
+     - The seq_id and ring index of the descriptor whose record failed
+
+Host aborts, descriptors aborted because of an earlier one, and MALFORMED descriptors
+are not errors in this sense and are not recorded. INT_STATUS.SEQ_ABORT is set once for
+every record written with status PAGE_RANGE, READ_ERROR, WRITE_ERROR or ABORTED, in the
+same cycle as CPL.
+
+Ring errors
+~~~~~~~~~~~
+
+An error response to a descriptor fetch or to a completion-record write is a ring
+error. The engine stops fetching descriptors, sets STATUS.FETCH_STOPPED and
+INT_STATUS.RING_ERR, and records FETCH_ERROR or CPL_ERROR as above.
+
+- For a fetch error, the descriptor that failed and every descriptor fetched after it
+  are discarded. They are never started and get no record. RING_HEAD stays at the
+  descriptor that failed. Descriptors before it run on and complete.
+- For a completion-write error, the descriptor counts as completed. CPL_TAIL moves past
+  its record on the B response, as for a good write. Descriptors already fetched run on
+  and complete, and their records are written.
+
+To restart, the host waits for STATUS.IDLE, clears CTRL.ENABLE, may reprogram the ring
+registers, writes 0 to RING_TAIL and CPL_HEAD, and sets CTRL.ENABLE again. The 0 to 1
+change of ENABLE sets RING_HEAD and CPL_TAIL to 0 and clears FETCH_STOPPED. The host
+then posts the descriptors again from index 0. The aborted set, INT_STATUS and
+ERR_STATUS are kept across a restart.
 
 Reset
 -----
@@ -450,7 +574,8 @@ Reset
 The block has one clock and one reset, so a reset always covers the whole block. While
 ``i_rst_n`` is low ``o_pready`` is low, every AXI valid output is low, and
 ``o_rready`` and ``o_bready`` are low, so no port accepts a transfer. Every register
-returns to its reset value: CTRL is 0, the ring registers are 0 and INT_STATUS is 0.
+returns to its reset value: CTRL is 0, the ring registers are 0, INT_STATUS and
+ERR_STATUS are 0 and the aborted set is empty.
 Transfers that were outstanding on AXI when reset was asserted are forgotten, so the
 system must reset the interconnect and memory with the block. The first APB access in
 the cycle after reset ends completes normally.

@@ -64,17 +64,35 @@ base-2 units. The constant ``log2(e) / sqrt(D) / 127`` is ``KD x 2^-25`` with
 and the query scale is kept as a 16-bit mantissa ``QM = rshr(MA x KD, 8)`` with the
 exponent ``QE = EA - 134 - 25 + 8``.
 
+A query row also gets a residual row, which holds the rounding error of each INT8
+element in sixteenths of the same unit. With ``mag`` as above,
+
+.. code-block:: text
+
+   fine  = rshr(MX x RQ[fa], 20 + k)             the element in 1/16 units
+   dr    = fine - 16 x mag                       -8..8
+   r     = clamp(s ? -dr : dr, -8, 7)            4-bit signed residual
+
+so the element is represented as ``q + r / 16`` in units of the row scale. For a zero
+row, or a zero element, ``r`` is 0. K and V rows of an append get no residual.
+
 Scores
 ------
 
-The array forms the exact dot product of a query row and a K row, at most 22 bits
-signed. The softmax scales it to a fixed-point score in log2 units with 10 fraction bits:
+The array forms the exact dot products of the INT8 query row and of its residual row
+with a K row, and the score bank combines them into one exact 26-bit signed value,
+
+.. code-block:: text
+
+   dot = 16 x sum(q x k) + sum(r x k)            |dot| < 2^25
+
+The softmax scales it to a fixed-point score in log2 units with 10 fraction bits:
 
 .. code-block:: text
 
    KM   = K scale mantissa (0 when its exponent field is 0),  KEXP = ef - 134
    prod = |dot| x QM x KM
-   sh   = QE + KEXP + 10
+   sh   = QE + KEXP + 10 - 4
    mag  = min(2^23 - 1, sh >= 0 ? prod << sh : rshr(prod, -sh))
    S    = sign(dot) x mag
 
@@ -210,10 +228,13 @@ The target compares the outputs with float64 attention over the dequantized K an
 the BF16 queries. The dequantized K and V are exactly what the engine reads, so their own
 INT8 rounding is not counted. What remains is as follows.
 
-- Query rounding to INT8. The query is rounded to 1 part in 254 of its absmax, which
-  moves each score by up to about 0.5 % of its spread. At spreads of 40 nats two
-  competing tokens can trade weight by over 1 % of the V difference. This is the largest
-  term and can exceed the 1.5 % limit on some heads.
+- Query rounding. An INT8 query alone is rounded to 1 part in 254 of its absmax, which
+  moves each score by up to about 0.5 % of its spread, and at spreads of 40 nats two
+  competing tokens can then trade weight by over 1 % of the V difference. The residual
+  row cuts the rounding step to 1 part in 4,064, which makes this term about 16 times
+  smaller. We chose 4 bits because the broadcast takes one cycle whatever the width, so
+  only the residual store grows with it, and 3 bits would leave the query term close to
+  the other terms together.
 - Score rounding to 2^-10 log2 units and the interpolated exponential, each below 0.1 %.
 - P rounding to 8 bits under a per-row, per-page block exponent. The largest weight on a
   page keeps at least 7 bits, and tokens far below it lose theirs, but those carry little
