@@ -34,7 +34,8 @@ request.
      - cmdq, ``o_irq``
    * - bmb_cmdq
      - Fetches descriptors into a 16-entry store, hands them to sched in ring order,
-       retires them and writes completion records
+       decides aborts and keeps the aborted set, retires descriptors and writes
+       completion records
      - csr, rdma, sched, bwalk, norm, kvapp, wdma
    * - bmb_sched (plan, seq, pend, burst, fifo)
      - Checks and tiles descriptors, cuts appends into chunks, allocates slots in
@@ -48,11 +49,12 @@ request.
      - AR arbitration, 24-ID pool, ID table, beat steering and per-entry read busy
      - cmdq, bwalk, sched, kvbuf
    * - bmb_kvbuf
-     - Slot pool of eight single-port banks and the scale bank, slot states and user
-       counts
+     - Slot pool of eight single-port banks, the shared descriptor and scale bank, slot
+       states, user counts and cancel
      - sched, rdma, mac, qload, smax, kvapp
    * - bmb_qload (quant)
-     - Row quantizer shared with kvapp, two Q buffers with their row scales
+     - Row quantizer shared with kvapp, two Q buffers with their row scales, and the
+       residual store
      - sched, kvbuf, kvapp, mac, smax
    * - bmb_mac (mac_ctrl, mac_array, mac_score, mac_acc)
      - Phase controller, 16 x 32 array, two partial-score banks, accumulator file
@@ -88,32 +90,35 @@ map to ASAP7 fake macros in the synthesis build.
      - kvbuf
      - 8 single-port banks of 64 x 256 bits, one slot each
      - 8 x fakeram7_64x256
-   * - Scale lines
+   * - Descriptors and scale lines
      - kvbuf
-     - Single-port 64 x 256 bits, words 2s and 2s + 1 for slot s
+     - Single-port 64 x 256 bits, word 2e + w for descriptor word w of queue entry
+       e, words 32 + 2s and 33 + 2s for the scale line of slot s
      - 1 x fakeram7_64x256
    * - Q buffers
      - qload
      - Two single-port 64 x 256 bits
      - 2 x fakeram7_64x256
-   * - Descriptors
-     - cmdq
-     - Single-port 64 x 256 bits, word 2e + w for entry e
-     - 1 x fakeram7_64x256
+   * - Q residuals
+     - qload
+     - 1R1W 64 x 256 bits, words 0 to 31 for Q buffer 0 and 32 to 63 for Q buffer 1
+     - 4 x fakeregfile_64x64
    * - Accumulators
      - mac
      - 1R1W 64 x 1024 bits
      - 16 x fakeregfile_64x64
    * - Partial scores
      - mac
-     - Two 1R1W banks of 16 x 352 bits
-     - 16 x fakeregfile_32x46
+     - Two 1R1W banks of 16 x 416 bits (16 tokens of 26 bits)
+     - 20 x fakeregfile_32x46
    * - Write data
      - wdma
      - 1R1W 64 x 256 bits
      - 4 x fakeregfile_64x64
 
-That is 36.9 KB of macros. The P buffers, the Q scales, the block-table lines and the
+That is 37.6 KB of macros. The descriptor store and the scale lines share one macro,
+because each used only part of it, and the 2 KB that frees pays for the residual store
+of the query rows. The P buffers, the Q scales, the block-table lines and the
 smax row state are flops.
 
 Program order
@@ -128,9 +133,11 @@ and one for each tile with pages, so translations are fetched while earlier reco
 still issuing.
 
 bmb_sched_seq turns records into steps. A step waits until everything it needs is there
-at once (a free slot, its translation, a clear pending-append entry, room in the segment
-FIFO and in every command FIFO it writes) and then does all of it in one cycle. A blocked
-step holds every later one, so nothing overtakes anything.
+at once (a free slot, its translation, room in the segment path and in every command
+FIFO it writes) and then does all of it in one cycle. Steps fire strictly in program
+order, so slots are allocated and consumer commands are pushed in program order. Only
+the read of a page may fall behind: a K or V segment whose page still has appends owed
+to it is parked, and the reads of later steps go out past it (see Run-ahead reads).
 
 .. list-table::
    :header-rows: 1
@@ -148,12 +155,13 @@ step holds every later one, so nothing overtakes anything.
      - Reads the BF16 Q rows, pushes qload and norm commands, and for a tile without
        pages one smax command
    * - K (page n)
-     - Translation, no pending-append entry for the page, a slot
-     - Reads the page (D = 64) or its K half (D = 128) and its scale line, pushes QK(n)
-       to mac and page n to smax
+     - Translation, a slot, room in the park queue if the page has appends owed
+     - Reads the page (D = 64) or its K half (D = 128) and its scale line, or parks
+       that segment, pushes QK(n) to mac and page n to smax
    * - V (page n - 1)
-     - At D = 128 a slot
-     - Pushes PV(n - 1) to mac, and at D = 128 reads the V half into the new slot
+     - At D = 128 a slot, and room in the park queue if the page has appends owed
+     - Pushes PV(n - 1) to mac, and at D = 128 reads or parks the V half into the new
+       slot
    * - End
      - Room in the norm and kvapp FIFOs
      - Pushes a desc_end command to norm and to kvapp
@@ -164,6 +172,33 @@ holds up to 8 tokens at D = 64 and 4 at D = 128, which is 2 KB of source rows, a
 never touches more than two pages. A malformed descriptor gets only its status
 and the two desc_end commands. With nothing waiting, a K step and a V step take one cycle
 each, so the sequencer can issue a page every two cycles and never sets the pace.
+
+Run-ahead reads
+---------------
+
+A page read must wait until every append write to that page by its own descriptor or an
+earlier one has its B response. When a K or V step fires, bmb_sched_seq looks its page
+up in the pending-append table. A page with no entry that blocks it sends its segment to
+the burst stage at once. Otherwise the segment goes into a 4-entry park queue, with its
+physical page and queue entry, and the step fires all the same: the slot is allocated
+and the mac and smax commands are pushed. The head of the park queue looks the table up
+again every cycle and moves to the burst stage once nothing blocks it. The burst stage
+takes the park head first when both are ready. A step whose segment would park waits
+only while the park queue is full.
+
+So while a decode step waits a whole write round trip for its own append, the port keeps
+reading pages of later descriptors, of other sequences or of the same one. Their data
+waits in its slots until the consumers reach it, because every consumer still takes its
+commands in program order. The parked segment's slot is allocated ahead of theirs, so
+the consumers never wait on a slot whose read is held behind a later one. The appends
+that a parked segment waits for were pushed to kvapp before it, and their writes depend
+only on reads of earlier descriptors, so the wait always ends.
+
+For example, descriptor A of sequence 1 appends position 16 and reads pages 0 and 1, and
+descriptor B of sequence 2 reads pages 5 and 6. A's read of page 1 parks until the four B
+responses of its append arrive. Meanwhile B's Q rows, pages 5 and 6 and their scale
+lines are read. When A's entry empties, page 1 is read, QK(1) of A runs, and the array
+then goes on to B with its pages already in the pool.
 
 Tiling
 ------
@@ -219,9 +254,16 @@ token-major in memory. P rows are broadcast twice over, the lane trees split int
 halves, and each broadcast row updates one 1024-bit accumulator word (32 dimensions) in
 a read-modify-write.
 
-Every slice or block is a 16-cycle job whatever R is. The compute stage always runs 16
-broadcast cycles, and the next job's 16 loads overlap them. A page therefore takes D / 2
-cycles of QK and D / 2 of PV. The lane sums leave the array four register stages after
+Every PV block is a 16-cycle job whatever R is. A QK slice broadcasts each query row
+twice, first its INT8 row and then its 4-bit residual row, sign-extended to the 9-bit
+broadcast operand. The score bank adds the INT8 sums shifted left by 4 and the residual
+sums as they are, which gives the combined dot of the Numerics section. For R of at most
+8 the INT8 row r goes out in cycle r and its residual in cycle 8 + r, so a QK slice is
+still a 16-cycle job. For R above 8 the residual row r goes out in cycle 16 + r and the
+slice takes 32 cycles. The 8-cycle distance keeps the second read of a score word well
+behind its first write. The compute stage always runs its 16 or 32 broadcast cycles,
+and the next job's 16 loads overlap them. A page therefore takes D / 2
+cycles of QK (D with more than 8 rows) and D / 2 of PV. The lane sums leave the array four register stages after
 the broadcast. The score or accumulator word of a row is read one cycle before its sums
 arrive, and it is written one cycle (scores) or two cycles (accumulators) after that
 read.
@@ -251,14 +293,20 @@ later slices follow without a check.
      - P buffer ``bank`` is full, and for the tile's first PV every accumulator half the
        tile writes is free
 
-Tiles do not overlap in the array. The next tile's QK(0) comes after the current tile's
-PV(n - 1) in the command stream, and we keep it there because it makes slot order equal
-array order. If QK(0) of the next tile ran before PV(n - 1), its slot would be allocated
-after the next tile's Q slot, and possibly after the next descriptor's append chunks,
-while PV(n - 1) still held its own slot. The array would then need a later slot before
-it could free an earlier one, and a pool full of append chunks would hang (R2-6 in the
-Design review). The price is a wait at each tile boundary, which the Throughput section
-works out.
+Tiles overlap in the array at their boundary. In the command stream the next tile's
+QK(0) still comes after the current tile's PV(n - 1), because every slot of a tile is
+allocated before the next tile's append chunks and Q rows, and that keeps slot order
+equal to program order. The phase controller looks one command ahead. When the head
+command is the last PV of a tile and its P buffer is not full yet, and the command
+behind it is the first QK of the next tile whose slot is READY, whose score bank is free
+and whose Q buffer is ready, that QK starts first and the PV follows it. The look-ahead
+takes a QK only when it can start at once, so the array never waits on a later item
+while it holds an earlier one, and a pool full of the next descriptor's append chunks
+cannot hang it (R2-6 in the Design review). The overtaking QK writes the score bank of
+page n - 2 of the current tile, which smax has already released, and smax takes its
+scores after those of page n - 1, in program order. This runs continuously across tiles
+and descriptors, so smax works on the next tile's first page while the array finishes
+the current one.
 
 Slot pool
 ---------
@@ -317,8 +365,8 @@ Inside a slot a D = 64 page keeps K token j slice c at word 2j + c and V at word
 63. A D = 128 half keeps token j slice c at word 4j + c. Q row r is at word 4r (D = 64)
 or 8r (D = 128, rows 8 to 15 at 8(r - 8) in the second slot). Append token j has its K
 row at word 8j and V row at 8j + 4 (D = 64), or 16j and 16j + 8 (D = 128). A page's scale
-line goes to scale-bank words 2s (K scales) and 2s + 1 (V scales), where s is the page
-slot or K slot, by a 2-beat burst that counts toward that slot.
+line goes to words 32 + 2s (K scales) and 33 + 2s (V scales) of the descriptor and
+scale macro, where s is the page slot or K slot, by a 2-beat burst that counts toward that slot.
 
 Slots are allocated in program order only, and each consumer (mac, smax, the quantizer
 for qload and for kvapp) takes its commands in program order and waits only on its own
@@ -328,15 +376,22 @@ commands depends only on earlier items (the page's own QK before its PV, the til
 buffer, the previous page's P buffer), and all slots of a tile are allocated before any
 item of the next tile. Therefore the work already pushed always finishes and frees its
 slots without any further allocation, and a step waiting for a slot cannot deadlock the
-pool. The shared quantizer is granted per row, round-robin between qload and kvapp, and
+pool. A parked read does not change this, because the appends it waits for were pushed
+before it. The shared quantizer is granted per row, round-robin between qload and kvapp, and
 a client asks only for a row whose slot is READY and which it can finish. The last beat
 of a row carries the row's scale: the BF16 scale for a K or V row with the query fields
-zero, and QM and QE for a query row with the BF16 field zero.
+zero, and QM and QE for a query row with the BF16 field zero. Each beat of a query row
+also carries the 32 residuals of its slice, 128 bits, which qload writes into the
+residual store beside the INT8 beat.
 
 A slot also has a cancel port (``i_cancel_valid``, ``i_cancel_slot``,
 ``i_cancel_bursts``) that sets its expected bursts to the number actually issued and
-marks it cancelled, so that its own consumer frees it in order. The port is in place and
-tied off at the top, because sequence abort is not built yet.
+marks it cancelled. The burst stage drives it when it drops the rest of a segment whose
+descriptor was aborted (see Errors and abort). A cancelled slot becomes READY when the
+bursts that were issued are done, or at once when none were, and its own consumers read
+it and release it in order like any other slot. Its contents are stale, which is
+harmless because nothing of an aborted descriptor is written. sched never frees a slot
+itself (DR-5).
 
 Read path and reorder buffer
 ----------------------------
@@ -465,7 +520,7 @@ bmb_mac_score, bmb_smax and bmb_qload check these rules.
      - smax, from the page's setup until its last control word
      - mac PV, while full
      - mac, after reading the last P row of the last block
-   * - Q buffer
+   * - Q buffer and its residual words
      - qload, from the tile's first row until its last beat
      - mac QK (rows) and smax (row scales), while ready
      - smax, at the end of the tile
@@ -474,14 +529,17 @@ bmb_mac_score, bmb_smax and bmb_qload check these rules.
      - norm, after the tile-done pulse
      - norm, after the tile's last word
    * - Descriptor store
-     - rdma descriptor beats
-     - cmdq, handing the descriptor to sched
+     - rdma descriptor beats, into the shared descriptor and scale macro
+     - cmdq through the kvbuf descriptor port, handing the descriptor to sched
      - Retirement
 
 The scale bank is the one exception. It is a single port shared by R-channel scale
 writes and smax reads of other slots' words, so a write always wins and smax repeats its
-read until ``o_scale_rd_grant`` is high. The descriptor store works the same way, with
-descriptor beats taking the port and the hand-over read waiting a cycle. A page slot is
+read until ``o_scale_rd_grant`` is high. The descriptor words share that macro. An
+R-channel write (scale or descriptor beat) always wins, then the smax scale read, then
+the cmdq descriptor read, and a reader that loses repeats its read in the next cycle.
+R-channel writes take at most every other cycle of a burst's scale or descriptor beats,
+so neither reader can starve. A page slot is
 never read by both the load port and the quantizer port, because a slot holds either
 page data or BF16 rows.
 
@@ -512,26 +570,38 @@ Appends and hazards
 -------------------
 
 An append chunk enters the pending-append table before its kvapp command is pushed. The
-table (bmb_sched_pend) has 16 entries of a physical page and an 8-bit count. A chunk adds
-4 per token to the entry that already holds its page, or to a free entry, and the entry
-index goes to kvapp as the write tag of that page. kvapp writes each token as four
+table (bmb_sched_pend) has 16 entries, each a physical page, the queue entry of the
+descriptor that appends to it, and an 8-bit count. A chunk adds 4 per token to the entry
+that already holds its page and its own queue entry, or to a free entry, and the entry
+index goes to kvapp as the write tag of that page. Two descriptors appending to one page
+hold two entries. kvapp writes each token as four
 bursts (K row, K scale, V row, V scale), and every B response with source SRC_KVAPP takes
 one off the entry named by its tag. The scale writes are single beats with a 2-byte
 strobe. Adds stop while an entry's count is 224 or more, so a chunk never overflows it.
 
-A K step reads its page only when the staged translation hits no entry. Lookups see the
-registered counts only, so an entry that empties in a cycle still blocks for that cycle.
-The V half of a D = 128 page is not checked again, because no chunk step can come between
-a page's K and V steps. Because steps issue strictly in program order, every entry
-present when a read is checked belongs to the same or an earlier descriptor. One entry
-per page, shared between descriptors, is therefore enough, and a later descriptor's
-append can never block an earlier read (DR-1, R2-1).
+A read of a page by queue entry q is blocked by every entry with the same page whose
+queue entry is q or older than q in queue order (counted from the queue head), and by no
+other. Entries of later descriptors never block it, although with run-ahead reads they
+can be made while the read is still parked (DR-1, R2-1). Both the step's lookup and the
+park head's lookup use this rule, and both see the registered counts only, so an entry
+that empties in a cycle still blocks for that cycle. At D = 128 the V half of a page is
+looked up again in its own step, because appends of other descriptors can now enter the
+table between a page's K and V steps.
 
 For example, descriptor A appends position 16 and reads page 1, and descriptor B of the
-same sequence then appends position 17. A's chunk enters page 1, and A's read waits for
-the four B responses of A's writes. B's chunk enters page 1 only after A's read has
-issued, and B's writes wait for that read to return (the rule below), so A reads exactly
-its own append.
+same sequence then appends position 17. A's chunk makes an entry (page 1, A) and A's
+read parks on it. B's chunk makes a second entry (page 1, B), possibly while A's read is
+still parked. A's read waits only for (page 1, A), and B's writes wait for A's read to
+return (the rule below), so A reads exactly its own append and nothing hangs. With one
+shared entry per page, A's read would wait for B's writes, which wait for A's read. The
+issue-pipeline model shows that livelock.
+
+kvapp gives counts back without a write in two cases, through a withdraw port
+(``i_withdraw_valid``, ``i_withdraw_tag``, ``i_withdraw_count``) that takes the count
+off the entry in the same way as B responses. A chunk of an aborted descriptor withdraws
+4 per token that it does not write, and a token whose four bursts were not all issued
+withdraws the rest. So an aborted append never leaves an entry behind, and later reads
+of its page do not wait forever.
 
 The write-after-read rule covers the opposite order. When a descriptor arrives, bmb_sched
 notes which queued entries hold the same seq_id. Those are older, because descriptors
@@ -572,23 +642,83 @@ Interface, section Ordering.
 Errors and abort
 ----------------
 
-The error handling is only partly built. What the RTL does today is this:
+An abort is decided in one place, bmb_cmdq, and carried out by the units that issue
+reads and writes. The compute units (mac, smax, qload) never see it. They run the
+commands that were already pushed on whatever their slots hold, which returns every Q
+buffer, score bank, P buffer and accumulator half through the normal hand-over, and
+nothing they compute for an aborted descriptor is ever written.
 
-- A malformed descriptor gets status MALFORMED, reads and writes nothing, and completes.
-- A translation marked out_of_range reports PAGE_RANGE once for its descriptor, and
-  sched uses physical page 0 in its place. The descriptor then runs to completion with
-  meaningless outputs. Note that an out-of-range page in an append range is also
-  replaced by page 0, so the append writes into physical page 0 of the pool.
-- A block-table read error marks the line, so its translations report PAGE_RANGE rather
-  than READ_ERROR.
-- A descriptor fetch error stops the ring as described above.
+Error events reach cmdq as pulses with the queue entry:
 
-Sequence abort is not built. ABORT_SEQ and ABORT_CTRL are plain registers, SEQ_ABORT is
-never set and ERR_STATUS reads 0. Read errors on slot bursts and write errors on norm and
-kvapp bursts are not reported, so READ_ERROR and WRITE_ERROR never appear in a record.
-Pending-append entries are never withdrawn, because every issued append is written. The
-slot pool's cancel port and the retirement rule above are the parts of the abort scheme
-that are in place (DR-5, DR-6).
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Source
+     - Event
+     - Status
+   * - rdma
+     - The last beat of a burst with an error response on any beat, for a slot,
+       scale or walker destination
+     - READ_ERROR
+   * - wdma
+     - A B response with an error for a norm or kvapp burst
+     - WRITE_ERROR
+   * - sched
+     - A translation at or above pool_pages
+     - PAGE_RANGE
+   * - csr
+     - A host ABORT or CLEAR of ABORT_SEQ
+     - ABORTED
+
+cmdq keeps, for every queue entry, its seq_id (taken from the first descriptor beat as
+it lands), the same-sequence entries older than it (a 16-bit mask made at landing, which
+also gives sched its write-after-read rule), an aborted flag and its status. An event
+sets the flag and status of its entry if the flag is clear, and every entry whose older
+mask holds an aborted entry is aborted with ABORTED in the next cycle. A host ABORT
+compares ABORT_SEQ with every queued entry. A landing descriptor is checked against the
+aborted set and against the aborted entries older than it. The aborted set is 16 flop
+entries of a seq_id and a valid bit. An error event also enters its sequence into the
+set, one insertion per cycle from a per-entry pending flag, and a descriptor with an
+insertion pending does not retire. The record status is MALFORMED for a malformed
+descriptor, otherwise the first abort status or OK. ``o_abort`` carries the aborted
+flags of all 16 entries to sched, bwalk, kvapp and norm.
+
+The units act on the flag of the queue entry they are working for:
+
+- sched skips the append chunks and the tiles of an aborted descriptor that it has not
+  started, and pushes no command and allocates no slot for them. In a tile already
+  started, the next K step becomes the tile's last page. It allocates its slot (and the
+  V slot at D = 128) with no bursts, so the slot is READY at once, and pushes the QK,
+  PV and smax commands with tile_last set. Translations of skipped pages are taken from
+  bwalk and dropped. The end record goes out as usual. An out-of-range translation
+  aborts its descriptor inside sched at once, so the page number is never used for an
+  address, and sched raises PAGE_RANGE. Commands to kvapp carry an aborted bit, set
+  when the descriptor is already aborted as the command is pushed.
+- The burst stage checks the flag before every burst. For an aborted descriptor it drops
+  the rest of the segment and cancels the slot with the count of bursts already issued.
+  A parked segment of an aborted descriptor leaves the park queue at once and is
+  cancelled with none issued.
+- bwalk stops reading block-table lines for an aborted entry and emits its remaining
+  translations marked skip, without a read. Lines already being filled complete.
+  Translations of a line whose read failed are marked too, so sched does not report them
+  as PAGE_RANGE.
+- kvapp still takes the rows of an aborted chunk from the quantizer, so the slot is
+  released as usual, but it requests no further write burst. It withdraws, per tag,
+  the count of every burst it will not issue.
+- norm still reads the accumulators of an aborted tile and releases them, but issues no
+  further output or log-sum-exp burst. It reports desc_end as usual.
+
+Reads and writes issued before the flag rose complete normally. rdma and wdma keep their
+per-entry busy counts, and the entry retires only when both are clear and norm and kvapp
+have reported desc_end (DR-6). A late beat therefore always lands in a slot that its
+own consumer still owns, and the slot is released in order (DR-5).
+
+A fetch error or a completion-record error stops the ring as Interface, section Ring
+errors, describes. cmdq also keeps ERR_STATUS and ERR_INDEX and raises SEQ_ABORT with
+each record whose status is an abort status. bmb_csr holds the registers and passes ABORT
+and CLEAR writes to cmdq, which answers with the PSLVERR of a refused ABORT in the same
+access.
 
 Throughput
 ----------
@@ -613,10 +743,14 @@ score bank full and every scale read granted at once.
      - 4 + 1
      - 8 + 1
      - RTL
-   * - Array cycles per page, any R up to 16
+   * - Array cycles per page, R up to 8
      - 64
      - 128
      - RTL, 16 cycles per slice job
+   * - Array cycles per page, R above 8
+     - 96
+     - 192
+     - RTL, 32 cycles per QK slice job
    * - smax cycles per page (4 scores per cycle)
      - max(4R, 39)
      - max(4R, 39)
@@ -643,21 +777,21 @@ while row r of the page before is still in the pipeline, so a page of few rows s
 takes 39 cycles. Both D have at least 64 array cycles per page, so this never limits the
 array.
 
-At D = 128 the port needs 130 cycles per page and the array 128, so the port sets the
-pace. At D = 64 with 16 rows the port needs 66 cycles, the array 64 and smax 64, so smax
-has no slack there and must run without bubbles. 24 IDs of 16 beats keep 12 KB in
+At D = 128 with up to 8 rows the port needs 130 cycles per page and the array 128, so
+the port sets the pace. With more than 8 rows the residual broadcast makes the array
+the limit, at 192 cycles per page against 130 on the port at D = 128 and 96 against 66 at
+D = 64, so decode at G = 16 uses the port about 68 % of the time. We accept this because
+the residual costs no array width, and the target case (G = 8) keeps its margin. 24 IDs of 16 beats keep 12 KB in
 flight, against the 9.6 KB that 300 cycles of read latency needs at 32 bytes per cycle.
 The read-port target of the specification (decode, D = 128, G = 8) is measured by the
 top-level tests, and the README gives the figure.
 
-Because tiles do not overlap, smax gets only D / 2 cycles of cover at each end of a
-tile. At the start, PV(0) has only QK(1) in front of it, and at the end PV(n - 1) has
-only PV(n - 2). Counting from the stages above, with about 6 cycles from the last QK row
-to a full score bank and about 5 cycles of scale reads, each of the two waits is roughly
-5R + 29 - D / 2 cycles when that is positive. That is about 75 cycles at D = 64 with 16
-rows and about 45 at D = 128 with 16 rows, while at D = 128 with 8 rows (the decode case
-at G = 8) it almost vanishes. These figures are estimates from the stage counts, not
-measurements.
+At a tile boundary the last PV waits for smax to finish the tile's last page, roughly
+5R + 29 - D / 2 cycles when that is positive (about 6 cycles from the last QK row to a
+full score bank and about 5 cycles of scale reads, on top of the stages above). The
+next tile's first QK fills that wait when its slot is already READY, which is the usual
+case in prefill and in decode with reads running ahead. These figures are estimates from
+the stage counts. The README gives the measured read-port use of short-context cases.
 
 norm adds a second boundary cost. It handles one tile at a time. It takes the tile's row
 states from smax only after it has written the previous tile, and smax starts no page of
