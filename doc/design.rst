@@ -538,8 +538,8 @@ writes and smax reads of other slots' words, so a write always wins and smax rep
 read until ``o_scale_rd_grant`` is high. The descriptor words share that macro. An
 R-channel write (scale or descriptor beat) always wins, then the smax scale read, then
 the cmdq descriptor read, and a reader that loses repeats its read in the next cycle.
-R-channel writes take at most every other cycle of a burst's scale or descriptor beats,
-so neither reader can starve. A page slot is
+Only scale and descriptor beats write the macro, and with 24 reads outstanding at most 48
+of them can arrive in a row, so a reader waits a bounded time. A page slot is
 never read by both the load port and the quantizer port, because a slot holds either
 page data or BF16 rows.
 
