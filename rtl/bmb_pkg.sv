@@ -55,7 +55,10 @@ package bmb_pkg;
   localparam int BF16_W = 16;
   localparam int FP32_W = 32;
   localparam int DOT_W = 22;
-  localparam int SCORE_ROW_W = PAGE_TOKENS * DOT_W;
+  localparam int SCORE_DOT_W = 26;
+  localparam int SCORE_ROW_W = PAGE_TOKENS * SCORE_DOT_W;
+  localparam int QRES_W = 4;
+  localparam int QRES_BEAT_W = SLICE_DIMS * QRES_W;
   localparam int SCORE_W = 24;
   localparam int SCORE_FRAC = 10;
   localparam int QMANT_W = 16;
@@ -86,6 +89,10 @@ package bmb_pkg;
   typedef logic [PAGE_W-1:0] page_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic signed [EXPO_W-1:0] expo_t;
+
+  // Error codes of ERR_STATUS beyond the status codes
+  localparam logic [3:0] ERR_FETCH = 4'd8;
+  localparam logic [3:0] ERR_CPL = 4'd9;
 
   // Completion status codes
   typedef enum logic [7:0] {
@@ -222,9 +229,11 @@ package bmb_pkg;
     page_t pool_pages;
   } walk_job_t;
 
+  // skip marks a translation of an aborted entry or of a line whose read failed
   typedef struct packed {
     page_t page;
     logic out_of_range;
+    logic skip;
   } walk_xlat_t;
 
   // Quantizer of bmb_qload, shared with bmb_kvapp
@@ -238,6 +247,7 @@ package bmb_pkg;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
+    logic [QRES_BEAT_W-1:0] residual;
     logic last;
     logic [BF16_W-1:0] scale;
     logic [QMANT_W-1:0] q_mant;
@@ -297,6 +307,7 @@ package bmb_pkg;
 
   typedef struct packed {
     logic desc_end;
+    logic aborted;
     qid_t qid;
     slot_t slot;
     logic [2:0] tokens_m1;
