@@ -231,6 +231,7 @@ package bmb_pkg;
 
   // skip marks a translation of an aborted entry or of a line whose read failed
   typedef struct packed {
+    qid_t qid;
     page_t page;
     logic out_of_range;
     logic skip;
