@@ -296,10 +296,14 @@ later slices follow without a check.
 Tiles overlap in the array at their boundary. In the command stream the next tile's
 QK(0) still comes after the current tile's PV(n - 1), because every slot of a tile is
 allocated before the next tile's append chunks and Q rows, and that keeps slot order
-equal to program order. The phase controller looks one command ahead. When the head
-command is the last PV of a tile and its P buffer is not full yet, and the command
-behind it is the first QK of the next tile whose slot is READY, whose score bank is free
-and whose Q buffer is ready, that QK starts first and the PV follows it. The look-ahead
+equal to program order. The phase controller looks one command ahead when it picks the next job to load into
+the shadow registers. When that job would be the last PV of a tile whose P buffer is
+not full yet, and the command behind it is the first QK of the next tile whose slot is
+READY, whose score bank is free and whose Q buffer holds its tile, that QK is loaded and
+run first and the PV follows it. A PV already loaded is never overtaken. A Q buffer holds
+the next tile only once qload has filled it again after the last QK of the tile before,
+so mac keeps a flag per buffer, set when the last QK of a tile starts on it and cleared
+when qload's ready for it rises, and every first QK of a tile checks it. The look-ahead
 takes a QK only when it can start at once, so the array never waits on a later item
 while it holds an earlier one, and a pool full of the next descriptor's append chunks
 cannot hang it (R2-6 in the Design review). The overtaking QK writes the score bank of
@@ -577,7 +581,7 @@ index goes to kvapp as the write tag of that page. Two descriptors appending to 
 hold two entries. kvapp writes each token as four
 bursts (K row, K scale, V row, V scale), and every B response with source SRC_KVAPP takes
 one off the entry named by its tag. The scale writes are single beats with a 2-byte
-strobe. Adds stop while an entry's count is 224 or more, so a chunk never overflows it.
+strobe. One descriptor adds at most 16 tokens to one page, so a count never exceeds 64.
 
 A read of a page by queue entry q is blocked by every entry with the same page whose
 queue entry is q or older than q in queue order (counted from the queue head), and by no
@@ -585,8 +589,9 @@ other. Entries of later descriptors never block it, although with run-ahead read
 can be made while the read is still parked (DR-1, R2-1). Both the step's lookup and the
 park head's lookup use this rule, and both see the registered counts only, so an entry
 that empties in a cycle still blocks for that cycle. At D = 128 the V half of a page is
-looked up again in its own step, because appends of other descriptors can now enter the
-table between a page's K and V steps.
+looked up again in its own step, because its K half may still be parked when the V step
+fires. No entry can be added between the two steps, so the V half is never blocked by
+more than its K half.
 
 For example, descriptor A appends position 16 and reads page 1, and descriptor B of the
 same sequence then appends position 17. A's chunk makes an entry (page 1, A) and A's
@@ -668,50 +673,64 @@ Error events reach cmdq as pulses with the queue entry:
      - A translation at or above pool_pages
      - PAGE_RANGE
    * - csr
-     - A host ABORT or CLEAR of ABORT_SEQ
+     - A host ABORT of ABORT_SEQ (a CLEAR only leaves the set)
      - ABORTED
 
-cmdq keeps, for every queue entry, its seq_id (taken from the first descriptor beat as
-it lands), the same-sequence entries older than it (a 16-bit mask made at landing, which
-also gives sched its write-after-read rule), an aborted flag and its status. An event
-sets the flag and status of its entry if the flag is clear, and every entry whose older
-mask holds an aborted entry is aborted with ABORTED in the next cycle. A host ABORT
-compares ABORT_SEQ with every queued entry. A landing descriptor is checked against the
-aborted set and against the aborted entries older than it. The aborted set is 16 flop
-entries of a seq_id and a valid bit. An error event also enters its sequence into the
-set, one insertion per cycle from a per-entry pending flag, and a descriptor with an
-insertion pending does not retire. The record status is MALFORMED for a malformed
-descriptor, otherwise the first abort status or OK. ``o_abort`` carries the aborted
-flags of all 16 entries to sched, bwalk, kvapp and norm.
+cmdq keeps, for every queue entry, its seq_id (taken from the first descriptor beat when
+it arrives), the same-sequence entries older than it, an aborted flag and its status.
+Descriptor fetches can return out of order, so an entry lands only when it and every
+earlier entry have both beats, and the older mask (16 bits per entry, which also gives
+sched its write-after-read rule) is made at that in-order landing. An event sets the
+flag and status of its entry if the flag is clear, and every entry whose older mask
+holds an aborted entry is aborted with ABORTED in the next cycle. A host ABORT compares
+ABORT_SEQ with every landed entry and bypasses into the check of an entry landing in
+the same cycle. A landing descriptor is checked against the aborted set and against
+older entries whose sequence still waits to enter the set. The aborted set is 16 flop
+entries of a seq_id and a valid bit, with one insertion per cycle. A host ABORT takes
+that insertion first, and an error event leaves a pending flag on its entry that inserts
+in a later cycle. A descriptor with an insertion pending does not retire. The record
+status is MALFORMED for a malformed descriptor, otherwise the first abort status or OK,
+and it is frozen when the record write is issued. ``o_abort`` carries the aborted flags
+of all 16 entries to sched, bwalk, kvapp and norm.
 
 The units act on the flag of the queue entry they are working for:
 
 - sched skips the append chunks and the tiles of an aborted descriptor that it has not
-  started, and pushes no command and allocates no slot for them. In a tile already
-  started, the next K step becomes the tile's last page. It allocates its slot (and the
-  V slot at D = 128) with no bursts, so the slot is READY at once, and pushes the QK,
-  PV and smax commands with tile_last set. Translations of skipped pages are taken from
-  bwalk and dropped. The end record goes out as usual. An out-of-range translation
+  started, and pushes no command and allocates no slot for them. An item that has
+  started finishes all its steps, so that every consumer gets the commands it expects.
+  A chunk whose first step fired allocates its slot with no bursts and always pushes its
+  kvapp command, with the aborted bit, so kvapp withdraws what the chunk entered. A
+  D = 128 tile with more than 8 rows that fired its first Q step also fires the second.
+  In a tile already started, the next K step becomes the tile's last page. It allocates
+  its slot (and the V slot at D = 128) with no bursts, so the slot is READY at once, and
+  pushes the QK, PV and smax commands with tile_last set. The end record goes out as
+  usual. Translations carry their queue entry, and sched drops every translation of an
+  aborted entry without waiting for any. An out-of-range translation
   aborts its descriptor inside sched at once, so the page number is never used for an
   address, and sched raises PAGE_RANGE. Commands to kvapp carry an aborted bit, set
   when the descriptor is already aborted as the command is pushed.
 - The burst stage checks the flag before every burst. For an aborted descriptor it drops
   the rest of the segment and cancels the slot with the count of bursts already issued.
-  A parked segment of an aborted descriptor leaves the park queue at once and is
-  cancelled with none issued.
-- bwalk stops reading block-table lines for an aborted entry and emits its remaining
-  translations marked skip, without a read. Lines already being filled complete.
-  Translations of a line whose read failed are marked too, so sched does not report them
-  as PAGE_RANGE.
+  Parked segments of an aborted descriptor leave the park queue one per cycle into the
+  burst stage, which cancels each with none issued. All cancels come from the burst
+  stage, one per cycle at most, and a slot is cancelled at most once.
+- bwalk stops reading block-table lines for an aborted entry and emits no further
+  translation of it. Lines already being filled complete. Translations of a line whose
+  read failed are marked skip, so sched does not report them as PAGE_RANGE and treats
+  the descriptor as aborted.
 - kvapp still takes the rows of an aborted chunk from the quantizer, so the slot is
-  released as usual, but it requests no further write burst. It withdraws, per tag,
-  the count of every burst it will not issue.
+  released as usual, without waiting for the write-after-read rule, but it requests no
+  further write burst. It withdraws, per tag, the count of every burst it will not
+  issue, and finishes its withdraws before it reports the descriptor's desc_end.
 - norm still reads the accumulators of an aborted tile and releases them, but issues no
   further output or log-sum-exp burst. It reports desc_end as usual.
 
-Reads and writes issued before the flag rose complete normally. rdma and wdma keep their
-per-entry busy counts, and the entry retires only when both are clear and norm and kvapp
-have reported desc_end (DR-6). A late beat therefore always lands in a slot that its
+Reads and writes issued before the flag rose complete normally. The entry retires only
+when norm and kvapp have reported desc_end and four per-entry busy flags are clear:
+segments still in sched (``o_rd_pending``), bursts in rdma, block-table reads of bwalk
+requested or in flight (``o_walk_busy``), and writes in wdma (DR-6). sched's count is
+also what keeps the write-after-read rule honest for parked segments, and a cancelled or
+dropped segment takes itself off it. A late beat therefore always lands in a slot that its
 own consumer still owns, and the slot is released in order (DR-5).
 
 A fetch error or a completion-record error stops the ring as Interface, section Ring
@@ -797,8 +816,9 @@ norm adds a second boundary cost. It handles one tile at a time. It takes the ti
 states from smax only after it has written the previous tile, and smax starts no page of
 the next tile until its rows have gone to norm. With alternating accumulator halves this
 costs nothing while norm's 8R or 16R cycles per tile stay below the array time of a tile.
-A two-page tile with 16 rows is at that limit, so runs of one-page tiles with many rows
-can be held back by norm.
+With the residual broadcast a page of a tile of more than 8 rows takes 96 array cycles
+at D = 64 and 192 at D = 128, so one-page tiles of 13 rows or more are still held back by
+norm (8R or 16R above the array time), and tiles of two pages or more are not.
 
 Protocol models
 ---------------

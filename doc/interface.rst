@@ -50,7 +50,8 @@ Ports
    * - ``o_pslverr``
      - out
      - 1
-     - Access to an unmapped offset
+     - Access to an unmapped offset, or an ABORT refused because the aborted set is
+       full
    * - ``o_arvalid``, ``i_arready``
      - out, in
      - 1
@@ -470,11 +471,17 @@ completion record carries the status of that event:
 A malformed descriptor always completes with MALFORMED, and it aborts nothing.
 "Later" means later in ring order. An abort never reaches an earlier descriptor of the
 same sequence, so those complete as if nothing had happened. A descriptor that is
-already aborted keeps its first status, whatever happens to it afterwards. Descriptors
+already aborted keeps its first status, whatever happens to it afterwards, and its
+status is also fixed once its completion record has been issued. When several events
+reach one descriptor in the same cycle, READ_ERROR wins over WRITE_ERROR, which wins over
+PAGE_RANGE, which wins over ABORTED. Descriptors
 of other sequences are never affected and stay bit-exact.
 
 A descriptor that is aborted issues no further read or write of its own. Reads and
-writes that were issued before the abort complete, and their data is dropped. So some
+writes that were issued before the abort complete, and their data is dropped. A request
+counts as issued once the read or write master has taken it, so up to two reads of the
+read master's address queue and the bursts already held in the write master's buffer
+can still appear on AXI after the abort. So some
 of its output rows, log-sum-exp values and appended tokens may have been written and
 the rest are not. The host must treat every output of an aborted descriptor as
 unknown, and every page it appends to as unknown until it rewrites that page. For a
@@ -503,22 +510,33 @@ A write of ABORT for a sequence already in the set changes nothing. If the set i
 and the sequence is not in it, the write is refused with PSLVERR and nothing changes.
 
 The host clears a sequence by writing its seq_id to ABORT_SEQ and 1 to
-ABORT_CTRL.CLEAR. It must do so only after the records of every descriptor of that
-sequence it has posted have been written, and after it has rewritten any page that an
-aborted append may have touched. A CLEAR for a sequence not in the set changes nothing.
-A write with both bits set changes nothing. Descriptors of the sequence fetched after
-the CLEAR run normally.
+ABORT_CTRL.CLEAR, normally after the records of its aborted descriptors have been
+written and after it has rewritten any page that an aborted append may have touched.
+Descriptors of the sequence that are already aborted stay aborted, and those fetched
+after the CLEAR run normally. A CLEAR for a sequence not in the set changes nothing. A
+write with both bits set changes nothing.
+
+An ABORT or CLEAR takes effect in the cycle of its APB access. A descriptor counts as
+fetched when it and every descriptor before it in the ring have arrived, so a
+descriptor that arrives in the cycle of an ABORT or later is checked against the set
+with that sequence in it, and every descriptor that arrived earlier is aborted as a
+queued one.
 
 If an error event must enter a sequence into a full set, the descriptor that had the
 error does not retire until the host has cleared a sequence and this one has entered
-the set. Retirement is in ring order, so completions stop until then. ERR_STATUS and
-ABORT_CTRL.FULL tell the host why.
+the set. Until then a descriptor of that sequence that is fetched is still aborted.
+Retirement is in ring order, so completions stop until the host clears a sequence.
+ERR_STATUS and ABORT_CTRL.FULL tell the host why.
 
 Error record and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ERR_STATUS and ERR_INDEX keep the first error after ERR_STATUS.VALID was cleared. Later
-errors do not change them until the host writes 1 to ERR_STATUS bit 31.
+errors do not change them until the host writes 1 to ERR_STATUS bit 31. An error that
+comes in the cycle of that write is recorded. Of several errors in one cycle the one of
+the earliest descriptor in ring order is recorded, and for one descriptor the status
+order above decides. An error response on a descriptor that is already aborted is not
+recorded.
 
 .. list-table::
    :header-rows: 1
@@ -546,7 +564,8 @@ errors do not change them until the host writes 1 to ERR_STATUS bit 31.
 Host aborts, descriptors aborted because of an earlier one, and MALFORMED descriptors
 are not errors in this sense and are not recorded. INT_STATUS.SEQ_ABORT is set once for
 every record written with status PAGE_RANGE, READ_ERROR, WRITE_ERROR or ABORTED, in the
-same cycle as CPL.
+same cycle as CPL. A record whose own write fails still counts as written for CPL and
+SEQ_ABORT.
 
 Ring errors
 ~~~~~~~~~~~

@@ -231,8 +231,8 @@ INT8 rounding is not counted. What remains is as follows.
 - Query rounding. An INT8 query alone is rounded to 1 part in 254 of its absmax, which
   moves each score by up to about 0.5 % of its spread, and at spreads of 40 nats two
   competing tokens can then trade weight by over 1 % of the V difference. The residual
-  row cuts the rounding step to 1 part in 4,064, which makes this term about 16 times
-  smaller. We chose 4 bits because the broadcast takes one cycle whatever the width, so
+  row cuts the rounding error to 1/32 of an INT8 step (1/16 on the few elements whose
+  residual clamps at 7), which makes this term about 16 times smaller. We chose 4 bits because the broadcast takes one cycle whatever the width, so
   only the residual store grows with it, and 3 bits would leave the query term close to
   the other terms together.
 - Score rounding to 2^-10 log2 units and the interpolated exponential, each below 0.1 %.
