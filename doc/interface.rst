@@ -457,7 +457,8 @@ completion record carries the status of that event:
        values, appended K or V rows or their scales
      - WRITE_ERROR
      - This one and every later one of its sequence
-   * - A block-table entry that the descriptor reads is at or above pool_pages
+   * - A block-table entry of a page that the descriptor appends to or reads is at or
+       above pool_pages (other entries in the same block-table beats are not checked)
      - PAGE_RANGE
      - This one and every later one of its sequence
    * - The host writes ABORT for the sequence
