@@ -177,14 +177,19 @@ Run-ahead reads
 ---------------
 
 A page read must wait until every append write to that page by its own descriptor or an
-earlier one has its B response. When a K or V step fires, bmb_sched_seq looks its page
-up in the pending-append table. A page with no entry that blocks it sends its segment to
-the burst stage at once. Otherwise the segment goes into a 4-entry park queue, with its
-physical page and queue entry, and the step fires all the same: the slot is allocated
-and the mac and smax commands are pushed. The head of the park queue looks the table up
-again every cycle and moves to the burst stage once nothing blocks it. The burst stage
-takes the park head first when both are ready. A step whose segment would park waits
-only while the park queue is full.
+earlier one has its B response. When a K step fires, bmb_sched_seq looks its page up in
+the pending-append table. Steps fire in program order, so every live entry at that
+moment belongs to the reader's own descriptor or an earlier one, and the lookup needs no
+age compare. A page with no live entry sends its segment to the burst stage at once.
+Otherwise the segment goes into a 4-entry park queue together with a 16-bit mask of the
+live entries that hold its page, and the step fires all the same: the slot is allocated
+and the mac and smax commands are pushed. An entry leaves every mask in the cycle it is
+seen empty, so an entry that is reused later by another descriptor never blocks an old
+read. A parked segment moves to the burst stage when its mask is empty, and the burst
+stage takes parked segments first. A step whose segment would park waits only while the
+park queue is full. A clear segment also parks when the segment FIFO is full, which keeps
+the step's slot request steady while it waits. At D = 128 the V step reuses the mask of
+its K half.
 
 So while a decode step waits a whole write round trip for its own append, the port keeps
 reading pages of later descriptors, of other sequences or of the same one. Their data
@@ -584,14 +589,13 @@ one off the entry named by its tag. The scale writes are single beats with a 2-b
 strobe. One descriptor adds at most 16 tokens to one page, so a count never exceeds 64.
 
 A read of a page by queue entry q is blocked by every entry with the same page whose
-queue entry is q or older than q in queue order (counted from the queue head), and by no
-other. Entries of later descriptors never block it, although with run-ahead reads they
-can be made while the read is still parked (DR-1, R2-1). Both the step's lookup and the
-park head's lookup use this rule, and both see the registered counts only, so an entry
-that empties in a cycle still blocks for that cycle. At D = 128 the V half of a page is
-looked up again in its own step, because its K half may still be parked when the V step
-fires. No entry can be added between the two steps, so the V half is never blocked by
-more than its K half.
+queue entry is q or older than q in queue order, and by no other. Entries of later
+descriptors never block it, although with run-ahead reads they can be made while the
+read is still parked (DR-1, R2-1). The mask of Run-ahead reads gives exactly this rule.
+Lookups see the registered counts only, so an entry that empties in a cycle still blocks
+for that cycle. The table keys pages by their low 28 bits, the bits that can reach a
+40-bit address at D = 128, so two pages that differ only above them can share a key,
+which only adds a wait.
 
 For example, descriptor A appends position 16 and reads page 1, and descriptor B of the
 same sequence then appends position 17. A's chunk makes an entry (page 1, A) and A's
