@@ -1,8 +1,8 @@
 // Tile scheduler: plans descriptors into records, issues slot items in program order,
 // splits their reads into bursts and keeps the pending-append table. Consumer commands
-// leave through one small FIFO per consumer. For the write-after-read rule we note,
-// when a descriptor arrives, which queued descriptors of the same sequence are older,
-// so o_war_clear needs only an AND with the read-busy flags.
+// leave through one small FIFO per consumer. A page read that waits on appends parks
+// beside the segment path while later reads go on, and the write-after-read rule counts
+// parked and queued segments as reads in flight, next to rdma's busy flags.
 module bmb_sched
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -21,6 +21,8 @@ module bmb_sched
     input  qid_t                        i_queue_head,
     input  logic                        i_retire_valid,
     input  qid_t                        i_retire_qid,
+    input  logic      [QUEUE_DEPTH-1:0] i_abort,
+    input  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_older,
 
     // kvbuf allocation
     output logic                      o_alloc_valid,
@@ -28,6 +30,9 @@ module bmb_sched
     output logic  [ SLOT_USERS_W-1:0] o_alloc_users,
     output logic  [SLOT_BURSTS_W-1:0] o_alloc_bursts,
     input  slot_t                     i_alloc_slot,
+    output logic                      o_cancel_valid,
+    output slot_t                     o_cancel_slot,
+    output logic  [SLOT_BURSTS_W-1:0] o_cancel_bursts,
 
     // bwalk
     output logic       o_job_valid,
@@ -60,15 +65,17 @@ module bmb_sched
     input  logic       i_kvapp_cmd_ready,
     output kvapp_cmd_t o_kvapp_cmd,
 
-    // wdma write responses
-    input logic     i_wr_resp_valid,
-    input wr_resp_t i_wr_resp,
+    // wdma write responses and kvapp withdraws
+    input logic                    i_wr_resp_valid,
+    input wr_resp_t                i_wr_resp,
+    input logic                    i_withdraw_valid,
+    input logic [    WR_TAG_W-1:0] i_withdraw_tag,
+    input logic [PEND_COUNT_W-1:0] i_withdraw_count,
 
     output logic [QUEUE_DEPTH-1:0] o_war_clear
 );
 
   localparam int REC_DEPTH = 2;
-  localparam int SEG_DEPTH = 2;
   localparam int CMD_DEPTH = 4;
 
   // The array and softmax queues must hold every page the slot pool can have in flight
@@ -84,12 +91,14 @@ module bmb_sched
   logic rec_ready;
   rec_t rec;
 
-  logic start_valid;
-  qid_t start_qid;
-  logic [15:0] start_seq;
-
   // Translation lookup and table updates
-  page_t lookup_page;
+  logic [PEND_PAGE_W-1:0] lookup_page;
+  logic lookup_load;
+  logic lookup_used;
+  qid_t own_qid;
+  logic pend_fresh;
+  logic [PEND_ENTRIES-1:0] pend_live;
+  logic [PEND_ENTRIES-1:0] pend_block;
   logic pend_hit;
   logic [PEND_INDEX_W-1:0] pend_hit_index;
   logic pend_free_any;
@@ -97,16 +106,18 @@ module bmb_sched
   logic [PEND_ENTRIES-1:0] pend_near_full;
   logic pend_add_valid;
   logic [PEND_INDEX_W-1:0] pend_add_index;
-  page_t pend_add_page;
+  logic [PEND_PAGE_W-1:0] pend_add_page;
   logic [PEND_ADD_W-1:0] pend_add_count;
 
-  // Segments
+  // Segments and abort flags
   logic seg_push_valid;
+  logic seg_push_park;
+  logic [PEND_ENTRIES-1:0] seg_push_mask;
   logic seg_push_ready;
+  logic park_push_ready;
   segment_t seg_push;
-  logic seg_valid;
-  logic seg_ready;
-  segment_t seg;
+  logic [QUEUE_DEPTH-1:0] aborted;
+  logic [QUEUE_DEPTH-1:0] seg_busy;
 
   // Command FIFO inputs
   logic qload_push_valid;
@@ -125,20 +136,12 @@ module bmb_sched
   logic kvapp_push_ready;
   kvapp_cmd_t kvapp_push;
 
-  // Write-after-read state
-  logic [15:0] seq_r[QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0] known_r;
-  logic [QUEUE_DEPTH-1:0] older_r[QUEUE_DEPTH];
-
   bmb_sched_plan u_plan (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_desc_valid (i_desc_valid),
       .o_desc_ready (o_desc_ready),
       .i_desc       (i_desc),
-      .o_start_valid(start_valid),
-      .o_start_qid  (start_qid),
-      .o_start_seq  (start_seq),
       .o_job_valid  (o_job_valid),
       .i_job_ready  (i_job_ready),
       .o_job        (o_job),
@@ -170,7 +173,17 @@ module bmb_sched
       .i_xlat_valid     (i_xlat_valid),
       .o_xlat_ready     (o_xlat_ready),
       .i_xlat           (i_xlat),
+      .i_abort          (i_abort),
+      .i_retire_valid   (i_retire_valid),
+      .i_retire_qid     (i_retire_qid),
+      .o_aborted        (aborted),
       .o_lookup_page    (lookup_page),
+      .o_lookup_load    (lookup_load),
+      .o_lookup_used    (lookup_used),
+      .o_own_qid        (own_qid),
+      .i_pend_fresh     (pend_fresh),
+      .i_pend_live      (pend_live),
+      .i_pend_block     (pend_block),
       .i_pend_hit       (pend_hit),
       .i_pend_hit_index (pend_hit_index),
       .i_pend_free_any  (pend_free_any),
@@ -186,7 +199,10 @@ module bmb_sched
       .o_alloc_bursts   (o_alloc_bursts),
       .i_alloc_slot     (i_alloc_slot),
       .o_seg_valid      (seg_push_valid),
+      .o_seg_park       (seg_push_park),
+      .o_seg_mask       (seg_push_mask),
       .i_seg_ready      (seg_push_ready),
+      .i_park_ready     (park_push_ready),
       .o_seg            (seg_push),
       .o_qload_valid    (qload_push_valid),
       .i_qload_ready    (qload_push_ready),
@@ -209,45 +225,50 @@ module bmb_sched
   );
 
   bmb_sched_pend u_pend (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_lookup_page  (lookup_page),
-      .o_hit          (pend_hit),
-      .o_hit_index    (pend_hit_index),
-      .o_free_any     (pend_free_any),
-      .o_free_index   (pend_free_index),
-      .o_near_full    (pend_near_full),
-      .i_add_valid    (pend_add_valid),
-      .i_add_index    (pend_add_index),
-      .i_add_page     (pend_add_page),
-      .i_add_count    (pend_add_count),
-      .i_wr_resp_valid(i_wr_resp_valid),
-      .i_wr_resp      (i_wr_resp)
-  );
-
-  bmb_sched_fifo #(
-      .WIDTH($bits(segment_t)),
-      .DEPTH(SEG_DEPTH)
-  ) u_seg_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(seg_push_valid),
-      .o_push_ready(seg_push_ready),
-      .i_push_data (seg_push),
-      .o_pop_valid (seg_valid),
-      .i_pop_ready (seg_ready),
-      .o_pop_data  (seg)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lookup_page   (lookup_page),
+      .i_lookup_load   (lookup_load),
+      .i_own_qid       (own_qid),
+      .o_fresh         (pend_fresh),
+      .o_live          (pend_live),
+      .o_block         (pend_block),
+      .o_hit           (pend_hit),
+      .o_hit_index     (pend_hit_index),
+      .o_free_any      (pend_free_any),
+      .o_free_index    (pend_free_index),
+      .o_near_full     (pend_near_full),
+      .i_add_valid     (pend_add_valid),
+      .i_add_index     (pend_add_index),
+      .i_add_page      (pend_add_page),
+      .i_add_count     (pend_add_count),
+      .i_wr_resp_valid (i_wr_resp_valid),
+      .i_wr_resp       (i_wr_resp),
+      .i_withdraw_valid(i_withdraw_valid),
+      .i_withdraw_tag  (i_withdraw_tag),
+      .i_withdraw_count(i_withdraw_count),
+      .i_lookup_used   (lookup_used),
+      .i_queue_head    (i_queue_head)
   );
 
   bmb_sched_burst u_burst (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_seg_valid   (seg_valid),
-      .o_seg_ready   (seg_ready),
-      .i_seg         (seg),
-      .o_rd_req_valid(o_rd_req_valid),
-      .i_rd_req_ready(i_rd_req_ready),
-      .o_rd_req      (o_rd_req)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_seg_valid    (seg_push_valid),
+      .i_seg_park     (seg_push_park),
+      .i_seg_mask     (seg_push_mask),
+      .i_seg          (seg_push),
+      .o_seg_ready    (seg_push_ready),
+      .o_park_ready   (park_push_ready),
+      .i_live         (pend_live),
+      .i_aborted      (aborted),
+      .o_rd_req_valid (o_rd_req_valid),
+      .i_rd_req_ready (i_rd_req_ready),
+      .o_rd_req       (o_rd_req),
+      .o_cancel_valid (o_cancel_valid),
+      .o_cancel_slot  (o_cancel_slot),
+      .o_cancel_bursts(o_cancel_bursts),
+      .o_busy         (seg_busy)
   );
 
   // Consumer command FIFOs
@@ -321,45 +342,10 @@ module bmb_sched
       .o_pop_data  (o_kvapp_cmd)
   );
 
-  // Older same-sequence entries. Entries are handed over in queue order, so every
-  // known entry at a descriptor's arrival is older than it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      known_r <= '0;
-      for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        older_r[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        if (i_retire_valid && i_retire_qid == qid_t'(q)) begin
-          known_r[q] <= 1'b0;
-          older_r[q] <= '0;
-        end
-        if (i_retire_valid) begin
-          older_r[q][i_retire_qid] <= 1'b0;
-        end
-        if (start_valid && start_qid == qid_t'(q)) begin
-          known_r[q] <= 1'b1;
-          for (int e = 0; e < QUEUE_DEPTH; e++) begin
-            older_r[q][e] <= known_r[e] && e != q && seq_r[e] == start_seq &&
-                !(i_retire_valid && i_retire_qid == qid_t'(e));
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_valid) begin
-      seq_r[start_qid] <= start_seq;
-    end
-  end
-
-  // Page reads of older descriptors leave ahead of the chunk rows that an append writes
-  // from, so they are all in rdma's busy flags by the time kvapp holds the data.
+  // Reads in flight run from the segment push to the last beat in rdma
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      o_war_clear[q] = !(|(older_r[q] & i_rd_busy & i_queue_valid));
+      o_war_clear[q] = !(|(i_older[q] & (seg_busy | i_rd_busy)));
     end
   end
 
@@ -373,7 +359,7 @@ module bmb_sched
     for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry
       a_older_order :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          older_r[q][e] && i_queue_valid[q] && i_queue_valid[e] |->
+          i_older[q][e] && i_queue_valid[q] && i_queue_valid[e] |->
           older_in_queue(
           qid_t'(e), qid_t'(q), i_queue_head
       ))
@@ -381,22 +367,14 @@ module bmb_sched
     end
   end
 
-  a_start_new_entry :
+  a_desc_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start_valid |-> !known_r[start_qid] || (i_retire_valid && i_retire_qid == start_qid))
-  else $error("bmb_sched: descriptor for entry %0d that has not retired", start_qid);
-
-  a_start_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_valid |-> i_queue_valid[start_qid])
+      i_desc_valid |-> i_queue_valid[i_desc.qid])
   else $error("bmb_sched: descriptor for an entry the queue does not hold");
-
-  a_retire_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> known_r[i_retire_qid])
-  else $error("bmb_sched: retire of entry %0d that never arrived", i_retire_qid);
 
   a_retire_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire_valid |-> !i_rd_busy[i_retire_qid])
+      i_retire_valid |-> !i_rd_busy[i_retire_qid] && !seg_busy[i_retire_qid])
   else $error("bmb_sched: entry %0d retired with reads outstanding", i_retire_qid);
 
   a_qload_stable :

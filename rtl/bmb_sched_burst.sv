@@ -1,7 +1,10 @@
-// Read issue: splits each segment into bursts for bmb_rdma, one request per cycle.
-// Data bursts end at every 512-byte boundary, which bounds them to 16 beats and keeps
-// them inside a 4 KB page. A page segment ends with the 2-beat scale burst of its slot.
-// The next segment is loaded in the cycle the last burst is accepted.
+// Read issue: takes segments from the sequencer, parks page segments that still wait on
+// appends, and splits each segment into bursts for bmb_rdma, one request per cycle. The
+// park head goes first once the table entries in its mask have drained, so later reads
+// run ahead of it, and a parked segment of an aborted entry leaves from any place. Data bursts end at every 512-byte boundary, which bounds them to 16
+// beats and keeps them inside a 4 KB page, and a page segment ends with its 2-beat scale
+// burst. Before each burst we check the abort flag of the segment's queue entry, and on
+// abort the rest of the segment is dropped and the slot cancelled with the bursts issued.
 module bmb_sched_burst
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -9,16 +12,58 @@ module bmb_sched_burst
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic     i_seg_valid,
-    output logic     o_seg_ready,
-    input  segment_t i_seg,
+    // Segments from the sequencer, parked or straight to issue
+    input  logic                    i_seg_valid,
+    input  logic                    i_seg_park,
+    input  logic [PEND_ENTRIES-1:0] i_seg_mask,
+    input  segment_t                i_seg,
+    output logic                    o_seg_ready,
+    output logic                    o_park_ready,
+
+    // Live table entries and abort flags per queue entry
+    input logic [PEND_ENTRIES-1:0] i_live,
+    input logic [ QUEUE_DEPTH-1:0] i_aborted,
 
     output logic    o_rd_req_valid,
     input  logic    i_rd_req_ready,
-    output rd_req_t o_rd_req
+    output rd_req_t o_rd_req,
+
+    output logic                     o_cancel_valid,
+    output slot_t                    o_cancel_slot,
+    output logic [SLOT_BURSTS_W-1:0] o_cancel_bursts,
+
+    // Segments pushed and not yet fully issued or cancelled
+    output logic [QUEUE_DEPTH-1:0] o_busy
 );
 
+  localparam int SEG_DEPTH = 2;
+  localparam int PARK_INDEX_W = $clog2(PARK_DEPTH);
+  localparam int PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
+  localparam int BUSY_W = $clog2(PARK_DEPTH + SEG_DEPTH + 2);
+  localparam int PAGE_BEATS = 64;
+
+  // Segment FIFO
+  logic fifo_push;
+  logic fifo_valid;
+  logic fifo_pop;
+  segment_t fifo_seg;
+
+  // Park queue, oldest at index 0, closing up behind the entry that leaves
+  park_t park_r[PARK_DEPTH];
+  logic [PARK_COUNT_W-1:0] park_count_r;
+  logic [PARK_COUNT_W-1:0] park_kept;
+  logic [PARK_DEPTH-1:0] park_valid;
+  logic [PARK_DEPTH-1:0] park_aborted;
+  logic park_push;
+  logic park_pop;
+  logic [PARK_INDEX_W-1:0] leave_index;
+  park_t park_leave;
+  logic park_go;
+  segment_t park_seg;
+
+  // Burst stage
   logic active_r;
+  logic held_r;
   logic scale_phase_r;
   logic [BEAT_ADDR_W-1:0] beat_addr_r;
   logic [SEG_BEATS_W-1:0] left_m1_r;
@@ -27,13 +72,101 @@ module bmb_sched_burst
   qid_t qid_r;
   logic scale_r;
   logic [SCALE_LINE_W-1:0] scale_line_r;
+  logic [SLOT_BURSTS_W-1:0] issued_r;
 
   logic [3:0] room_m1;
   logic [BURST_LEN_W-1:0] len_m1;
   logic data_last;
+  logic abort;
   logic accept;
   logic finish;
+  logic next_valid;
+  segment_t next_seg;
   logic load;
+
+  logic [BUSY_W-1:0] busy_r[QUEUE_DEPTH];
+
+  assign fifo_push = i_seg_valid && !i_seg_park;
+  assign park_push = i_seg_valid && i_seg_park;
+
+  bmb_sched_fifo #(
+      .WIDTH($bits(segment_t)),
+      .DEPTH(SEG_DEPTH)
+  ) u_seg_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(fifo_push),
+      .o_push_ready(o_seg_ready),
+      .i_push_data (i_seg),
+      .o_pop_valid (fifo_valid),
+      .i_pop_ready (fifo_pop),
+      .o_pop_data  (fifo_seg)
+  );
+
+  // Leaving entry: the oldest aborted one, else the head once its entries have drained
+  assign o_park_ready = park_count_r != PARK_COUNT_W'(PARK_DEPTH);
+
+  always_comb begin
+    for (int k = 0; k < PARK_DEPTH; k++) begin
+      park_valid[k] = PARK_COUNT_W'(k) < park_count_r;
+      park_aborted[k] = park_valid[k] && i_aborted[park_r[k].qid];
+    end
+  end
+
+  always_comb begin
+    leave_index = '0;
+    for (int k = PARK_DEPTH - 1; k >= 0; k--) begin
+      if (park_aborted[k]) leave_index = PARK_INDEX_W'(k);
+    end
+  end
+
+  assign park_leave = park_r[leave_index];
+  assign park_go = (park_aborted != '0) || (park_valid[0] && !(|(park_r[0].mask & i_live)));
+
+  always_comb begin
+    park_seg = '0;
+    park_seg.beat_addr = {park_leave.page_addr, 6'd0};
+    park_seg.beats_m1 = SEG_BEATS_W'(PAGE_BEATS - 1);
+    park_seg.slot = park_leave.slot;
+    park_seg.qid = park_leave.qid;
+    park_seg.scale = park_leave.scale;
+    park_seg.scale_line = park_leave.scale_line;
+  end
+
+  // The park queue goes first
+  assign next_valid = park_go || fifo_valid;
+  assign next_seg = park_go ? park_seg : fifo_seg;
+  assign load = next_valid && (!active_r || finish);
+  assign park_pop = load && park_go;
+  assign fifo_pop = load && !park_go;
+  assign park_kept = park_count_r - PARK_COUNT_W'(park_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_count_r <= '0;
+    end else begin
+      park_count_r <= park_kept + PARK_COUNT_W'(park_push);
+    end
+  end
+
+  // Entries drop out of a mask once they are seen empty, before a later chunk can reuse them
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < PARK_DEPTH; k++) begin
+      if (park_push && park_kept == PARK_COUNT_W'(k)) begin
+        park_r[k].page_addr <= i_seg.beat_addr[BEAT_ADDR_W-1:6];
+        park_r[k].slot <= i_seg.slot;
+        park_r[k].qid <= i_seg.qid;
+        park_r[k].scale <= i_seg.scale;
+        park_r[k].scale_line <= i_seg.scale_line;
+        park_r[k].mask <= i_seg_mask;
+      end else if (park_pop && PARK_INDEX_W'(k) >= leave_index && k < PARK_DEPTH - 1) begin
+        park_r[k] <= park_r[k+1];
+        park_r[k].mask <= park_r[k+1].mask & i_live;
+      end else begin
+        park_r[k].mask <= park_r[k].mask & i_live;
+      end
+    end
+  end
 
   // Burst length up to the next 512-byte boundary
   assign room_m1 = 4'd15 - beat_addr_r[3:0];
@@ -57,42 +190,72 @@ module bmb_sched_burst
     end
   end
 
-  assign o_rd_req_valid = active_r;
-  assign accept = active_r && i_rd_req_ready;
-  assign finish = accept && (scale_phase_r || (data_last && !scale_r));
-  assign o_seg_ready = !active_r || finish;
-  assign load = o_seg_ready && i_seg_valid;
+  // A request already shown stays until it is taken, so the flag is checked only before it
+  assign abort = active_r && !held_r && i_aborted[qid_r];
+  assign o_rd_req_valid = active_r && !abort;
+  assign accept = o_rd_req_valid && i_rd_req_ready;
+  assign finish = abort || (accept && (scale_phase_r || (data_last && !scale_r)));
+
+  assign o_cancel_valid = abort;
+  assign o_cancel_slot = slot_r;
+  assign o_cancel_bursts = issued_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
+      held_r <= 1'b0;
       scale_phase_r <= 1'b0;
+      issued_r <= '0;
     end else begin
+      held_r <= o_rd_req_valid && !i_rd_req_ready;
       if (load) begin
         active_r <= 1'b1;
         scale_phase_r <= 1'b0;
+        issued_r <= '0;
       end else if (finish) begin
         active_r <= 1'b0;
         scale_phase_r <= 1'b0;
-      end else if (accept && data_last) begin
-        scale_phase_r <= 1'b1;
+      end else if (accept) begin
+        issued_r <= issued_r + SLOT_BURSTS_W'(1);
+        if (data_last) scale_phase_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      beat_addr_r <= i_seg.beat_addr;
-      left_m1_r <= i_seg.beats_m1;
+      beat_addr_r <= next_seg.beat_addr;
+      left_m1_r <= next_seg.beats_m1;
       word_r <= '0;
-      slot_r <= i_seg.slot;
-      qid_r <= i_seg.qid;
-      scale_r <= i_seg.scale;
-      scale_line_r <= i_seg.scale_line;
+      slot_r <= next_seg.slot;
+      qid_r <= next_seg.qid;
+      scale_r <= next_seg.scale;
+      scale_line_r <= next_seg.scale_line;
     end else if (accept && !scale_phase_r && !data_last) begin
       beat_addr_r <= beat_addr_r + BEAT_ADDR_W'(len_m1) + BEAT_ADDR_W'(1);
       left_m1_r <= left_m1_r - SEG_BEATS_W'(len_m1) - SEG_BEATS_W'(1);
       word_r <= word_r + word_addr_t'(len_m1) + word_addr_t'(1);
+    end
+  end
+
+  // Segments in flight per queue entry, for the write-after-read rule. rdma counts a burst
+  // from the cycle after it takes it, which is when the finished segment leaves this count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        busy_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        busy_r[q] <= busy_r[q] + BUSY_W'(i_seg_valid && i_seg.qid == qid_t'(q)) -
+            BUSY_W'(active_r && finish && qid_r == qid_t'(q));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      o_busy[q] = busy_r[q] != '0;
     end
   end
 
@@ -114,6 +277,45 @@ module bmb_sched_burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_req_valid |-> 7'(o_rd_req.dest_word) + 7'(o_rd_req.len) < 7'(SLOT_WORDS))
   else $error("bmb_sched_burst: burst runs past the slot");
+
+  a_seg_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> o_seg_ready)
+  else $error("bmb_sched_burst: segment push without room");
+
+  a_park_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_push |-> o_park_ready)
+  else $error("bmb_sched_burst: park push without room");
+
+  a_park_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_push |-> i_seg.beat_addr[5:0] == '0 && i_seg.beats_m1 == SEG_BEATS_W'(PAGE_BEATS - 1))
+  else $error("bmb_sched_burst: parked segment is not a page half");
+
+  a_park_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(park_count_r) <= PARK_DEPTH)
+  else $error("bmb_sched_burst: park count %0d beyond depth", park_count_r);
+
+  a_park_leaves_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_pop |-> i_aborted[park_leave.qid] || (park_leave.mask & i_live) == '0)
+  else $error("bmb_sched_burst: parked segment left while blocked");
+
+  a_cancel_partial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cancel_valid |-> issued_r < SLOT_BURSTS_W'(6))
+  else $error("bmb_sched_burst: cancel after %0d bursts", issued_r);
+
+  for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_busy
+    a_busy_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        active_r && finish && qid_r == qid_t'(q) |-> busy_r[q] != '0)
+    else $error("bmb_sched_burst: busy count of entry %0d underflows", q);
+
+    a_busy_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(busy_r[q]) <= PARK_DEPTH + SEG_DEPTH + 1)
+    else $error("bmb_sched_burst: busy count of entry %0d overflows", q);
+  end
 `endif
 
 endmodule

@@ -1,9 +1,8 @@
-// Pending-append table: outstanding append writes per physical page.
-// An entry is valid while its count is non-zero. The item sequencer adds 4 per
-// appended token before the chunk goes to bmb_kvapp, and every kvapp B response
-// takes one off the entry named by its tag. Lookups compare the staged translation
-// against registered entries only, so an entry freed this cycle still blocks for one
-// more cycle.
+// Pending-append table: outstanding append writes per physical page and descriptor.
+// An entry is live while its count is non-zero. The sequencer adds 4 per appended token
+// before the chunk goes to bmb_kvapp, and kvapp B responses and withdraws take counts off
+// the entry named by their tag. The page compare against the staged translation is
+// registered, so a lookup is usable only while o_fresh says neither side has changed.
 module bmb_sched_pend
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -12,61 +11,94 @@ module bmb_sched_pend
     input logic i_rst_n,
 
     // Lookup of the staged translation
-    input  page_t                    i_lookup_page,
-    output logic                     o_hit,
-    output logic  [PEND_INDEX_W-1:0] o_hit_index,
-    output logic                     o_free_any,
-    output logic  [PEND_INDEX_W-1:0] o_free_index,
-    output logic  [PEND_ENTRIES-1:0] o_near_full,
+    input  logic [ PEND_PAGE_W-1:0] i_lookup_page,
+    input  logic                    i_lookup_load,
+    input  qid_t                    i_own_qid,
+    output logic                    o_fresh,
+    output logic [PEND_ENTRIES-1:0] o_live,
+    output logic [PEND_ENTRIES-1:0] o_block,
+    output logic                    o_hit,
+    output logic [PEND_INDEX_W-1:0] o_hit_index,
+    output logic                    o_free_any,
+    output logic [PEND_INDEX_W-1:0] o_free_index,
+    output logic [PEND_ENTRIES-1:0] o_near_full,
 
     // Add from an append chunk
-    input logic                     i_add_valid,
-    input logic  [PEND_INDEX_W-1:0] i_add_index,
-    input page_t                    i_add_page,
-    input logic  [  PEND_ADD_W-1:0] i_add_count,
+    input logic                    i_add_valid,
+    input logic [PEND_INDEX_W-1:0] i_add_index,
+    input logic [ PEND_PAGE_W-1:0] i_add_page,
+    input logic [  PEND_ADD_W-1:0] i_add_count,
 
-    // Write responses, errors are left to the abort logic
+    // Write responses, errors are left to cmdq
     input logic     i_wr_resp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wr_resp_t i_wr_resp
+    input wr_resp_t i_wr_resp,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Counts kvapp gives back without writing
+    input logic                    i_withdraw_valid,
+    input logic [    WR_TAG_W-1:0] i_withdraw_tag,
+    input logic [PEND_COUNT_W-1:0] i_withdraw_count,
+
+    // Checks only
+    input logic i_lookup_used,
+    input qid_t i_queue_head
 );
 
-  page_t page_r[PEND_ENTRIES];
+  logic [PEND_PAGE_W-1:0] page_r[PEND_ENTRIES];
+  qid_t qid_r[PEND_ENTRIES];
   logic [PEND_COUNT_W-1:0] count_r[PEND_ENTRIES];
-  logic [PEND_ENTRIES-1:0] valid;
-  logic [PEND_ENTRIES-1:0] match;
-  logic [PEND_ENTRIES-1:0] free;
+  logic [PEND_ENTRIES-1:0] match_r;
+  logic fresh_r;
+  logic [PEND_ENTRIES-1:0] own;
+  logic [PEND_ENTRIES-1:0] hit;
   logic release_valid;
   logic [PEND_INDEX_W-1:0] release_index;
+  logic [PEND_INDEX_W-1:0] withdraw_index;
 
   assign release_valid = i_wr_resp_valid && i_wr_resp.src == SRC_KVAPP;
   assign release_index = i_wr_resp.tag[PEND_INDEX_W-1:0];
+  assign withdraw_index = i_withdraw_tag[PEND_INDEX_W-1:0];
 
-  // Entry compare
+  // Entry state
   always_comb begin
     for (int i = 0; i < PEND_ENTRIES; i++) begin
-      valid[i] = count_r[i] != '0;
-      free[i] = count_r[i] == '0;
-      match[i] = valid[i] && page_r[i] == i_lookup_page;
+      o_live[i] = count_r[i] != '0;
+      own[i] = qid_r[i] == i_own_qid;
+      hit[i] = match_r[i] && o_live[i] && own[i];
+      o_block[i] = match_r[i] && o_live[i];
       // Adds stop here so that 8 more tokens never overflow the count
       o_near_full[i] = &count_r[i][PEND_COUNT_W-1:PEND_COUNT_W-3];
     end
   end
 
-  assign o_hit = |match;
-  assign o_free_any = |free;
+  assign o_fresh = fresh_r;
+  assign o_hit = |hit;
+  assign o_free_any = !(&o_live);
 
   always_comb begin
     o_hit_index  = '0;
     o_free_index = '0;
     for (int i = PEND_ENTRIES - 1; i >= 0; i--) begin
-      if (match[i]) o_hit_index = PEND_INDEX_W'(i);
-      if (free[i]) o_free_index = PEND_INDEX_W'(i);
+      if (hit[i]) o_hit_index = PEND_INDEX_W'(i);
+      if (!o_live[i]) o_free_index = PEND_INDEX_W'(i);
     end
   end
 
-  // Counts
+  // Registered page compare
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      match_r <= '0;
+      fresh_r <= 1'b0;
+    end else begin
+      for (int i = 0; i < PEND_ENTRIES; i++) begin
+        match_r[i] <= page_r[i] == i_lookup_page;
+      end
+      fresh_r <= !(i_lookup_load || i_add_valid);
+    end
+  end
+
+  // Counts. The subtraction does not wait for the add decision, which arrives late.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < PEND_ENTRIES; i++) begin
@@ -74,13 +106,14 @@ module bmb_sched_pend
       end
     end else begin
       for (int i = 0; i < PEND_ENTRIES; i++) begin
-        logic add;
-        logic sub;
-        add = i_add_valid && i_add_index == PEND_INDEX_W'(i);
-        sub = release_valid && release_index == PEND_INDEX_W'(i);
-        if (add || sub) begin
-          count_r[i] <= count_r[i] + (add ? PEND_COUNT_W'(i_add_count) : '0) -
-              (sub ? PEND_COUNT_W'(1) : '0);
+        logic [PEND_COUNT_W-1:0] left;
+        left = count_r[i] -
+            ((release_valid && release_index == PEND_INDEX_W'(i)) ? PEND_COUNT_W'(1) : '0) -
+            ((i_withdraw_valid && withdraw_index == PEND_INDEX_W'(i)) ? i_withdraw_count : '0);
+        if (i_add_valid && i_add_index == PEND_INDEX_W'(i)) begin
+          count_r[i] <= left + PEND_COUNT_W'(i_add_count);
+        end else begin
+          count_r[i] <= left;
         end
       end
     end
@@ -90,40 +123,88 @@ module bmb_sched_pend
     for (int i = 0; i < PEND_ENTRIES; i++) begin
       if (i_add_valid && i_add_index == PEND_INDEX_W'(i)) begin
         page_r[i] <= i_add_page;
+        qid_r[i]  <= i_own_qid;
       end
     end
   end
 
   // Assertions
 `ifndef SYNTHESIS
+  function automatic logic older_or_same(input qid_t entry, input qid_t than, input qid_t head);
+    return 4'(entry - head) <= 4'(than - head);
+  endfunction
+
+  logic [PEND_COUNT_W:0] taken[PEND_ENTRIES];
+  always_comb begin
+    for (int i = 0; i < PEND_ENTRIES; i++) begin
+      taken[i] = ((release_valid && release_index == PEND_INDEX_W'(i)) ? 9'd1 : 9'd0) +
+          ((i_withdraw_valid && withdraw_index == PEND_INDEX_W'(i)) ? 9'(i_withdraw_count) : 9'd0);
+    end
+  end
+
   a_release_tag_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_valid |-> i_wr_resp.tag[WR_TAG_W-1:PEND_INDEX_W] == '0)
   else $error("bmb_sched_pend: kvapp tag %0d beyond the table", i_wr_resp.tag);
 
+  a_withdraw_tag_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_withdraw_valid |-> i_withdraw_tag[WR_TAG_W-1:PEND_INDEX_W] == '0)
+  else $error("bmb_sched_pend: withdraw tag %0d beyond the table", i_withdraw_tag);
+
+  a_withdraw_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_withdraw_valid |-> i_withdraw_count != '0)
+  else $error("bmb_sched_pend: withdraw of zero");
+
+  // Adds land in the same cycle, so only the old count can cover what leaves
   a_release_of_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_valid && !(i_add_valid && i_add_index == release_index) |->
-      count_r[release_index] != '0)
+      release_valid |-> count_r[release_index] != '0)
   else $error("bmb_sched_pend: response for empty entry %0d", release_index);
+
+  a_withdraw_of_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_withdraw_valid |-> 9'(count_r[withdraw_index]) >= taken[withdraw_index])
+  else
+    $error(
+        "bmb_sched_pend: withdraw of %0d from entry %0d holding %0d",
+        i_withdraw_count,
+        withdraw_index,
+        count_r[withdraw_index]
+    );
 
   a_add_keeps_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_add_valid && count_r[i_add_index] != '0 |-> page_r[i_add_index] == i_add_page)
-  else $error("bmb_sched_pend: add of another page to live entry %0d", i_add_index);
+      i_add_valid && count_r[i_add_index] != '0 |->
+      page_r[i_add_index] == i_add_page && qid_r[i_add_index] == i_own_qid)
+  else $error("bmb_sched_pend: add of another page or entry to live entry %0d", i_add_index);
 
   a_add_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_add_valid |-> !o_near_full[i_add_index])
-  else $error("bmb_sched_pend: add to a nearly full entry %0d", i_add_index);
+      i_add_valid |-> 9'(count_r[i_add_index]) + 9'(i_add_count) <= 9'(2 ** PEND_COUNT_W - 1))
+  else $error("bmb_sched_pend: add overflows entry %0d", i_add_index);
 
   a_add_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> i_add_count != '0)
   else $error("bmb_sched_pend: add of zero");
 
-  a_match_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match))
-  else $error("bmb_sched_pend: page held by two entries");
+  a_hit_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_r |-> $onehot0(hit))
+  else $error("bmb_sched_pend: page and entry held twice");
+
+  // Every live entry at a step's lookup was made by the reader or an earlier descriptor,
+  // which is what lets the step skip the age compare
+  for (genvar i = 0; i < PEND_ENTRIES; i++) begin : g_age
+    a_block_older :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_lookup_used && o_block[i] |-> older_or_same(qid_r[i], i_own_qid, i_queue_head))
+    else $error("bmb_sched_pend: entry %0d of a later descriptor blocks a read", i);
+  end
+
+  a_lookup_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_used |-> fresh_r)
+  else $error("bmb_sched_pend: lookup of a stale compare");
 `endif
 
 endmodule

@@ -9,11 +9,16 @@ package bmb_sched_pkg;
   // Logical pages of a context of at most 32768 tokens
   localparam int LPAGE_W = 11;
 
-  // Pending-append table
+  // Pending-append table. Pages are compared on the bits that reach a 40-bit address at
+  // D = 128, so two pages that differ only above them share a key and at worst wait longer.
   localparam int PEND_ENTRIES = 16;
   localparam int PEND_INDEX_W = 4;
   localparam int PEND_COUNT_W = 8;
   localparam int PEND_ADD_W = 6;
+  localparam int PEND_PAGE_W = AXI_ADDR_W - 12;
+
+  // Park queue for page segments that wait on appends
+  localparam int PARK_DEPTH = 4;
 
   // Read segments hold at most one slot, 64 beats
   localparam int SEG_BEATS_W = 6;
@@ -82,6 +87,19 @@ package bmb_sched_pkg;
     logic scale;
     logic [SCALE_LINE_W-1:0] scale_line;
   } segment_t;
+
+  // A parked page segment. Page segments are 64 beats from a 2 KB boundary, so the address
+  // is kept in 2 KB units, and mask names the table entries that still block it.
+  localparam int PAGE_ADDR_W = AXI_ADDR_W - 11;
+
+  typedef struct packed {
+    logic [PAGE_ADDR_W-1:0] page_addr;
+    slot_t slot;
+    qid_t qid;
+    logic scale;
+    logic [SCALE_LINE_W-1:0] scale_line;
+    logic [PEND_ENTRIES-1:0] mask;
+  } park_t;
 
   // Bursts of a segment split at 512-byte boundaries, which also keeps them inside 4 KB
   function automatic logic [SLOT_BURSTS_W-1:0] segment_bursts(

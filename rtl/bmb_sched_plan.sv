@@ -15,11 +15,6 @@ module bmb_sched_plan
     output logic      o_desc_ready,
     input  desc_cmd_t i_desc,
 
-    // Queue entry takes a new sequence id
-    output logic        o_start_valid,
-    output qid_t        o_start_qid,
-    output logic [15:0] o_start_seq,
-
     // Walk jobs
     output logic      o_job_valid,
     input  logic      i_job_ready,
@@ -46,7 +41,10 @@ module bmb_sched_plan
     P_END
   } state_e;
 
+  // seq_id is cmdq's business
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_t desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic d128;
   logic causal;
   logic [GROUP_W-1:0] group;
@@ -257,10 +255,6 @@ module bmb_sched_plan
   end
 
   assign rec_push = o_rec_valid && i_rec_ready;
-
-  assign o_start_valid = state_r == P_IDLE && i_desc_valid && i_rec_ready;
-  assign o_start_qid = i_desc.qid;
-  assign o_start_seq = desc.seq_id;
 
   // State
   always_ff @(posedge i_clk) begin

@@ -1,9 +1,10 @@
 // Item sequencer: turns planner records into slot items in program order.
-// Each step waits for everything it needs at once (a free slot, its translation, a
-// clear pending-append entry, room in the segment FIFO and in every command FIFO it
-// writes) and then does all of it in one cycle, so a blocked item never lets a later
-// one pass. Page items run K(0), K(1), V(0), K(2), ... in the array's consumption
-// order, and the bursts of a step leave through the segment FIFO while later steps go on.
+// Each step waits for everything it needs at once (a free slot, its translation, room
+// for its segment and in every command FIFO it writes) and then does all of it in one
+// cycle. A page segment whose page still has appends owed to it goes to the park queue
+// instead of waiting, so only the read falls behind. Page items run K(0), K(1), V(0),
+// K(2), ... in the array's order. Once the descriptor is aborted, items not yet started
+// are skipped and their translations dropped, and a started tile closes at its next page.
 module bmb_sched_seq
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -21,17 +22,29 @@ module bmb_sched_seq
     output logic       o_xlat_ready,
     input  walk_xlat_t i_xlat,
 
+    // Abort flags, and ours for out-of-range and skipped translations
+    input  logic [QUEUE_DEPTH-1:0] i_abort,
+    input  logic                   i_retire_valid,
+    input  qid_t                   i_retire_qid,
+    output logic [QUEUE_DEPTH-1:0] o_aborted,
+
     // Pending-append table
-    output page_t                    o_lookup_page,
-    input  logic                     i_pend_hit,
-    input  logic  [PEND_INDEX_W-1:0] i_pend_hit_index,
-    input  logic                     i_pend_free_any,
-    input  logic  [PEND_INDEX_W-1:0] i_pend_free_index,
-    input  logic  [PEND_ENTRIES-1:0] i_pend_near_full,
-    output logic                     o_pend_add_valid,
-    output logic  [PEND_INDEX_W-1:0] o_pend_add_index,
-    output page_t                    o_pend_add_page,
-    output logic  [  PEND_ADD_W-1:0] o_pend_add_count,
+    output logic [ PEND_PAGE_W-1:0] o_lookup_page,
+    output logic                    o_lookup_load,
+    output logic                    o_lookup_used,
+    output qid_t                    o_own_qid,
+    input  logic                    i_pend_fresh,
+    input  logic [PEND_ENTRIES-1:0] i_pend_live,
+    input  logic [PEND_ENTRIES-1:0] i_pend_block,
+    input  logic                    i_pend_hit,
+    input  logic [PEND_INDEX_W-1:0] i_pend_hit_index,
+    input  logic                    i_pend_free_any,
+    input  logic [PEND_INDEX_W-1:0] i_pend_free_index,
+    input  logic [PEND_ENTRIES-1:0] i_pend_near_full,
+    output logic                    o_pend_add_valid,
+    output logic [PEND_INDEX_W-1:0] o_pend_add_index,
+    output logic [ PEND_PAGE_W-1:0] o_pend_add_page,
+    output logic [  PEND_ADD_W-1:0] o_pend_add_count,
 
     // Slot allocation
     output logic                      o_alloc_valid,
@@ -41,9 +54,12 @@ module bmb_sched_seq
     input  slot_t                     i_alloc_slot,
 
     // Read segments
-    output logic     o_seg_valid,
-    input  logic     i_seg_ready,
-    output segment_t o_seg,
+    output logic                    o_seg_valid,
+    output logic                    o_seg_park,
+    output logic [PEND_ENTRIES-1:0] o_seg_mask,
+    input  logic                    i_seg_ready,
+    input  logic                    i_park_ready,
+    output segment_t                o_seg,
 
     // Consumer command FIFOs
     output logic       o_qload_valid,
@@ -76,12 +92,14 @@ module bmb_sched_seq
     S_CHUNK_ISSUE,
     S_Q_SECOND,
     S_FETCH,
-    S_LATE
+    S_LATE,
+    S_DROP
   } state_e;
 
   typedef struct packed {
     slot_t slot;
     logic [BEAT_ADDR_W-1:0] base;
+    logic [PEND_ENTRIES-1:0] mask;
     logic bank;
     logic first;
     logic last;
@@ -94,12 +112,19 @@ module bmb_sched_seq
   rec_chunk_t rec_chunk;
   rec_tile_t rec_tile;
   rec_desc_t desc_r;
-  logic range_reported_r;
+
+  // Abort state
+  logic [QUEUE_DEPTH-1:0] local_abort_r;
+  logic desc_abort_r;
+  logic chunk_skip_r;
+  logic closed_r;
 
   // Staged translation
   logic xlat_valid_r;
   page_t xlat_page_r;
   logic xlat_range_r;
+  logic xlat_skip_r;
+  logic xlat_bad;
   logic xlat_take;
 
   // Append chunk
@@ -108,7 +133,9 @@ module bmb_sched_seq
   logic [PEND_INDEX_W-1:0] tag0_r;
   logic [PEND_INDEX_W-1:0] tag1_r;
   logic [PEND_INDEX_W-1:0] enter_tag;
+  logic enter_hold;
   logic [3:0] chunk_tokens;
+  logic chunk_skip;
 
   // Tile and pages
   slot_t q_slot0_r;
@@ -123,70 +150,97 @@ module bmb_sched_seq
   logic [LPAGE_W-1:0] lpage_r;
   logic fetch_first;
   logic fetch_last;
+  logic fetch_end;
+  logic closing;
   logic fetched_last_r;
   logic late_final_r;
   page_ctx_t cur_r;
   page_ctx_t prev_r;
   page_ctx_t late;
   page_ctx_t fetch_ctx;
+  logic [PEND_ENTRIES-1:0] late_block;
   logic [BEAT_ADDR_W-1:0] page_base;
   logic [SCALE_LINE_W-1:0] scale_line;
 
   // Step control
   logic need_xlat;
+  logic use_xlat;
+  logic consume_xlat;
   logic need_alloc;
   logic need_seg;
+  logic page_seg;
+  logic blocked;
+  logic zero_bursts;
   logic want_qload;
   logic want_mac;
   logic want_smax;
   logic want_norm;
   logic want_kvapp;
+  logic want_add;
   logic hold;
+  logic seg_path_ready;
   logic step_ready;
   logic fire;
   logic last_step;
+  logic xlat_abort;
+  logic report_range;
 
   assign rec_desc = rec_desc_t'(i_rec.payload[REC_DESC_W-1:0]);
   assign rec_chunk = rec_chunk_t'(i_rec.payload[REC_CHUNK_W-1:0]);
   assign rec_tile = rec_tile_t'(i_rec.payload[REC_TILE_W-1:0]);
 
-  // Translation stage, out-of-range pages read page 0 instead
+  // Translation stage. A bad page number is kept but never reaches an address or the table.
   assign o_xlat_ready = !xlat_valid_r || xlat_take;
+  assign xlat_bad = xlat_range_r || xlat_skip_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       xlat_valid_r <= 1'b0;
       xlat_page_r  <= '0;
       xlat_range_r <= 1'b0;
+      xlat_skip_r  <= 1'b0;
     end else if (o_xlat_ready) begin
       xlat_valid_r <= i_xlat_valid;
       if (i_xlat_valid) begin
-        xlat_page_r  <= i_xlat.out_of_range ? '0 : i_xlat.page;
+        xlat_page_r  <= i_xlat.page;
         xlat_range_r <= i_xlat.out_of_range;
+        xlat_skip_r  <= i_xlat.skip;
       end
     end
   end
 
-  assign o_lookup_page = xlat_page_r;
+  assign o_lookup_page = xlat_page_r[PEND_PAGE_W-1:0];
+  assign o_lookup_load = o_xlat_ready && i_xlat_valid;
+  assign o_own_qid = desc_r.qid;
+
+  // Aborted entries
+  assign o_aborted = i_abort | local_abort_r;
 
   // Item fields
   assign chunk_tokens = 4'(rec_chunk.tokens_m1) + 4'd1;
   assign enter_tag = i_pend_hit ? i_pend_hit_index : i_pend_free_index;
+  assign enter_hold = !i_pend_fresh || !(i_pend_hit || i_pend_free_any) ||
+      i_pend_near_full[enter_tag];
+  assign chunk_skip = desc_abort_r || (rec_chunk.new_page && xlat_bad);
   // A D128 tile of more than 8 rows takes two Q slots and the whole accumulator
   assign tile_full = desc_r.d128 && rec_tile.rows_m1[3];
   assign fetch_first = lpage_r == rec_tile.first_page;
   assign fetch_last = lpage_r == rec_tile.last_page;
+  assign closing = desc_abort_r || xlat_bad;
+  assign fetch_end = fetch_last || closing;
   assign page_base = desc_r.kv_base[AXI_ADDR_W-1:5] +
       (desc_r.d128 ? BEAT_ADDR_W'({xlat_page_r, 7'd0}) : BEAT_ADDR_W'({xlat_page_r, 6'd0}));
   assign scale_line = desc_r.scale_base[AXI_ADDR_W-1:6] + SCALE_LINE_W'(xlat_page_r);
   assign late = late_final_r ? cur_r : prev_r;
+  assign late_block = late.mask & i_pend_live;
 
   always_comb begin
     fetch_ctx.slot  = i_alloc_slot;
     fetch_ctx.base  = page_base;
+    fetch_ctx.mask  = i_pend_block;
     fetch_ctx.bank  = page_bit_r;
     fetch_ctx.first = fetch_first;
-    fetch_ctx.last  = fetch_last;
+    fetch_ctx.last  = fetch_end;
   end
 
   // A tile without pages still sends smax one command, which hands back the Q buffer
@@ -208,13 +262,19 @@ module bmb_sched_seq
   // Step decode
   always_comb begin
     need_xlat = 1'b0;
+    use_xlat = 1'b0;
+    consume_xlat = 1'b0;
     need_alloc = 1'b0;
     need_seg = 1'b0;
+    page_seg = 1'b0;
+    blocked = 1'b0;
+    zero_bursts = desc_abort_r;
     want_qload = 1'b0;
     want_mac = 1'b0;
     want_smax = 1'b0;
     want_norm = 1'b0;
     want_kvapp = 1'b0;
+    want_add = 1'b0;
     hold = 1'b0;
     last_step = 1'b0;
     state_nxt = state_r;
@@ -224,9 +284,10 @@ module bmb_sched_seq
     o_seg.qid = desc_r.qid;
     o_seg.slot = i_alloc_slot;
     o_seg.beats_m1 = SEG_BEATS_W'(PAGE_BEATS - 1);
+    o_seg_mask = '0;
 
     o_pend_add_index = enter_tag;
-    o_pend_add_page = xlat_page_r;
+    o_pend_add_page = xlat_page_r[PEND_PAGE_W-1:0];
     o_pend_add_count = {rec_chunk.page0_tokens, 2'd0};
 
     o_qload = '0;
@@ -255,7 +316,7 @@ module bmb_sched_seq
     o_smax.window = desc_r.window;
     o_smax.causal = desc_r.causal;
     o_smax.tile_first = fetch_first;
-    o_smax.tile_last = fetch_last;
+    o_smax.tile_last = fetch_end;
 
     o_norm = '0;
     o_norm.qid = desc_r.qid;
@@ -269,6 +330,7 @@ module bmb_sched_seq
 
     o_kvapp = '0;
     o_kvapp.qid = desc_r.qid;
+    o_kvapp.aborted = desc_abort_r;
     o_kvapp.slot = i_alloc_slot;
     o_kvapp.tokens_m1 = rec_chunk.tokens_m1;
     o_kvapp.pos = rec_chunk.pos;
@@ -288,38 +350,52 @@ module bmb_sched_seq
               last_step = 1'b1;
             end
 
-            // Append chunk, first page
+            // Append chunk, first page. A chunk not started when the abort is seen is
+            // skipped, with its translations dropped.
             REC_CHUNK: begin
-              if (rec_chunk.new_page) begin
-                need_xlat = 1'b1;
-                hold = !(i_pend_hit || i_pend_free_any) || i_pend_near_full[enter_tag];
+              need_xlat = rec_chunk.new_page;
+              consume_xlat = rec_chunk.new_page;
+              use_xlat = rec_chunk.new_page && !desc_abort_r;
+              if (chunk_skip) begin
+                last_step = !rec_chunk.two_pages;
+                state_nxt = rec_chunk.two_pages ? S_CHUNK_PAGE1 : S_FIRST;
               end else begin
-                o_pend_add_index = tag1_r;
-                o_pend_add_page = phys1_r;
-                hold = i_pend_near_full[tag1_r];
+                want_add = 1'b1;
+                if (rec_chunk.new_page) begin
+                  hold = enter_hold;
+                end else begin
+                  o_pend_add_index = tag1_r;
+                  o_pend_add_page = phys1_r[PEND_PAGE_W-1:0];
+                  hold = i_pend_near_full[tag1_r];
+                end
+                state_nxt = rec_chunk.two_pages ? S_CHUNK_PAGE1 : S_CHUNK_ISSUE;
               end
-              state_nxt = rec_chunk.two_pages ? S_CHUNK_PAGE1 : S_CHUNK_ISSUE;
             end
 
-            // Q rows, first slot
+            // Q rows, first slot, or the skip of a tile not started
             REC_TILE: begin
-              need_alloc = 1'b1;
-              need_seg = 1'b1;
-              o_seg.beat_addr = rec_tile.q_addr[AXI_ADDR_W-1:5];
-              if (!desc_r.d128) begin
-                o_seg.beats_m1 = {rec_tile.rows_m1, 2'b11};
-              end else if (!tile_full) begin
-                o_seg.beats_m1 = {rec_tile.rows_m1[2:0], 3'b111};
-              end
-              if (!tile_full) begin
-                want_qload = 1'b1;
-                want_norm = 1'b1;
-                want_smax = rec_tile.no_pages;
+              if (desc_abort_r) begin
                 last_step = rec_tile.no_pages;
-                state_nxt = rec_tile.no_pages ? S_FIRST : S_FETCH;
-                o_smax = empty_smax;
+                state_nxt = rec_tile.no_pages ? S_FIRST : S_DROP;
               end else begin
-                state_nxt = S_Q_SECOND;
+                need_alloc = 1'b1;
+                need_seg = 1'b1;
+                o_seg.beat_addr = rec_tile.q_addr[AXI_ADDR_W-1:5];
+                if (!desc_r.d128) begin
+                  o_seg.beats_m1 = {rec_tile.rows_m1, 2'b11};
+                end else if (!tile_full) begin
+                  o_seg.beats_m1 = {rec_tile.rows_m1[2:0], 3'b111};
+                end
+                if (!tile_full) begin
+                  want_qload = 1'b1;
+                  want_norm = 1'b1;
+                  want_smax = rec_tile.no_pages;
+                  last_step = rec_tile.no_pages;
+                  state_nxt = rec_tile.no_pages ? S_FIRST : S_FETCH;
+                  o_smax = empty_smax;
+                end else begin
+                  state_nxt = S_Q_SECOND;
+                end
               end
             end
 
@@ -340,17 +416,31 @@ module bmb_sched_seq
         end
       end
 
-      // Append chunk, second page
+      // Append chunk, second page. Once the chunk has started, an abort folds the second
+      // page's count into the first page's entry, so kvapp withdraws it all from tag0.
       S_CHUNK_PAGE1: begin
         need_xlat = 1'b1;
-        hold = !(i_pend_hit || i_pend_free_any) || i_pend_near_full[enter_tag];
+        consume_xlat = 1'b1;
+        use_xlat = !chunk_skip_r && !desc_abort_r;
         o_pend_add_count = {chunk_tokens - rec_chunk.page0_tokens, 2'd0};
-        state_nxt = S_CHUNK_ISSUE;
+        if (chunk_skip_r) begin
+          last_step = 1'b1;
+          state_nxt = S_FIRST;
+        end else begin
+          want_add = 1'b1;
+          if (desc_abort_r || xlat_bad) begin
+            o_pend_add_index = tag0_r;
+            o_pend_add_page = phys0_r[PEND_PAGE_W-1:0];
+          end else begin
+            hold = enter_hold;
+          end
+          state_nxt = S_CHUNK_ISSUE;
+        end
       end
 
       S_CHUNK_ISSUE: begin
         need_alloc = 1'b1;
-        need_seg = 1'b1;
+        need_seg = !desc_abort_r;
         want_kvapp = 1'b1;
         last_step = 1'b1;
         o_seg.beat_addr = rec_chunk.src_addr[AXI_ADDR_W-1:5];
@@ -362,7 +452,7 @@ module bmb_sched_seq
       // Q rows 8 to 15 at D128
       S_Q_SECOND: begin
         need_alloc = 1'b1;
-        need_seg = 1'b1;
+        need_seg = !desc_abort_r;
         want_qload = 1'b1;
         want_norm = 1'b1;
         want_smax = rec_tile.no_pages;
@@ -373,59 +463,82 @@ module bmb_sched_seq
         state_nxt = rec_tile.no_pages ? S_FIRST : S_FETCH;
       end
 
-      // K half, or the whole page at D64, with its scale line
+      // K half, or the whole page at D64, with its scale line. After an abort this step
+      // closes the tile with an empty slot and leaves its translation to S_DROP.
       S_FETCH: begin
-        need_xlat = 1'b1;
+        need_xlat = !desc_abort_r;
+        use_xlat = !desc_abort_r;
+        consume_xlat = !closing;
         need_alloc = 1'b1;
-        need_seg = 1'b1;
+        need_seg = !closing;
+        page_seg = 1'b1;
+        zero_bursts = closing;
+        blocked = i_pend_block != '0;
+        hold = !closing && !i_pend_fresh;
         want_mac = 1'b1;
         want_smax = 1'b1;
-        hold = i_pend_hit;
         o_alloc_users = SLOT_USERS_W'(2);
         o_seg.beat_addr = page_base;
         o_seg.scale = 1'b1;
         o_seg.scale_line = scale_line;
+        o_seg_mask = i_pend_block;
         o_mac.qk = 1'b1;
         o_mac.slot = i_alloc_slot;
         o_mac.bank = page_bit_r;
         o_mac.tile_first = fetch_first;
-        o_mac.tile_last = fetch_last;
+        o_mac.tile_last = fetch_end;
         o_mac.release_slot = desc_r.d128;
-        state_nxt = (fetch_first && !fetch_last) ? S_FETCH : S_LATE;
+        state_nxt = (fetch_first && !fetch_end) ? S_FETCH : S_LATE;
       end
 
       // PV of the page before, with its V half at D128
       S_LATE: begin
         want_mac = 1'b1;
         need_alloc = desc_r.d128;
-        need_seg = desc_r.d128;
+        need_seg = desc_r.d128 && !desc_abort_r;
+        page_seg = 1'b1;
+        blocked = late_block != '0;
         o_seg.beat_addr = late.base + BEAT_ADDR_W'(PAGE_BEATS);
+        o_seg_mask = late_block;
         o_mac.qk = 1'b0;
         o_mac.slot = desc_r.d128 ? i_alloc_slot : late.slot;
         o_mac.bank = late.bank;
         o_mac.tile_first = late.first;
         o_mac.tile_last = late.last;
         o_mac.release_slot = 1'b1;
-        last_step = late_final_r;
-        if (late_final_r) state_nxt = S_FIRST;
+        last_step = late_final_r && !closed_r;
+        if (late_final_r) state_nxt = closed_r ? S_DROP : S_FIRST;
         else if (!fetched_last_r) state_nxt = S_FETCH;
+      end
+
+      // Translations of pages an aborted tile will not read
+      S_DROP: begin
+        need_xlat = 1'b1;
+        consume_xlat = 1'b1;
+        last_step = fetch_last;
+        if (fetch_last) state_nxt = S_FIRST;
       end
 
       default: state_nxt = S_FIRST;
     endcase
   end
 
-  // Everything the step needs only grows while it waits, so the alloc request is stable
+  // A blocked page segment parks. A clear one parks too when the segment FIFO is full,
+  // which keeps the step's readiness from falling while it waits for a slot.
+  assign seg_path_ready = page_seg ? (i_park_ready || (!blocked && i_seg_ready)) : i_seg_ready;
+  assign o_seg_park = page_seg && (blocked || !i_seg_ready);
+
   assign step_ready = (state_r != S_FIRST || i_rec_valid) && !hold &&
-      (!need_xlat || xlat_valid_r) && (!need_seg || i_seg_ready) &&
+      (!need_xlat || xlat_valid_r) && (!need_seg || seg_path_ready) &&
       (!want_qload || i_qload_ready) && (!want_mac || i_mac_ready) &&
       (!want_smax || i_smax_ready) && (!want_norm || i_norm_ready) &&
       (!want_kvapp || i_kvapp_ready);
   assign o_alloc_valid = need_alloc && step_ready;
   assign fire = step_ready && (!need_alloc || i_alloc_ready);
-  assign o_alloc_bursts = segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale);
+  assign o_alloc_bursts = zero_bursts ? '0 :
+      segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale);
 
-  assign xlat_take = fire && need_xlat;
+  assign xlat_take = fire && consume_xlat;
   assign o_rec_ready = fire && last_step;
   assign o_seg_valid = fire && need_seg;
   assign o_qload_valid = fire && want_qload;
@@ -433,8 +546,12 @@ module bmb_sched_seq
   assign o_smax_valid = fire && want_smax;
   assign o_norm_valid = fire && want_norm;
   assign o_kvapp_valid = fire && want_kvapp;
-  assign o_pend_add_valid = fire &&
-      ((state_r == S_FIRST && i_rec.kind == REC_CHUNK) || state_r == S_CHUNK_PAGE1);
+  assign o_pend_add_valid = fire && want_add;
+  assign o_lookup_used = fire && state_r == S_FETCH && !closing;
+
+  // A page the step would use that is out of range or skipped aborts the descriptor here
+  assign xlat_abort = fire && use_xlat && xlat_bad;
+  assign report_range = xlat_abort && xlat_range_r && !xlat_skip_r;
 
   // Status
   always_comb begin
@@ -445,9 +562,30 @@ module bmb_sched_seq
       o_status_valid = 1'b1;
       o_status_qid = rec_desc.qid;
       o_status = ST_MALFORMED;
-    end else if (xlat_take && xlat_range_r && !range_reported_r) begin
+    end else if (report_range) begin
       o_status_valid = 1'b1;
       o_status = ST_PAGE_RANGE;
+    end
+  end
+
+  // Abort flags. The step view is registered, and a bad translation counts at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      local_abort_r <= '0;
+      desc_abort_r  <= 1'b0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (xlat_abort && desc_r.qid == qid_t'(q)) begin
+          local_abort_r[q] <= 1'b1;
+        end else if (i_retire_valid && i_retire_qid == qid_t'(q)) begin
+          local_abort_r[q] <= 1'b0;
+        end
+      end
+      if (fire && state_r == S_FIRST && i_rec.kind == REC_DESC) begin
+        desc_abort_r <= o_aborted[rec_desc.qid];
+      end else begin
+        desc_abort_r <= o_aborted[desc_r.qid] || xlat_abort;
+      end
     end
   end
 
@@ -455,20 +593,23 @@ module bmb_sched_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_FIRST;
-      range_reported_r <= 1'b0;
       tile_bit_r <= 1'b0;
       half_bit_r <= 1'b0;
       page_bit_r <= 1'b0;
       fetched_last_r <= 1'b0;
       late_final_r <= 1'b0;
+      closed_r <= 1'b0;
+      chunk_skip_r <= 1'b0;
       lpage_r <= '0;
     end else if (fire) begin
       state_r <= state_nxt;
 
-      if (state_r == S_FIRST && i_rec.kind == REC_DESC) begin
-        range_reported_r <= 1'b0;
-      end else if (xlat_take && xlat_range_r) begin
-        range_reported_r <= 1'b1;
+      if (state_r == S_FIRST && i_rec.kind == REC_CHUNK) begin
+        chunk_skip_r <= chunk_skip;
+      end
+
+      if (state_r == S_FIRST && i_rec.kind == REC_TILE && desc_abort_r) begin
+        lpage_r <= rec_tile.first_page;
       end
 
       if (want_qload) begin
@@ -479,13 +620,18 @@ module bmb_sched_seq
 
       if (state_r == S_FETCH) begin
         page_bit_r <= !page_bit_r;
-        lpage_r <= lpage_r + LPAGE_W'(1);
-        fetched_last_r <= fetch_last;
-        late_final_r <= fetch_first && fetch_last;
+        if (!closing) lpage_r <= lpage_r + LPAGE_W'(1);
+        fetched_last_r <= fetch_end;
+        late_final_r <= fetch_first && fetch_end;
+        closed_r <= closing;
       end
 
       if (state_r == S_LATE) begin
         late_final_r <= fetched_last_r;
+      end
+
+      if (state_r == S_DROP) begin
+        lpage_r <= lpage_r + LPAGE_W'(1);
       end
     end
   end
@@ -505,8 +651,8 @@ module bmb_sched_seq
       end
 
       if (state_r == S_CHUNK_PAGE1) begin
-        phys1_r <= xlat_page_r;
-        tag1_r  <= enter_tag;
+        phys1_r <= (desc_abort_r || xlat_bad) ? phys0_r : xlat_page_r;
+        tag1_r  <= o_pend_add_index;
       end
 
       if (state_r == S_FIRST && i_rec.kind == REC_TILE) begin
@@ -530,26 +676,43 @@ module bmb_sched_seq
 `ifndef SYNTHESIS
   a_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc_valid && !i_alloc_ready |=>
-      o_alloc_valid && $stable(
+      o_alloc_valid && !i_alloc_ready ##1 $stable(
+      desc_abort_r
+  ) |-> o_alloc_valid && $stable(
       o_alloc_users
   ) && $stable(
       o_alloc_bursts
   ))
   else $error("bmb_sched_seq: slot request changed while waiting");
 
-  a_fetch_clear :
+  a_read_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fire && state_r == S_FETCH |-> !i_pend_hit)
+      o_seg_valid && page_seg && !o_seg_park |-> !blocked)
   else $error("bmb_sched_seq: page read with a pending append");
 
   a_seg_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg_valid |-> i_seg_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_seg_valid |-> (o_seg_park ? i_park_ready : i_seg_ready))
   else $error("bmb_sched_seq: segment push without room");
+
+  a_aborted_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_seg_valid |-> !desc_abort_r && !xlat_abort)
+  else $error("bmb_sched_seq: read pushed for an aborted descriptor");
+
+  a_aborted_no_add :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pend_add_valid && state_r == S_FIRST |-> !desc_abort_r)
+  else $error("bmb_sched_seq: append entry made for an aborted chunk");
+
+  a_range_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report_range |-> !local_abort_r[desc_r.qid])
+  else $error("bmb_sched_seq: second PAGE_RANGE for entry %0d", desc_r.qid);
 
   a_xlat_in_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == S_FETCH |-> lpage_r <= rec_tile.last_page)
+      state_r inside {S_FETCH, S_DROP} |-> lpage_r <= rec_tile.last_page)
   else $error("bmb_sched_seq: page %0d past the tile", lpage_r);
 
   a_record_kind :
@@ -559,7 +722,8 @@ module bmb_sched_seq
 
   a_tile_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {S_Q_SECOND, S_FETCH, S_LATE} |-> i_rec_valid && i_rec.kind == REC_TILE)
+      state_r inside {S_Q_SECOND, S_FETCH, S_LATE, S_DROP} |->
+      i_rec_valid && i_rec.kind == REC_TILE)
   else $error("bmb_sched_seq: tile step without its record");
 
   a_malformed_ends :
@@ -568,9 +732,10 @@ module bmb_sched_seq
       i_rec.kind == REC_END)
   else $error("bmb_sched_seq: work issued for a malformed descriptor");
 
-  a_chunk_bursts :
+  a_slot_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc_valid |-> o_alloc_bursts != '0 && o_alloc_bursts <= SLOT_BURSTS_W'(6))
+      o_alloc_valid |-> (o_alloc_bursts == '0) == zero_bursts &&
+      o_alloc_bursts <= SLOT_BURSTS_W'(6))
   else $error("bmb_sched_seq: %0d bursts for one slot", o_alloc_bursts);
 `endif
 

@@ -245,14 +245,60 @@ module bmb_top
   logic                  kvapp_done_valid;
   qid_t                  kvapp_done_qid;
 
-  // Abort is part of the error handling, which is not built yet
+  // slot cancel and abort
   logic                  cancel_valid;
   slot_t                 cancel_slot;
   logic [SLOT_BURSTS_W-1:0] cancel_bursts;
+  logic [QUEUE_DEPTH-1:0] abort;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older;
+  walk_xlat_t            sched_xlat;
+  logic                  withdraw_valid;
+  logic [WR_TAG_W-1:0]   withdraw_tag;
+  logic [7:0]            withdraw_count;
 
-  assign cancel_valid  = 1'b0;
-  assign cancel_slot   = '0;
-  assign cancel_bursts = '0;
+  assign abort = '0;  // TEMP until cmdq drives o_abort
+  assign withdraw_valid = 1'b0;  // TEMP until kvapp drives o_withdraw_valid
+  assign withdraw_tag = '0;  // TEMP
+  assign withdraw_count = '0;  // TEMP
+  assign sched_xlat = '{page: xlat.page, out_of_range: xlat.out_of_range, skip: xlat.skip && 1'b0};  // TEMP until bwalk drives skip
+
+  // TEMP begin: older same-sequence entries, noted at the descriptor hand-over, until cmdq drives o_older
+  logic [15:0] temp_seq_r[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] temp_known_r;
+  logic temp_start;
+
+  assign temp_start = desc_valid && !temp_known_r[desc_cmd.qid];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      temp_known_r <= '0;
+      older <= '0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (retire_valid && retire_qid == qid_t'(q)) begin
+          temp_known_r[q] <= 1'b0;
+          older[q] <= '0;
+        end
+        if (retire_valid) begin
+          older[q][retire_qid] <= 1'b0;
+        end
+        if (temp_start && desc_cmd.qid == qid_t'(q)) begin
+          temp_known_r[q] <= 1'b1;
+          for (int e = 0; e < QUEUE_DEPTH; e++) begin
+            older[q][e] <= temp_known_r[e] && e != q && temp_seq_r[e] == desc_cmd.desc.seq_id &&
+                !(retire_valid && retire_qid == qid_t'(e));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (temp_start) begin
+      temp_seq_r[desc_cmd.qid] <= desc_cmd.desc.seq_id;
+    end
+  end
+  // TEMP end
 
   bmb_csr u_csr (
       .i_clk         (i_clk),
@@ -344,17 +390,22 @@ module bmb_top
       .i_queue_head       (queue_head),
       .i_retire_valid     (retire_valid),
       .i_retire_qid       (retire_qid),
+      .i_abort            (abort),
+      .i_older            (older),
       .o_alloc_valid      (alloc_valid),
       .i_alloc_ready      (alloc_ready),
       .o_alloc_users      (alloc_users),
       .o_alloc_bursts     (alloc_bursts),
       .i_alloc_slot       (alloc_slot),
+      .o_cancel_valid     (cancel_valid),
+      .o_cancel_slot      (cancel_slot),
+      .o_cancel_bursts    (cancel_bursts),
       .o_job_valid        (job_valid),
       .i_job_ready        (job_ready),
       .o_job              (job),
       .i_xlat_valid       (xlat_valid),
       .o_xlat_ready       (xlat_ready),
-      .i_xlat             (xlat),
+      .i_xlat             (sched_xlat),
       .o_rd_req_valid     (sched_rd_req_valid),
       .i_rd_req_ready     (sched_rd_req_ready),
       .o_rd_req           (sched_rd_req),
@@ -376,6 +427,9 @@ module bmb_top
       .o_kvapp_cmd        (kvapp_cmd),
       .i_wr_resp_valid    (wr_resp_valid),
       .i_wr_resp          (wr_resp),
+      .i_withdraw_valid   (withdraw_valid),
+      .i_withdraw_tag     (withdraw_tag),
+      .i_withdraw_count   (withdraw_count),
       .o_war_clear        (war_clear)
   );
 

@@ -33,6 +33,9 @@ module tb_bmb_sched;
     longint scale_addr;
     longint phys;
     int required;
+    bit zero;
+    int tile;
+    int page;
   } item_t;
 
   typedef struct {
@@ -42,6 +45,8 @@ module tb_bmb_sched;
     bit slow_b;
     status_e status;
     int page_items;
+    int abort_mode;
+    bit xlat_aborted;
   } tb_desc_t;
 
   typedef struct {
@@ -98,6 +103,19 @@ module tb_bmb_sched;
     int token;
     int desc;
   } bresp_t;
+
+  typedef struct {
+    int qid;
+    int tag;
+    int count;
+    int patience;
+  } withdraw_t;
+
+  // Directed aborts raised by the cmdq model
+  localparam int ABORT_NONE = 0;
+  localparam int ABORT_AT_K1 = 1;
+  localparam int ABORT_AT_CHUNK1 = 2;
+  localparam int ABORT_AT_LAST_K = 3;
 
   // Clock, reset, random numbers
   logic clk;
@@ -166,6 +184,16 @@ module tb_bmb_sched;
   logic i_wr_resp_valid;
   wr_resp_t i_wr_resp;
   logic [QUEUE_DEPTH-1:0] o_war_clear;
+  logic [QUEUE_DEPTH-1:0] i_abort;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_older;
+  logic i_withdraw_valid;
+  logic [WR_TAG_W-1:0] i_withdraw_tag;
+  logic [7:0] i_withdraw_count;
+  logic o_cancel_valid;
+  slot_t o_cancel_slot;
+  logic [SLOT_BURSTS_W-1:0] o_cancel_bursts;
+  walk_xlat_t dut_xlat;
+  longint skip_phys = -1;
   logic walk_rd_valid;
   logic walk_rd_ready;
   rd_req_t walk_rd_req;
@@ -190,17 +218,22 @@ module tb_bmb_sched;
       .i_queue_head     (i_queue_head),
       .i_retire_valid   (i_retire_valid),
       .i_retire_qid     (i_retire_qid),
+      .i_abort          (i_abort),
+      .i_older          (i_older),
       .o_alloc_valid    (o_alloc_valid),
       .i_alloc_ready    (i_alloc_ready),
       .o_alloc_users    (o_alloc_users),
       .o_alloc_bursts   (o_alloc_bursts),
       .i_alloc_slot     (i_alloc_slot),
+      .o_cancel_valid   (o_cancel_valid),
+      .o_cancel_slot    (o_cancel_slot),
+      .o_cancel_bursts  (o_cancel_bursts),
       .o_job_valid      (job_valid),
       .i_job_ready      (job_ready),
       .o_job            (job),
       .i_xlat_valid     (xlat_valid),
       .o_xlat_ready     (xlat_ready),
-      .i_xlat           (xlat),
+      .i_xlat           (dut_xlat),
       .o_rd_req_valid   (o_rd_req_valid),
       .i_rd_req_ready   (i_rd_req_ready),
       .o_rd_req         (o_rd_req),
@@ -222,8 +255,15 @@ module tb_bmb_sched;
       .o_kvapp_cmd      (o_kvapp_cmd),
       .i_wr_resp_valid  (i_wr_resp_valid),
       .i_wr_resp        (i_wr_resp),
+      .i_withdraw_valid (i_withdraw_valid),
+      .i_withdraw_tag   (i_withdraw_tag),
+      .i_withdraw_count (i_withdraw_count),
       .o_war_clear      (o_war_clear)
   );
+
+  // The walker marks no translation skip, so the test marks one chosen page
+  assign dut_xlat = '{page: xlat.page, out_of_range: xlat.out_of_range,
+                      skip: longint'(xlat.page) == skip_phys};
 
   bmb_bwalk u_bwalk (
       .i_clk            (clk),
@@ -325,7 +365,8 @@ module tb_bmb_sched;
   endfunction
 
   function automatic int add_item(int kind, int desc, int users, longint base, int beats, bit scale,
-                                  longint scale_addr, longint phys);
+                                  longint scale_addr, longint phys, bit zero = 1'b0, int tile = -1,
+                                  int page = -1);
     item_t it;
     it.kind = kind;
     it.desc = desc;
@@ -337,58 +378,80 @@ module tb_bmb_sched;
     it.phys = phys;
     it.required = (kind == ITEM_PAGE || kind == ITEM_V) ?
         (app_total.exists(phys) ? app_total[phys] : 0) : 0;
+    it.zero = zero;
+    it.tile = tile;
+    it.page = page;
     items.push_back(it);
-    if (kind == ITEM_PAGE || kind == ITEM_V) descs[desc].page_items++;
+    if ((kind == ITEM_PAGE || kind == ITEM_V) && !zero) descs[desc].page_items++;
     return items.size() - 1;
   endfunction
 
   function automatic longint translate(int di, int lpage);
     void'(phys_of(descs[di].seq, lpage));
-    if (descs[di].status == ST_OK && bt_word[bt_ptr_of(
-            descs[di].seq
-        )+4*longint'(lpage)] >= longint'(descs[di].d.pool_pages)) begin
-      descs[di].status = ST_PAGE_RANGE;
-    end
-    if (bt_word[bt_ptr_of(descs[di].seq)+4*longint'(lpage)] >= longint'(descs[di].d.pool_pages))
-      return 0;
     return bt_word[bt_ptr_of(descs[di].seq)+4*longint'(lpage)];
+  endfunction
+
+  // A translation the sequencer must not use: out of range, or marked skip by the test
+  function automatic bit xlat_bad(int di, longint p);
+    return p >= longint'(descs[di].d.pool_pages) || p == skip_phys;
+  endfunction
+
+  // The first bad page a step uses aborts the descriptor, and one out of range is reported
+  function automatic void xlat_abort(int di, longint p, ref bit aborted);
+    if (!aborted && p != skip_phys && descs[di].status == ST_OK) descs[di].status = ST_PAGE_RANGE;
+    aborted = 1'b1;
+    descs[di].xlat_aborted = 1'b1;
   endfunction
 
   function automatic void build_expected(int di);
     desc_t d;
     int dim, g, tq, tiles, chunk, qid;
+    bit aborted;
+    longint last_p1;
     norm_cmd_t  nc;
     kvapp_cmd_t kc;
     d   = descs[di].d;
     qid = descs[di].qid;
     dim = d.flags[0] ? 128 : 64;
     g   = int'(d.group);
+    aborted = 1'b0;
+    last_p1 = 0;
 
     if (is_malformed(d)) begin
       descs[di].status = ST_MALFORMED;
     end else begin
-      // Append chunks
+      // Append chunks. A chunk whose first page is bad is skipped, and a bad second page
+      // folds the chunk into an aborted one on its first page.
       chunk = (dim == 64) ? 8 : 4;
       for (int i = 0; i < int'(d.app_count); i += chunk) begin
         int n, pos, it;
+        bit new_page, two, fold;
         longint p0, p1;
         exp_kvapp_t ek;
         n = (int'(d.app_count) - i < chunk) ? int'(d.app_count) - i : chunk;
         pos = int'(d.ctx_len) - int'(d.app_count) + i;
+        new_page = i == 0 || pos % 16 == 0;
+        two = (pos + n - 1) / 16 != pos / 16;
         p0 = translate(di, pos / 16);
         p1 = translate(di, (pos + n - 1) / 16);
-        it = add_item(
-            ITEM_CHUNK,
-            di,
-            1,
-            longint'(d.app_ptr) + longint'(i) * 4 * dim,
-            n * 4 * dim / 32,
-            1'b0,
-            0,
-            0
-        );
+        if (aborted) continue;
+        if (new_page && xlat_bad(di, p0)) begin
+          xlat_abort(di, p0, aborted);
+          continue;
+        end
+        if (!new_page) p0 = last_p1;
+        fold = 1'b0;
+        if (two && xlat_bad(di, p1)) begin
+          xlat_abort(di, p1, aborted);
+          fold = 1'b1;
+        end
+        if (!two || fold) p1 = p0;
+        last_p1 = p1;
+        it = add_item(ITEM_CHUNK, di, 1, longint'(d.app_ptr) + longint'(i) * 4 * dim,
+                      n * 4 * dim / 32, 1'b0, 0, p0, aborted);
         kc = '0;
         kc.qid = qid_t'(qid);
+        kc.aborted = aborted;
         kc.tokens_m1 = 3'(n - 1);
         kc.pos = pos_t'(pos);
         kc.d128 = d.flags[0];
@@ -399,14 +462,17 @@ module tb_bmb_sched;
         ek.item = it;
         ek.c = kc;
         exp_kvapp.push_back(ek);
-        for (int t = 0; t < n; t++) begin
-          longint p;
-          p = ((pos + t) / 16 == pos / 16) ? p0 : p1;
-          app_total[p] = (app_total.exists(p) ? app_total[p] : 0) + 1;
+        if (!aborted) begin
+          for (int t = 0; t < n; t++) begin
+            longint p;
+            p = ((pos + t) / 16 == pos / 16) ? p0 : p1;
+            app_total[p] = (app_total.exists(p) ? app_total[p] : 0) + 1;
+          end
         end
       end
 
-      // Tiles
+      // Tiles. A tile not started by the abort is skipped, and a started one closes at
+      // its next K step with empty slots.
       tq = 16 / g;
       tiles = (int'(d.q_count) + tq - 1) / tq;
       for (int k = 0; k < tiles; k++) begin
@@ -429,6 +495,10 @@ module tb_bmb_sched;
         t_hi = longint'(d.ctx_len) - 1;
         if (d.flags[1] && p_last < t_hi) t_hi = p_last;
         empty = t_lo > t_hi;
+        first_page = int'(t_lo / 16);
+        npages = empty ? 0 : int'(t_hi / 16) - first_page + 1;
+        for (int i = 0; i < npages; i++) void'(translate(di, first_page + i));
+        if (aborted) continue;
 
         // Q slots
         full  = dim == 128 && rows > 8;
@@ -502,15 +572,20 @@ module tb_bmb_sched;
         end
 
         // Pages in consumption order
-        first_page = int'(t_lo / 16);
-        npages = int'(t_hi / 16) - first_page + 1;
         for (int i = 0; i <= npages; i++) begin
           if (i < npages) begin
             longint p;
             int it;
+            bit closing;
             exp_smax_t es;
             exp_mac_t em;
             p = translate(di, first_page + i);
+            closing = aborted;
+            if (!aborted && xlat_bad(di, p)) begin
+              xlat_abort(di, p, aborted);
+              closing = 1'b1;
+            end
+            if (closing) npages = i + 1;
             phys_list.push_back(p);
             banks.push_back(page_counter % 2);
             page_counter++;
@@ -522,7 +597,10 @@ module tb_bmb_sched;
                 64,
                 1'b1,
                 longint'(d.scale_base) + 64 * p,
-                p
+                p,
+                closing,
+                k,
+                i
             );
             k_items.push_back(it);
             es.item = it;
@@ -552,6 +630,8 @@ module tb_bmb_sched;
             em.c.tile_last = i == npages - 1;
             em.c.release_slot = d.flags[0];
             exp_mac.push_back(em);
+            // The cmdq model raises this abort after the step, holding slots until it is seen
+            if (k == 0 && i == 1 && descs[di].abort_mode == ABORT_AT_K1) aborted = 1'b1;
           end
           if (i >= 1) begin
             int j, it;
@@ -566,7 +646,10 @@ module tb_bmb_sched;
                   64,
                   1'b0,
                   0,
-                  phys_list[j]
+                  phys_list[j],
+                  aborted,
+                  k,
+                  j
               );
             end else begin
               it = k_items[j];
@@ -633,6 +716,8 @@ module tb_bmb_sched;
     t.slow_b = slow_b;
     t.status = ST_OK;
     t.page_items = 0;
+    t.abort_mode = ABORT_NONE;
+    t.xlat_aborted = 1'b0;
     descs.push_back(t);
   endfunction
 
@@ -644,6 +729,8 @@ module tb_bmb_sched;
     t.slow_b = 1'b0;
     t.status = ST_OK;
     t.page_items = 0;
+    t.abort_mode = ABORT_NONE;
+    t.xlat_aborted = 1'b0;
     descs.push_back(t);
   endfunction
 
@@ -705,15 +792,54 @@ module tb_bmb_sched;
     d.ctx_len   = 32'd40000;
     add_raw(d);
 
-    // Block-table entries at the pool limit: the first is read as page 0, the second is the
-    // last page of its pool and is read normally
+    // Reads run ahead of a parked one: page 1 of the first waits for its own append while
+    // the second, of another sequence, reads six pages
+    add_desc(60, 1'b0, 1'b1, 1, 1, 16, 17, 1, 0, 1'b1);
+    add_desc(61, 1'b0, 1'b1, 1, 1, 95, 96, 0, 0);
+
+    // Block-table entries at the pool limit. The first descriptor's second page is out of
+    // range, so its tile closes there with PAGE_RANGE. The second reads the last page of
+    // its pool normally.
     void'(phys_of(21, 0));
     bt_word[bt_ptr_of(21)+4] = POOL_PAGES;
     bt_first_desc[bt_ptr_of(21)+4] = 0;
     seq_phys[21][1] = POOL_PAGES;
-    add_desc(21, 1'b0, 1'b1, 1, 1, 20, 21, 0, 0);
+    add_desc(21, 1'b0, 1'b1, 1, 1, 31, 32, 0, 0);
     add_desc(22, 1'b1, 1'b1, 8, 1, 5, 6, 0, 0);
     descs[descs.size()-1].d.pool_pages = page_t'(phys_of(22, 0) + 1);
+
+    // Appends that open an out-of-range page: the second page of a two-page chunk, and the
+    // first page of a chunk. Neither writes anything, and both tiles are skipped.
+    void'(phys_of(23, 0));
+    bt_word[bt_ptr_of(23)+4] = POOL_PAGES + 5;
+    bt_first_desc[bt_ptr_of(23)+4] = 0;
+    seq_phys[23][1] = POOL_PAGES + 5;
+    add_desc(23, 1'b0, 1'b1, 1, 1, 19, 20, 6, 0);
+    void'(phys_of(24, 0));
+    void'(phys_of(24, 1));
+    bt_word[bt_ptr_of(24)+8] = POOL_PAGES + 7;
+    bt_first_desc[bt_ptr_of(24)+8] = 0;
+    seq_phys[24][2] = POOL_PAGES + 7;
+    add_desc(24, 1'b1, 1'b1, 1, 1, 39, 40, 3, 0);
+
+    // A translation marked skip closes the tile at page 1 without a report
+    add_desc(25, 1'b1, 1'b1, 8, 1, 40, 41, 0, 0);
+    skip_phys = phys_of(25, 1);
+
+    // Abort while page 1 is being read: the next K step closes the tile
+    add_desc(26, 1'b0, 1'b1, 1, 1, 95, 96, 0, 0);
+    descs[descs.size()-1].abort_mode = ABORT_AT_K1;
+    add_desc(27, 1'b1, 1'b1, 8, 1, 95, 96, 0, 0);
+    descs[descs.size()-1].abort_mode = ABORT_AT_K1;
+
+    // Abort of an append-only descriptor after its second chunk is pushed, with the
+    // first chunk's responses slow, so the withdraw meets a B response to the same entry
+    add_desc(28, 1'b0, 1'b0, 1, 0, 0, 12, 12, 0, 1'b1);
+    descs[descs.size()-1].abort_mode = ABORT_AT_CHUNK1;
+
+    // Abort after the last K step, while that page is parked on its own append
+    add_desc(29, 1'b0, 1'b1, 1, 1, 95, 96, 1, 0, 1'b1);
+    descs[descs.size()-1].abort_mode = ABORT_AT_LAST_K;
 
     // The host grows a block table between two steps on one queue entry. The first step
     // reads a beat whose entry for page 2 is not written yet. The steps in between have no
@@ -766,9 +892,15 @@ module tb_bmb_sched;
   bit [63:0] item_words[$];
   bit item_scale[$];
   int item_returned[$];
+  bit item_cancel[$];
   int page_open[MAX_DESCS];
   int items_open[MAX_DESCS];
-  int last_req_item = -1;
+
+  // cmdq abort model, and the grant hold that pins where a raised abort is seen
+  bit abort_r[QUEUE_DEPTH];
+  int abort_item = -1;
+  int grant_hold = 0;
+  bit req_pending = 1'b0;
 
   // rdma model
   rd_flight_t flights[$];
@@ -786,6 +918,15 @@ module tb_bmb_sched;
   int cov_no_pages = 0;
   int cov_page_range = 0;
   int cov_war_wait = 0;
+  int cov_parked = 0;
+  int cov_pass_other = 0;
+  int cov_pass_same = 0;
+  int cov_append_while_parked = 0;
+  int cov_cancel_partial = 0;
+  int cov_cancel_parked = 0;
+  int cov_closing = 0;
+  int cov_withdraw = 0;
+  int cov_withdraw_with_b = 0;
 
   // Consumer models
   use_t qload_use[$];
@@ -799,6 +940,7 @@ module tb_bmb_sched;
   int kvapp_wait = 0;
   kvapp_cmd_t kvapp_cur;
   bit kvapp_active = 1'b0;
+  withdraw_t withdraws[$];
 
   function automatic bit slot_ready(int slot);
     return slot_busy[slot] && slot_done[slot] == slot_bursts[slot];
@@ -846,9 +988,17 @@ module tb_bmb_sched;
       return;
     end
     it = slot_item[slot];
-    if (it < last_req_item) fail($sformatf("read of item %0d after item %0d", it, last_req_item));
-    last_req_item = it;
     if (int'(r.qid) != descs[items[it].desc].qid) fail("read carries the wrong qid");
+    if (items[it].zero || item_cancel[it]) fail($sformatf("read for empty or cancelled item %0d", it));
+    if (i_abort[r.qid] && !req_pending)
+      fail($sformatf("burst of item %0d started after its abort", it));
+    for (int j = 0; j < it; j++) begin
+      if (waiting_read(j)) begin
+        if (descs[items[j].desc].seq != descs[items[it].desc].seq) cov_pass_other++;
+        else cov_pass_same++;
+        break;
+      end
+    end
     item_issued[it]++;
     if (item_issued[it] > slot_bursts[slot])
       fail($sformatf("item %0d: more bursts than allocated", it));
@@ -984,6 +1134,10 @@ module tb_bmb_sched;
     if (c != e.c) fail($sformatf("kvapp command %p, expected %p", c, e.c));
     if (!c.desc_end && c.page0 == c.page1 && c.tag0 != c.tag1) fail("one page with two tags");
     if (!c.desc_end && c.page0 != c.page1) cov_two_page_chunk++;
+    if (!c.desc_end && descs[entry_desc[c.qid]].abort_mode == ABORT_AT_CHUNK1 &&
+        c.pos != pos_t'(int'(descs[entry_desc[c.qid]].d.ctx_len) - int'(descs[entry_desc[c.qid]].d.app_count))) begin
+      abort_r[c.qid] = 1'b1;
+    end
     kvapp_cur = c;
     kvapp_active = 1'b1;
     kvapp_wait = rand_range(0, consumer_delay);
@@ -1004,6 +1158,20 @@ module tb_bmb_sched;
       return;
     end
     release_slot(int'(kvapp_cur.slot), "kvapp");
+
+    // An aborted chunk writes nothing and gives its counts back per tag
+    if (kvapp_cur.aborted || abort_r[kvapp_cur.qid]) begin
+      int first_tokens;
+      first_tokens = 16 - int'(kvapp_cur.pos) % 16;
+      if (first_tokens > int'(kvapp_cur.tokens_m1) + 1) first_tokens = int'(kvapp_cur.tokens_m1) + 1;
+      withdraws.push_back('{int'(kvapp_cur.qid), int'(kvapp_cur.tag0), 4 * first_tokens, 1000});
+      if (first_tokens < int'(kvapp_cur.tokens_m1) + 1) begin
+        withdraws.push_back('{int'(kvapp_cur.qid), int'(kvapp_cur.tag1),
+                              4 * (int'(kvapp_cur.tokens_m1) + 1 - first_tokens), 1000});
+      end
+      kvapp_active = 1'b0;
+      return;
+    end
     for (int t = 0; t <= int'(kvapp_cur.tokens_m1); t++) begin
       int pos;
       bit second;
@@ -1029,7 +1197,10 @@ module tb_bmb_sched;
     if (writes.size() == 0) return;
     w = writes[0];
     if (w.last) begin
-      if (wr_pending[w.qid] == 0) begin
+      bit withdrawing;
+      withdrawing = 1'b0;
+      foreach (withdraws[i]) if (withdraws[i].qid == w.qid) withdrawing = 1'b1;
+      if (wr_pending[w.qid] == 0 && !withdrawing) begin
         kvapp_done[w.desc] = 1'b1;
         void'(writes.pop_front());
       end
@@ -1063,6 +1234,29 @@ module tb_bmb_sched;
     end
   endtask
 
+  // A slot is complete when its bursts, or the bursts left after a cancel, are done
+  task automatic item_complete(int it, int slot);
+    if (item_issued[it] != slot_bursts[slot]) fail($sformatf("item %0d: burst count", it));
+    if (!item_cancel[it] && !items[it].zero) begin
+      for (int w = 0; w < items[it].beats; w++) begin
+        if (!item_words[it][w]) fail($sformatf("item %0d: word %0d never read", it, w));
+      end
+      if (items[it].scale && !item_scale[it]) fail($sformatf("item %0d: scale never read", it));
+    end
+    if ((items[it].kind == ITEM_PAGE || items[it].kind == ITEM_V) && !items[it].zero)
+      page_open[items[it].desc]--;
+    items_open[items[it].desc]--;
+  endtask
+
+  // A page item allocated whose read has not started while it still waits on appends
+  function automatic bit waiting_read(int it);
+    int done;
+    if (items[it].kind != ITEM_PAGE && items[it].kind != ITEM_V) return 1'b0;
+    if (items[it].zero || item_cancel[it] || item_slot[it] < 0 || item_issued[it] != 0) return 1'b0;
+    done = app_done.exists(items[it].phys) ? app_done[items[it].phys] : 0;
+    return done < items[it].required;
+  endfunction
+
   // Pick the next ready flight at random and return one beat of it
   task automatic run_rdma(output bit beat_walk, output rd_req_t beat_req, output int beat_index,
                           output bit beat_last);
@@ -1092,15 +1286,7 @@ module tb_bmb_sched;
         it   = flights[pick].item;
         slot_done[slot]++;
         item_returned[it]++;
-        if (slot_done[slot] == slot_bursts[slot]) begin
-          if (item_issued[it] != slot_bursts[slot]) fail($sformatf("item %0d: burst count", it));
-          for (int w = 0; w < items[it].beats; w++) begin
-            if (!item_words[it][w]) fail($sformatf("item %0d: word %0d never read", it, w));
-          end
-          if (items[it].scale && !item_scale[it]) fail($sformatf("item %0d: scale never read", it));
-          if (items[it].kind == ITEM_PAGE || items[it].kind == ITEM_V) page_open[items[it].desc]--;
-          items_open[items[it].desc]--;
-        end
+        if (slot_done[slot] == slot_bursts[slot]) item_complete(it, slot);
       end
       flights.delete(pick);
     end
@@ -1135,6 +1321,7 @@ module tb_bmb_sched;
       item_words.push_back('0);
       item_scale.push_back(1'b0);
       item_returned.push_back(0);
+      item_cancel.push_back(1'b0);
     end
     for (int i = 0; i < descs.size(); i++) page_open[i] = descs[i].page_items;
     for (int i = 0; i < items.size(); i++) items_open[items[i].desc]++;
@@ -1158,6 +1345,11 @@ module tb_bmb_sched;
     i_kvapp_cmd_ready = 1'b0;
     i_wr_resp_valid = 1'b0;
     i_wr_resp = '0;
+    i_abort = '0;
+    i_older = '0;
+    i_withdraw_valid = 1'b0;
+    i_withdraw_tag = '0;
+    i_withdraw_count = '0;
     walk_rd_ready = 1'b0;
     walk_beat_valid = 1'b0;
     walk_beat_line = '0;
@@ -1169,6 +1361,7 @@ module tb_bmb_sched;
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       rd_outstanding[q] = 0;
       wr_pending[q] = 0;
+      abort_r[q] = 1'b0;
     end
     for (int s = 0; s < SLOTS; s++) begin
       slot_busy[s]  = 1'b0;
@@ -1195,7 +1388,33 @@ module tb_bmb_sched;
         if (status_seen[di]) fail($sformatf("second status for descriptor %0d", di));
         status_seen[di] = 1'b1;
         status_got[di]  = o_status;
-        if (o_status == ST_PAGE_RANGE) cov_page_range++;
+        if (o_status == ST_PAGE_RANGE) begin
+          cov_page_range++;
+          abort_r[o_status_qid] = 1'b1;
+        end
+      end
+
+      // Cancels: the count must be the bursts taken, and the rest of the slot is dropped
+      if (o_cancel_valid) begin
+        int s, it;
+        s = int'(o_cancel_slot);
+        if (!slot_busy[s]) begin
+          fail($sformatf("cancel of free slot %0d", s));
+        end else begin
+          it = slot_item[s];
+          if (int'(o_cancel_bursts) != item_issued[it] || item_issued[it] >= slot_bursts[s]) begin
+            fail($sformatf("cancel of item %0d with %0d bursts, %0d issued of %0d", it,
+                           o_cancel_bursts, item_issued[it], slot_bursts[s]));
+          end
+          if (!descs[items[it].desc].xlat_aborted && !abort_r[descs[items[it].desc].qid]) begin
+            fail($sformatf("cancel of item %0d of a descriptor that is not aborted", it));
+          end
+          if (o_cancel_bursts != 0) cov_cancel_partial++;
+          else if (waiting_read(it)) cov_cancel_parked++;
+          item_cancel[it] = 1'b1;
+          slot_bursts[s] = int'(o_cancel_bursts);
+          if (slot_done[s] == slot_bursts[s]) item_complete(it, s);
+        end
       end
       if (o_alloc_valid && i_alloc_ready) begin
         int s, it;
@@ -1229,12 +1448,43 @@ module tb_bmb_sched;
           slot_item[s]   = it;
           slot_bursts[s] = int'(o_alloc_bursts);
           slot_done[s]   = 0;
+          if ((o_alloc_bursts == 0) != items[it].zero) begin
+            fail($sformatf("item %0d kind %0d: %0d bursts, expected empty %0d", it,
+                           items[it].kind, o_alloc_bursts, items[it].zero));
+          end
+          if (items[it].zero) begin
+            if (items[it].kind == ITEM_PAGE) cov_closing++;
+            item_complete(it, s);
+          end
+
+          // Raise the directed aborts. At K1 the slot grants stop until the abort is seen,
+          // so the next K step is the one that closes the tile.
+          if (descs[items[it].desc].abort_mode == ABORT_AT_K1 && items[it].kind == ITEM_PAGE &&
+              items[it].tile == 0 && items[it].page == 1) begin
+            abort_item = it;
+            grant_hold = 1000;
+          end
+          if (descs[items[it].desc].abort_mode == ABORT_AT_LAST_K && items[it].kind == ITEM_PAGE &&
+              items[it].required != 0) begin
+            abort_r[descs[items[it].desc].qid] = 1'b1;
+          end
+          if (items[it].kind == ITEM_CHUNK) begin
+            for (int j = 0; j < it; j++) begin
+              if (waiting_read(j) && items[j].phys == items[it].phys) cov_append_while_parked++;
+            end
+          end
         end
         last_progress = cycle;
       end
       if (o_rd_req_valid && i_rd_req_ready) begin
         rd_flight_t f;
         check_sched_request(o_rd_req);
+        if (slot_item[o_rd_req.dest_index[SLOT_W-1:0]] == abort_item &&
+            item_issued[abort_item] == 2) begin
+          abort_r[o_rd_req.qid] = 1'b1;
+          grant_hold = 3;
+          abort_item = -1;
+        end
         f = '{
             1'b0,
             o_rd_req,
@@ -1266,11 +1516,11 @@ module tb_bmb_sched;
       if (o_smax_cmd_valid && i_smax_cmd_ready) check_smax(o_smax_cmd);
       if (o_norm_cmd_valid && i_norm_cmd_ready) check_norm(o_norm_cmd);
       if (o_kvapp_cmd_valid && i_kvapp_cmd_ready) check_kvapp(o_kvapp_cmd);
+      req_pending = o_rd_req_valid && !i_rd_req_ready;
 
-      // A page whose translation is here but whose appends are not acknowledged
-      if (u_sched.u_seq.state_r == u_sched.u_seq.S_FETCH && u_sched.u_seq.xlat_valid_r && u_sched.pend_hit) begin
-        cov_hazard_wait++;
-      end
+      // Page segments parked on appends, and cycles a page waits in the park queue
+      if (u_sched.seg_push_valid && u_sched.seg_push_park) cov_parked++;
+      if (u_sched.u_burst.park_count_r != 0 && !u_sched.u_burst.park_go) cov_hazard_wait++;
 
       // Consumers and writes
       run_uses(qload_use, "qload");
@@ -1279,8 +1529,25 @@ module tb_bmb_sched;
       run_kvapp();
       run_writes();
 
-      // B responses, in order
+      // B responses, in order, and withdraws, which wait a while for a B to the same entry
       i_wr_resp_valid <= 1'b0;
+      i_withdraw_valid <= 1'b0;
+      if (withdraws.size() != 0) begin
+        bit same_b, b_later;
+        same_b  = bresps.size() != 0 && bresps[0].due <= cycle && bresps[0].tag == withdraws[0].tag;
+        b_later = 1'b0;
+        foreach (bresps[i]) if (bresps[i].tag == withdraws[0].tag) b_later = 1'b1;
+        if (same_b || !b_later || withdraws[0].patience == 0) begin
+          i_withdraw_valid <= 1'b1;
+          i_withdraw_tag <= WR_TAG_W'(withdraws[0].tag);
+          i_withdraw_count <= 8'(withdraws[0].count);
+          cov_withdraw++;
+          if (same_b) cov_withdraw_with_b++;
+          void'(withdraws.pop_front());
+        end else begin
+          withdraws[0].patience--;
+        end
+      end
       if (bresps.size() != 0 && bresps[0].due <= cycle) begin
         bresp_t b;
         string key;
@@ -1368,6 +1635,7 @@ module tb_bmb_sched;
         i_retire_valid <= 1'b1;
         i_retire_qid <= qid_t'(descs[head_idx].qid);
         i_queue_valid[descs[head_idx].qid] <= 1'b0;
+        abort_r[descs[head_idx].qid] = 1'b0;
         head_idx++;
         last_progress = cycle;
       end else if (fetch_idx < descs.size() && fetch_idx - head_idx < QUEUE_DEPTH && chance(
@@ -1378,6 +1646,19 @@ module tb_bmb_sched;
         fetch_idx++;
       end
       i_queue_head <= qid_t'(descs[(head_idx<descs.size())?head_idx : 0].qid);
+
+      // cmdq's flags: aborts, and the older queued entries of each entry's sequence
+      begin
+        logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older;
+        older = '0;
+        for (int a = head_idx; a < fetch_idx; a++) begin
+          for (int b = a + 1; b < fetch_idx; b++) begin
+            if (descs[a].seq == descs[b].seq) older[descs[b].qid][descs[a].qid] = 1'b1;
+          end
+        end
+        i_older <= older;
+        for (int q = 0; q < QUEUE_DEPTH; q++) i_abort[q] <= abort_r[q];
+      end
 
       // Descriptor offer
       if (offer_idx < fetch_idx) begin
@@ -1396,7 +1677,8 @@ module tb_bmb_sched;
         int free_slots[$];
         free_slots.delete();
         for (int s = 0; s < SLOTS; s++) if (!slot_busy[s]) free_slots.push_back(s);
-        ok = free_slots.size() != 0 && chance(ready_percent);
+        ok = free_slots.size() != 0 && chance(ready_percent) && grant_hold == 0;
+        if (grant_hold > 0 && abort_item < 0) grant_hold--;
         i_alloc_ready <= ok;
         if (ok) i_alloc_slot <= slot_t'(free_slots[rand_range(0, free_slots.size()-1)]);
       end
@@ -1411,9 +1693,10 @@ module tb_bmb_sched;
       i_kvapp_cmd_ready <= !kvapp_active && writes.size() < 32 && chance(ready_percent);
 
       if (cycle - last_progress > STALL_CYCLES) begin
-        $display("stall: seq state %0d rec %0d kind %0d xlat %0d alloc_v %0d seg_v %0d flights %0d",
+        $display("stall: seq state %0d rec %0d kind %0d xlat %0d alloc_v %0d park %0d flights %0d",
                  u_sched.u_seq.state_r, u_sched.rec_valid, u_sched.rec.kind,
-                 u_sched.u_seq.xlat_valid_r, o_alloc_valid, u_sched.seg_valid, flights.size());
+                 u_sched.u_seq.xlat_valid_r, o_alloc_valid, u_sched.u_burst.park_count_r,
+                 flights.size());
         $display(
             "stall: plan state %0d job_v %0d job_r %0d bwalk lq %b out %0d req %0d started %0d",
             u_sched.u_plan.state_r, job_valid, job_ready, u_bwalk.lq_valid_r, u_bwalk.out_count_r,
@@ -1453,12 +1736,21 @@ module tb_bmb_sched;
              cov_walk_split, cov_two_page_chunk, cov_two_q_slots);
     $display("tb_bmb_sched: coverage: tiles without pages %0d, page range reports %0d",
              cov_no_pages, cov_page_range);
+    $display("tb_bmb_sched: coverage: parked %0d, passed another sequence %0d, same %0d",
+             cov_parked, cov_pass_other, cov_pass_same);
+    $display("tb_bmb_sched: coverage: appends while a read is parked %0d, closing steps %0d",
+             cov_append_while_parked, cov_closing);
+    $display("tb_bmb_sched: coverage: cancels partial %0d, parked %0d, withdraws %0d, with B %0d",
+             cov_cancel_partial, cov_cancel_parked, cov_withdraw, cov_withdraw_with_b);
     if (perf) begin
       $display("tb_bmb_sched: read port busy %0d of %0d cycles (%0.1f%%)", beats_returned,
                last_beat_cycle - first_burst_cycle + 1,
                100.0 * real'(beats_returned) / real'(last_beat_cycle - first_burst_cycle + 1));
     end else if (cov_read_after_append == 0 || cov_hazard_wait == 0 || cov_walk_split == 0 ||
-        cov_two_page_chunk == 0 || cov_two_q_slots == 0 || cov_no_pages == 0 || cov_page_range == 0) begin
+        cov_two_page_chunk == 0 || cov_two_q_slots == 0 || cov_no_pages == 0 || cov_page_range == 0 ||
+        cov_parked == 0 || cov_pass_other == 0 || cov_append_while_parked == 0 ||
+        cov_cancel_partial == 0 || cov_cancel_parked == 0 || cov_closing == 0 ||
+        cov_withdraw_with_b == 0) begin
       fail("a directed case was not reached");
     end
     $display("tb_bmb_sched: %0d cycles, %0d read bursts, %0d errors", cycle, sched_requests,
