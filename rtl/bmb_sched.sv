@@ -70,9 +70,10 @@ module bmb_sched
     input wr_resp_t                i_wr_resp,
     input logic                    i_withdraw_valid,
     input logic [    WR_TAG_W-1:0] i_withdraw_tag,
-    input logic [PEND_COUNT_W-1:0] i_withdraw_count,
+    input logic [  WITHDRAW_W-1:0] i_withdraw_count,
 
-    output logic [QUEUE_DEPTH-1:0] o_war_clear
+    output logic [QUEUE_DEPTH-1:0] o_war_clear,
+    output logic [QUEUE_DEPTH-1:0] o_rd_pending
 );
 
   localparam int REC_DEPTH = 2;
@@ -103,7 +104,6 @@ module bmb_sched
   logic [PEND_INDEX_W-1:0] pend_hit_index;
   logic pend_free_any;
   logic [PEND_INDEX_W-1:0] pend_free_index;
-  logic [PEND_ENTRIES-1:0] pend_near_full;
   logic pend_add_valid;
   logic [PEND_INDEX_W-1:0] pend_add_index;
   logic [PEND_PAGE_W-1:0] pend_add_page;
@@ -188,7 +188,6 @@ module bmb_sched
       .i_pend_hit_index (pend_hit_index),
       .i_pend_free_any  (pend_free_any),
       .i_pend_free_index(pend_free_index),
-      .i_pend_near_full (pend_near_full),
       .o_pend_add_valid (pend_add_valid),
       .o_pend_add_index (pend_add_index),
       .o_pend_add_page  (pend_add_page),
@@ -237,7 +236,6 @@ module bmb_sched
       .o_hit_index     (pend_hit_index),
       .o_free_any      (pend_free_any),
       .o_free_index    (pend_free_index),
-      .o_near_full     (pend_near_full),
       .i_add_valid     (pend_add_valid),
       .i_add_index     (pend_add_index),
       .i_add_page      (pend_add_page),
@@ -343,6 +341,8 @@ module bmb_sched
   );
 
   // Reads in flight run from the segment push to the last beat in rdma
+  assign o_rd_pending = seg_busy;
+
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       o_war_clear[q] = !(|(i_older[q] & (seg_busy | i_rd_busy)));

@@ -21,7 +21,6 @@ module bmb_sched_pend
     output logic [PEND_INDEX_W-1:0] o_hit_index,
     output logic                    o_free_any,
     output logic [PEND_INDEX_W-1:0] o_free_index,
-    output logic [PEND_ENTRIES-1:0] o_near_full,
 
     // Add from an append chunk
     input logic                    i_add_valid,
@@ -38,7 +37,7 @@ module bmb_sched_pend
     // Counts kvapp gives back without writing
     input logic                    i_withdraw_valid,
     input logic [    WR_TAG_W-1:0] i_withdraw_tag,
-    input logic [PEND_COUNT_W-1:0] i_withdraw_count,
+    input logic [  WITHDRAW_W-1:0] i_withdraw_count,
 
     // Checks only
     input logic i_lookup_used,
@@ -67,8 +66,6 @@ module bmb_sched_pend
       own[i] = qid_r[i] == i_own_qid;
       hit[i] = match_r[i] && o_live[i] && own[i];
       o_block[i] = match_r[i] && o_live[i];
-      // Adds stop here so that 8 more tokens never overflow the count
-      o_near_full[i] = &count_r[i][PEND_COUNT_W-1:PEND_COUNT_W-3];
     end
   end
 
@@ -109,7 +106,8 @@ module bmb_sched_pend
         logic [PEND_COUNT_W-1:0] left;
         left = count_r[i] -
             ((release_valid && release_index == PEND_INDEX_W'(i)) ? PEND_COUNT_W'(1) : '0) -
-            ((i_withdraw_valid && withdraw_index == PEND_INDEX_W'(i)) ? i_withdraw_count : '0);
+            ((i_withdraw_valid && withdraw_index == PEND_INDEX_W'(i)) ?
+            PEND_COUNT_W'(i_withdraw_count) : '0);
         if (i_add_valid && i_add_index == PEND_INDEX_W'(i)) begin
           count_r[i] <= left + PEND_COUNT_W'(i_add_count);
         end else begin
@@ -134,7 +132,7 @@ module bmb_sched_pend
     return 4'(entry - head) <= 4'(than - head);
   endfunction
 
-  logic [PEND_COUNT_W:0] taken[PEND_ENTRIES];
+  logic [WITHDRAW_W:0] taken[PEND_ENTRIES];
   always_comb begin
     for (int i = 0; i < PEND_ENTRIES; i++) begin
       taken[i] = ((release_valid && release_index == PEND_INDEX_W'(i)) ? 9'd1 : 9'd0) +
@@ -180,9 +178,10 @@ module bmb_sched_pend
       page_r[i_add_index] == i_add_page && qid_r[i_add_index] == i_own_qid)
   else $error("bmb_sched_pend: add of another page or entry to live entry %0d", i_add_index);
 
+  // One descriptor appends at most 16 tokens of 4 bursts to a page
   a_add_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_add_valid |-> 9'(count_r[i_add_index]) + 9'(i_add_count) <= 9'(2 ** PEND_COUNT_W - 1))
+      i_add_valid |-> 9'(count_r[i_add_index]) + 9'(i_add_count) <= 9'(PEND_COUNT_MAX))
   else $error("bmb_sched_pend: add overflows entry %0d", i_add_index);
 
   a_add_nonzero :

@@ -13,8 +13,10 @@ package bmb_sched_pkg;
   // D = 128, so two pages that differ only above them share a key and at worst wait longer.
   localparam int PEND_ENTRIES = 16;
   localparam int PEND_INDEX_W = 4;
-  localparam int PEND_COUNT_W = 8;
+  localparam int PEND_COUNT_MAX = 64;
+  localparam int PEND_COUNT_W = 7;
   localparam int PEND_ADD_W = 6;
+  localparam int WITHDRAW_W = 8;
   localparam int PEND_PAGE_W = AXI_ADDR_W - 12;
 
   // Park queue for page segments that wait on appends

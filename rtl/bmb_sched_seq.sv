@@ -4,7 +4,8 @@
 // cycle. A page segment whose page still has appends owed to it goes to the park queue
 // instead of waiting, so only the read falls behind. Page items run K(0), K(1), V(0),
 // K(2), ... in the array's order. Once the descriptor is aborted, items not yet started
-// are skipped and their translations dropped, and a started tile closes at its next page.
+// are skipped, a started item finishes all its steps, and a started tile closes at its
+// next page. Translations of aborted entries are dropped whenever they show up.
 module bmb_sched_seq
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -40,7 +41,6 @@ module bmb_sched_seq
     input  logic [PEND_INDEX_W-1:0] i_pend_hit_index,
     input  logic                    i_pend_free_any,
     input  logic [PEND_INDEX_W-1:0] i_pend_free_index,
-    input  logic [PEND_ENTRIES-1:0] i_pend_near_full,
     output logic                    o_pend_add_valid,
     output logic [PEND_INDEX_W-1:0] o_pend_add_index,
     output logic [ PEND_PAGE_W-1:0] o_pend_add_page,
@@ -92,8 +92,7 @@ module bmb_sched_seq
     S_CHUNK_ISSUE,
     S_Q_SECOND,
     S_FETCH,
-    S_LATE,
-    S_DROP
+    S_LATE
   } state_e;
 
   typedef struct packed {
@@ -116,15 +115,16 @@ module bmb_sched_seq
   // Abort state
   logic [QUEUE_DEPTH-1:0] local_abort_r;
   logic desc_abort_r;
-  logic chunk_skip_r;
-  logic closed_r;
 
   // Staged translation
   logic xlat_valid_r;
+  qid_t xlat_qid_r;
   page_t xlat_page_r;
   logic xlat_range_r;
   logic xlat_skip_r;
   logic xlat_bad;
+  logic xlat_load;
+  logic xlat_drop;
   logic xlat_take;
 
   // Append chunk
@@ -136,6 +136,7 @@ module bmb_sched_seq
   logic enter_hold;
   logic [3:0] chunk_tokens;
   logic chunk_skip;
+  logic chunk_fold;
 
   // Tile and pages
   slot_t q_slot0_r;
@@ -189,19 +190,24 @@ module bmb_sched_seq
   assign rec_chunk = rec_chunk_t'(i_rec.payload[REC_CHUNK_W-1:0]);
   assign rec_tile = rec_tile_t'(i_rec.payload[REC_TILE_W-1:0]);
 
-  // Translation stage. A bad page number is kept but never reaches an address or the table.
-  assign o_xlat_ready = !xlat_valid_r || xlat_take;
+  // Translation stage. Translations of aborted entries are dropped on the way in and
+  // while staged. A bad page number is kept but never reaches an address or the table.
+  assign xlat_drop = xlat_valid_r && o_aborted[xlat_qid_r];
+  assign o_xlat_ready = !xlat_valid_r || xlat_take || xlat_drop;
+  assign xlat_load = i_xlat_valid && !o_aborted[i_xlat.qid];
   assign xlat_bad = xlat_range_r || xlat_skip_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       xlat_valid_r <= 1'b0;
+      xlat_qid_r   <= '0;
       xlat_page_r  <= '0;
       xlat_range_r <= 1'b0;
       xlat_skip_r  <= 1'b0;
     end else if (o_xlat_ready) begin
-      xlat_valid_r <= i_xlat_valid;
-      if (i_xlat_valid) begin
+      xlat_valid_r <= xlat_load;
+      if (xlat_load) begin
+        xlat_qid_r   <= i_xlat.qid;
         xlat_page_r  <= i_xlat.page;
         xlat_range_r <= i_xlat.out_of_range;
         xlat_skip_r  <= i_xlat.skip;
@@ -210,7 +216,7 @@ module bmb_sched_seq
   end
 
   assign o_lookup_page = xlat_page_r[PEND_PAGE_W-1:0];
-  assign o_lookup_load = o_xlat_ready && i_xlat_valid;
+  assign o_lookup_load = o_xlat_ready && xlat_load;
   assign o_own_qid = desc_r.qid;
 
   // Aborted entries
@@ -219,9 +225,9 @@ module bmb_sched_seq
   // Item fields
   assign chunk_tokens = 4'(rec_chunk.tokens_m1) + 4'd1;
   assign enter_tag = i_pend_hit ? i_pend_hit_index : i_pend_free_index;
-  assign enter_hold = !i_pend_fresh || !(i_pend_hit || i_pend_free_any) ||
-      i_pend_near_full[enter_tag];
+  assign enter_hold = !i_pend_fresh || !(i_pend_hit || i_pend_free_any);
   assign chunk_skip = desc_abort_r || (rec_chunk.new_page && xlat_bad);
+  assign chunk_fold = desc_abort_r || xlat_bad;
   // A D128 tile of more than 8 rows takes two Q slots and the whole accumulator
   assign tile_full = desc_r.d128 && rec_tile.rows_m1[3];
   assign fetch_first = lpage_r == rec_tile.first_page;
@@ -350,15 +356,14 @@ module bmb_sched_seq
               last_step = 1'b1;
             end
 
-            // Append chunk, first page. A chunk not started when the abort is seen is
-            // skipped, with its translations dropped.
+            // Append chunk, first page. A chunk not started when the abort is seen, or
+            // whose first page is bad, is skipped whole.
             REC_CHUNK: begin
-              need_xlat = rec_chunk.new_page;
-              consume_xlat = rec_chunk.new_page;
-              use_xlat = rec_chunk.new_page && !desc_abort_r;
+              need_xlat = rec_chunk.new_page && !desc_abort_r;
+              consume_xlat = need_xlat;
+              use_xlat = need_xlat;
               if (chunk_skip) begin
-                last_step = !rec_chunk.two_pages;
-                state_nxt = rec_chunk.two_pages ? S_CHUNK_PAGE1 : S_FIRST;
+                last_step = 1'b1;
               end else begin
                 want_add = 1'b1;
                 if (rec_chunk.new_page) begin
@@ -366,7 +371,6 @@ module bmb_sched_seq
                 end else begin
                   o_pend_add_index = tag1_r;
                   o_pend_add_page = phys1_r[PEND_PAGE_W-1:0];
-                  hold = i_pend_near_full[tag1_r];
                 end
                 state_nxt = rec_chunk.two_pages ? S_CHUNK_PAGE1 : S_CHUNK_ISSUE;
               end
@@ -375,8 +379,7 @@ module bmb_sched_seq
             // Q rows, first slot, or the skip of a tile not started
             REC_TILE: begin
               if (desc_abort_r) begin
-                last_step = rec_tile.no_pages;
-                state_nxt = rec_tile.no_pages ? S_FIRST : S_DROP;
+                last_step = 1'b1;
               end else begin
                 need_alloc = 1'b1;
                 need_seg = 1'b1;
@@ -419,23 +422,18 @@ module bmb_sched_seq
       // Append chunk, second page. Once the chunk has started, an abort folds the second
       // page's count into the first page's entry, so kvapp withdraws it all from tag0.
       S_CHUNK_PAGE1: begin
-        need_xlat = 1'b1;
-        consume_xlat = 1'b1;
-        use_xlat = !chunk_skip_r && !desc_abort_r;
+        need_xlat = !desc_abort_r;
+        consume_xlat = need_xlat;
+        use_xlat = need_xlat;
+        want_add = 1'b1;
         o_pend_add_count = {chunk_tokens - rec_chunk.page0_tokens, 2'd0};
-        if (chunk_skip_r) begin
-          last_step = 1'b1;
-          state_nxt = S_FIRST;
+        if (chunk_fold) begin
+          o_pend_add_index = tag0_r;
+          o_pend_add_page = phys0_r[PEND_PAGE_W-1:0];
         end else begin
-          want_add = 1'b1;
-          if (desc_abort_r || xlat_bad) begin
-            o_pend_add_index = tag0_r;
-            o_pend_add_page = phys0_r[PEND_PAGE_W-1:0];
-          end else begin
-            hold = enter_hold;
-          end
-          state_nxt = S_CHUNK_ISSUE;
+          hold = enter_hold;
         end
+        state_nxt = S_CHUNK_ISSUE;
       end
 
       S_CHUNK_ISSUE: begin
@@ -464,11 +462,11 @@ module bmb_sched_seq
       end
 
       // K half, or the whole page at D64, with its scale line. After an abort this step
-      // closes the tile with an empty slot and leaves its translation to S_DROP.
+      // closes the tile with an empty slot.
       S_FETCH: begin
         need_xlat = !desc_abort_r;
-        use_xlat = !desc_abort_r;
-        consume_xlat = !closing;
+        use_xlat = need_xlat;
+        consume_xlat = need_xlat;
         need_alloc = 1'b1;
         need_seg = !closing;
         page_seg = 1'b1;
@@ -506,17 +504,9 @@ module bmb_sched_seq
         o_mac.tile_first = late.first;
         o_mac.tile_last = late.last;
         o_mac.release_slot = 1'b1;
-        last_step = late_final_r && !closed_r;
-        if (late_final_r) state_nxt = closed_r ? S_DROP : S_FIRST;
+        last_step = late_final_r;
+        if (late_final_r) state_nxt = S_FIRST;
         else if (!fetched_last_r) state_nxt = S_FETCH;
-      end
-
-      // Translations of pages an aborted tile will not read
-      S_DROP: begin
-        need_xlat = 1'b1;
-        consume_xlat = 1'b1;
-        last_step = fetch_last;
-        if (fetch_last) state_nxt = S_FIRST;
       end
 
       default: state_nxt = S_FIRST;
@@ -598,19 +588,9 @@ module bmb_sched_seq
       page_bit_r <= 1'b0;
       fetched_last_r <= 1'b0;
       late_final_r <= 1'b0;
-      closed_r <= 1'b0;
-      chunk_skip_r <= 1'b0;
       lpage_r <= '0;
     end else if (fire) begin
       state_r <= state_nxt;
-
-      if (state_r == S_FIRST && i_rec.kind == REC_CHUNK) begin
-        chunk_skip_r <= chunk_skip;
-      end
-
-      if (state_r == S_FIRST && i_rec.kind == REC_TILE && desc_abort_r) begin
-        lpage_r <= rec_tile.first_page;
-      end
 
       if (want_qload) begin
         tile_bit_r <= !tile_bit_r;
@@ -620,18 +600,13 @@ module bmb_sched_seq
 
       if (state_r == S_FETCH) begin
         page_bit_r <= !page_bit_r;
-        if (!closing) lpage_r <= lpage_r + LPAGE_W'(1);
+        lpage_r <= lpage_r + LPAGE_W'(1);
         fetched_last_r <= fetch_end;
         late_final_r <= fetch_first && fetch_end;
-        closed_r <= closing;
       end
 
       if (state_r == S_LATE) begin
         late_final_r <= fetched_last_r;
-      end
-
-      if (state_r == S_DROP) begin
-        lpage_r <= lpage_r + LPAGE_W'(1);
       end
     end
   end
@@ -651,7 +626,7 @@ module bmb_sched_seq
       end
 
       if (state_r == S_CHUNK_PAGE1) begin
-        phys1_r <= (desc_abort_r || xlat_bad) ? phys0_r : xlat_page_r;
+        phys1_r <= chunk_fold ? phys0_r : xlat_page_r;
         tag1_r  <= o_pend_add_index;
       end
 
@@ -712,7 +687,7 @@ module bmb_sched_seq
 
   a_xlat_in_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {S_FETCH, S_DROP} |-> lpage_r <= rec_tile.last_page)
+      state_r == S_FETCH |-> lpage_r <= rec_tile.last_page)
   else $error("bmb_sched_seq: page %0d past the tile", lpage_r);
 
   a_record_kind :
@@ -722,7 +697,7 @@ module bmb_sched_seq
 
   a_tile_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {S_Q_SECOND, S_FETCH, S_LATE, S_DROP} |->
+      state_r inside {S_Q_SECOND, S_FETCH, S_LATE} |->
       i_rec_valid && i_rec.kind == REC_TILE)
   else $error("bmb_sched_seq: tile step without its record");
 
@@ -731,6 +706,10 @@ module bmb_sched_seq
       state_r == S_FIRST && i_rec_valid && i_rec.kind != REC_DESC && desc_r.malformed |->
       i_rec.kind == REC_END)
   else $error("bmb_sched_seq: work issued for a malformed descriptor");
+
+  a_aborted_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_abort_r |-> !need_xlat)
+  else $error("bmb_sched_seq: aborted descriptor waits for a translation");
 
   a_slot_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

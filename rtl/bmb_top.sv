@@ -260,7 +260,14 @@ module bmb_top
   assign withdraw_valid = 1'b0;  // TEMP until kvapp drives o_withdraw_valid
   assign withdraw_tag = '0;  // TEMP
   assign withdraw_count = '0;  // TEMP
-  assign sched_xlat = '{page: xlat.page, out_of_range: xlat.out_of_range, skip: xlat.skip && 1'b0};  // TEMP until bwalk drives skip
+  // TEMP begin: bwalk does not drive qid and skip yet, and cmdq does not take o_rd_pending
+  /* verilator lint_off UNUSEDSIGNAL */
+  walk_xlat_t temp_xlat;
+  logic [QUEUE_DEPTH-1:0] temp_rd_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign temp_xlat = xlat;
+  assign sched_xlat = '{qid: '0, page: xlat.page, out_of_range: xlat.out_of_range, skip: 1'b0};
+  // TEMP end
 
   // TEMP begin: older same-sequence entries, noted at the descriptor hand-over, until cmdq drives o_older
   logic [15:0] temp_seq_r[QUEUE_DEPTH];
@@ -430,7 +437,8 @@ module bmb_top
       .i_withdraw_valid   (withdraw_valid),
       .i_withdraw_tag     (withdraw_tag),
       .i_withdraw_count   (withdraw_count),
-      .o_war_clear        (war_clear)
+      .o_war_clear        (war_clear),
+      .o_rd_pending       (temp_rd_pending)
   );
 
   bmb_bwalk u_bwalk (

@@ -194,6 +194,7 @@ module tb_bmb_sched;
   logic [SLOT_BURSTS_W-1:0] o_cancel_bursts;
   walk_xlat_t dut_xlat;
   longint skip_phys = -1;
+  qid_t xlat_qid_now;
   logic walk_rd_valid;
   logic walk_rd_ready;
   rd_req_t walk_rd_req;
@@ -261,8 +262,9 @@ module tb_bmb_sched;
       .o_war_clear      (o_war_clear)
   );
 
-  // The walker marks no translation skip, so the test marks one chosen page
-  assign dut_xlat = '{page: xlat.page, out_of_range: xlat.out_of_range,
+  // The walker here marks no translation skip and carries no queue entry, so the test
+  // marks one chosen page and names the entry from the order of the walk jobs
+  assign dut_xlat = '{qid: xlat_qid_now, page: xlat.page, out_of_range: xlat.out_of_range,
                       skip: longint'(xlat.page) == skip_phys};
 
   bmb_bwalk u_bwalk (
@@ -309,6 +311,10 @@ module tb_bmb_sched;
   exp_smax_t exp_smax[$];
   norm_cmd_t exp_norm[$];
   exp_kvapp_t exp_kvapp[$];
+
+  // Queue entry of every translation in walker order, and the count through each descriptor
+  int xlat_qids[$];
+  int xlat_end[MAX_DESCS];
 
   // Block table and append bookkeeping
   longint bt_word[longint];
@@ -420,6 +426,29 @@ module tb_bmb_sched;
     if (is_malformed(d)) begin
       descs[di].status = ST_MALFORMED;
     end else begin
+      // Walk jobs: the append range, then every tile with pages
+      if (d.app_count != 0) begin
+        for (int lp = (int'(d.ctx_len) - int'(d.app_count)) / 16; lp <= (int'(d.ctx_len) - 1) / 16;
+             lp++) begin
+          xlat_qids.push_back(qid);
+        end
+      end
+      tq = 16 / g;
+      tiles = (int'(d.q_count) + tq - 1) / tq;
+      for (int k = 0; k < tiles; k++) begin
+        longint lo, hi, pf, pl;
+        int nt;
+        nt = (int'(d.q_count) - k * tq < tq) ? int'(d.q_count) - k * tq : tq;
+        pf = longint'(d.q_pos) + longint'(k * tq);
+        pl = pf + longint'(nt) - 1;
+        lo = 0;
+        if (d.window != 0) lo = pf - longint'(d.window) + 1;
+        if (lo < 0) lo = 0;
+        hi = longint'(d.ctx_len) - 1;
+        if (d.flags[1] && pl < hi) hi = pl;
+        if (lo <= hi) for (longint lp = lo / 16; lp <= hi / 16; lp++) xlat_qids.push_back(qid);
+      end
+
       // Append chunks. A chunk whose first page is bad is skipped, and a bad second page
       // folds the chunk into an aborted one on its first page.
       chunk = (dim == 64) ? 8 : 4;
@@ -671,6 +700,8 @@ module tb_bmb_sched;
         end
       end
     end
+
+    xlat_end[di] = xlat_qids.size();
 
     // Descriptor end
     nc = '0;
@@ -1368,6 +1399,8 @@ module tb_bmb_sched;
       slot_users[s] = 0;
     end
 
+    xlat_qid_now = '0;
+    if (xlat_qids.size() != 0) xlat_qid_now = xlat_qids[0][QID_W-1:0];
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1510,7 +1543,17 @@ module tb_bmb_sched;
         if ($test$plusargs("trace"))
           $display("%0d job qid %0d pages %0d..%0d", cycle, job.qid, job.first_page, job.last_page);
       end
-      if (xlat_valid && xlat_ready) xlats_taken++;
+      if (xlat_valid && xlat_ready) begin
+        if ($test$plusargs("trace"))
+          $display("%0d xlat %0d qid %0d page %0d range %0d", cycle, xlats_taken, dut_xlat.qid,
+                   dut_xlat.page, dut_xlat.out_of_range);
+        xlats_taken++;
+      end
+      if (xlats_taken < longint'(xlat_qids.size())) begin
+        int next_qid;
+        next_qid = xlat_qids[xlats_taken];
+        xlat_qid_now <= next_qid[QID_W-1:0];
+      end
       if (o_qload_cmd_valid && i_qload_cmd_ready) check_qload(o_qload_cmd);
       if (o_mac_cmd_valid && i_mac_cmd_ready) check_mac(o_mac_cmd);
       if (o_smax_cmd_valid && i_smax_cmd_ready) check_smax(o_smax_cmd);
@@ -1617,6 +1660,7 @@ module tb_bmb_sched;
       if (head_idx < fetch_idx && head_idx < offer_idx && norm_done[head_idx] &&
           items_open[head_idx] == 0 &&
           kvapp_done[head_idx] && rd_outstanding[descs[head_idx].qid] == 0 &&
+          xlats_taken >= longint'(xlat_end[head_idx]) &&
           wr_pending[descs[head_idx].qid] == 0 && chance(
               50
           )) begin
