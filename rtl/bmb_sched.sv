@@ -246,7 +246,9 @@ module bmb_sched
       .i_withdraw_tag  (i_withdraw_tag),
       .i_withdraw_count(i_withdraw_count),
       .i_lookup_used   (lookup_used),
-      .i_queue_head    (i_queue_head)
+      .i_queue_head    (i_queue_head),
+      .i_retire_valid  (i_retire_valid),
+      .i_retire_qid    (i_retire_qid)
   );
 
   bmb_sched_burst u_burst (

@@ -149,6 +149,10 @@ module bmb_sched_burst
     end
   end
 
+  function automatic int next_index(input int k);
+    return (k < PARK_DEPTH - 1) ? k + 1 : k;
+  endfunction
+
   // Entries drop out of a mask once they are seen empty, before a later chunk can reuse them
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < PARK_DEPTH; k++) begin
@@ -160,8 +164,8 @@ module bmb_sched_burst
         park_r[k].scale_line <= i_seg.scale_line;
         park_r[k].mask <= i_seg_mask;
       end else if (park_pop && PARK_INDEX_W'(k) >= leave_index && k < PARK_DEPTH - 1) begin
-        park_r[k] <= park_r[k+1];
-        park_r[k].mask <= park_r[k+1].mask & i_live;
+        park_r[k] <= park_r[next_index(k)];
+        park_r[k].mask <= park_r[next_index(k)].mask & i_live;
       end else begin
         park_r[k].mask <= park_r[k].mask & i_live;
       end

@@ -41,7 +41,9 @@ module bmb_sched_pend
 
     // Checks only
     input logic i_lookup_used,
-    input qid_t i_queue_head
+    input qid_t i_queue_head,
+    input logic i_retire_valid,
+    input qid_t i_retire_qid
 );
 
   logic [PEND_PAGE_W-1:0] page_r[PEND_ENTRIES];
@@ -199,6 +201,14 @@ module bmb_sched_pend
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_lookup_used && o_block[i] |-> older_or_same(qid_r[i], i_own_qid, i_queue_head))
     else $error("bmb_sched_pend: entry %0d of a later descriptor blocks a read", i);
+  end
+
+  // kvapp gives back every count of an aborted chunk before the descriptor can retire
+  for (genvar i = 0; i < PEND_ENTRIES; i++) begin : g_retire
+    a_retire_drained :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_retire_valid && o_live[i] |-> qid_r[i] != i_retire_qid)
+    else $error("bmb_sched_pend: entry %0d still counts for retired entry %0d", i, i_retire_qid);
   end
 
   a_lookup_fresh :
