@@ -1,8 +1,9 @@
-// Page-slot pool: eight single-port banks, one per slot, and the shared scale bank.
-// A slot is allocated with its user and burst counts, filled by bmb_rdma, turns
-// READY when every expected burst is done, and goes back to FREE when its last
+// Page-slot pool: eight single-port banks, one per slot, and the shared descriptor and
+// scale macro. A slot is allocated with its user and burst counts, filled by bmb_rdma,
+// turns READY when every expected burst is done, and goes back to FREE when its last
 // user releases it. A bank is written only before READY and read only while READY,
-// so the fill port and the two read ports never meet on a bank.
+// so the fill port and the two read ports never meet on a bank. A cancelled slot
+// expects only the bursts that were issued and reads as zero.
 module bmb_kvbuf
   import bmb_pkg::*;
 (
@@ -24,6 +25,10 @@ module bmb_kvbuf
     input logic                        i_scale_wr_valid,
     input word_addr_t                  i_scale_wr_word,
     input logic       [AXI_DATA_W-1:0] i_scale_wr_data,
+    input logic                        i_desc_wr_valid,
+    input qid_t                        i_desc_wr_qid,
+    input logic                        i_desc_wr_word,
+    input logic       [AXI_DATA_W-1:0] i_desc_wr_data,
     input logic                        i_burst_done_valid,
     input slot_t                       i_burst_done_slot,
     // No consumer port carries a slot's read error, so the flag is not kept here
@@ -50,6 +55,12 @@ module bmb_kvbuf
     input  word_addr_t                  i_scale_rd_word,
     output logic                        o_scale_rd_grant,
     output logic       [AXI_DATA_W-1:0] o_scale_rd_data,
+
+    // Descriptor port
+    input  logic                        i_desc_rd_valid,
+    input  word_addr_t                  i_desc_rd_word,
+    output logic                        o_desc_rd_grant,
+    output logic       [AXI_DATA_W-1:0] o_desc_rd_data,
 
     // Releases
     input logic  i_mac_release_valid,
@@ -144,7 +155,7 @@ module bmb_kvbuf
       case (state_r[s])
         SLOT_FREE: begin
           if (alloc_hit[s]) begin
-            state_nxt[s] = SLOT_ALLOCATED;
+            state_nxt[s] = i_alloc_bursts == '0 ? SLOT_READY : SLOT_ALLOCATED;
             users_nxt[s] = i_alloc_users;
             expected_nxt[s] = i_alloc_bursts;
             done_nxt[s] = '0;
@@ -226,43 +237,84 @@ module bmb_kvbuf
   end
 
   // Read data select
+  // A cancelled slot holds a previous owner's words, or none at all after reset, so its
+  // reads return zero to keep undefined values out of the array and the quantizer.
   slot_t load_slot_r;
   slot_t quant_slot_r;
+  logic  load_zero_r;
+  logic  quant_zero_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_slot_r  <= '0;
       quant_slot_r <= '0;
+      load_zero_r  <= 1'b0;
+      quant_zero_r <= 1'b0;
     end else begin
       if (i_load_valid) begin
         load_slot_r <= i_load_slot;
+        load_zero_r <= cancelled_r[i_load_slot];
       end
       if (i_quant_rd_valid) begin
         quant_slot_r <= i_quant_rd_slot;
+        quant_zero_r <= cancelled_r[i_quant_rd_slot];
       end
     end
   end
 
-  assign o_load_data = bank_rdata[load_slot_r];
-  assign o_quant_rd_data = bank_rdata[quant_slot_r];
+  assign o_load_data = load_zero_r ? '0 : bank_rdata[load_slot_r];
+  assign o_quant_rd_data = quant_zero_r ? '0 : bank_rdata[quant_slot_r];
 
-  // Scale bank, where an rdma write wins and smax retries
-  word_addr_t scale_addr;
+  // Descriptor and scale macro
+  // Descriptor word w of queue entry e sits at 2e + w and the scale line of slot s at
+  // 32 + 2s and 33 + 2s. R-channel writes win, then smax, then cmdq, and a reader that
+  // loses repeats its read.
+  localparam int SHARED_DEPTH = 64;
+  localparam int SCALE_INDEX_W = WORD_ADDR_W - 1;
 
-  assign o_scale_rd_grant = i_scale_rd_valid && !i_scale_wr_valid;
-  assign scale_addr = i_scale_wr_valid ? i_scale_wr_word : i_scale_rd_word;
+  word_addr_t            shared_addr;
+  word_addr_t            scale_addr;
+  word_addr_t            desc_addr;
+  logic                  shared_write;
+  logic                  shared_read;
+  logic [AXI_DATA_W-1:0] shared_wdata;
+  logic [AXI_DATA_W-1:0] shared_rdata;
+  slot_t                 scale_slot;
+  logic                  scale_zero_r;
+
+  assign scale_addr = {1'b1, i_scale_wr_valid ? i_scale_wr_word[SCALE_INDEX_W-1:0] :
+      i_scale_rd_word[SCALE_INDEX_W-1:0]};
+  assign desc_addr = i_desc_wr_valid ? {1'b0, i_desc_wr_qid, i_desc_wr_word} : i_desc_rd_word;
+  assign shared_write = i_scale_wr_valid || i_desc_wr_valid;
+  assign o_scale_rd_grant = i_scale_rd_valid && !shared_write;
+  assign o_desc_rd_grant = i_desc_rd_valid && !shared_write && !i_scale_rd_valid;
+  assign shared_read = o_scale_rd_grant || o_desc_rd_grant;
+  assign shared_addr = i_scale_wr_valid || o_scale_rd_grant ? scale_addr : desc_addr;
+  assign shared_wdata = i_scale_wr_valid ? i_scale_wr_data : i_desc_wr_data;
+  assign scale_slot = i_scale_rd_word[SLOT_W:1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_zero_r <= 1'b0;
+    end else if (o_scale_rd_grant) begin
+      scale_zero_r <= cancelled_r[scale_slot];
+    end
+  end
 
   bmb_ram_sp #(
-      .DEPTH(SCALE_WORDS),
+      .DEPTH(SHARED_DEPTH),
       .WIDTH(AXI_DATA_W)
-  ) u_scale_bank (
+  ) u_shared (
       .i_clk  (i_clk),
-      .i_ce   (i_scale_wr_valid || i_scale_rd_valid),
-      .i_we   (i_scale_wr_valid),
-      .i_addr (scale_addr),
-      .i_wdata(i_scale_wr_data),
-      .o_rdata(o_scale_rd_data)
+      .i_ce   (shared_write || shared_read),
+      .i_we   (shared_write),
+      .i_addr (shared_addr),
+      .i_wdata(shared_wdata),
+      .o_rdata(shared_rdata)
   );
+
+  assign o_scale_rd_data = scale_zero_r ? '0 : shared_rdata;
+  assign o_desc_rd_data  = shared_rdata;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -274,6 +326,28 @@ module bmb_kvbuf
 
   assign scale_wr_owned = 32'(i_scale_wr_word) < SCALE_SLOT_WORDS;
   assign scale_wr_owner = i_scale_wr_word[SLOT_W:1];
+
+  a_one_shared_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_scale_wr_valid && i_desc_wr_valid))
+  else $error("bmb_kvbuf: scale and descriptor beats written in the same cycle");
+
+  a_scale_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_scale_wr_valid || 32'(i_scale_wr_word) < SCALE_SLOT_WORDS) &&
+      (!i_scale_rd_valid || 32'(i_scale_rd_word) < SCALE_SLOT_WORDS))
+  else $error("bmb_kvbuf: scale word beyond the scale lines");
+
+  a_desc_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_desc_rd_valid |-> !i_desc_rd_word[WORD_ADDR_W-1])
+  else $error("bmb_kvbuf: descriptor read of word %0d in the scale lines", i_desc_rd_word);
+
+  a_desc_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_desc_rd_valid && !o_desc_rd_grant |=> i_desc_rd_valid && $stable(
+      i_desc_rd_word
+  ))
+  else $error("bmb_kvbuf: descriptor read dropped or changed before its grant");
 
   a_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -353,6 +427,11 @@ module bmb_kvbuf
           i_cancel_bursts,
           done_nxt[s]
       );
+
+    a_cancel_before_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cancel_hit[s] |-> state_r[s] == SLOT_ALLOCATED || state_r[s] == SLOT_FILLING)
+    else $error("bmb_kvbuf: cancel of slot %0d in state %s", s, state_r[s].name());
 
     a_cancelled_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cancelled_r[s] |-> !slot_free[s])

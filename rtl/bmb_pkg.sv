@@ -33,7 +33,6 @@ package bmb_pkg;
   localparam int WORD_ADDR_W = 6;
   localparam int SLOT_USERS_W = 2;
   localparam int SLOT_BURSTS_W = 3;
-  localparam int SCALE_WORDS = 64;
 
   // Tiles and pages
   localparam int MAX_ROWS = 16;

@@ -69,6 +69,9 @@ module bmb_rdma
     output logic       [WALK_LINE_W-1:0] o_walk_done_line,
     output logic                         o_walk_done_error,
 
+    // bmb_cmdq read errors and busy flags
+    output logic                   o_rd_error_valid,
+    output qid_t                   o_rd_error_qid,
     output logic [QUEUE_DEPTH-1:0] o_rd_busy
 );
 
@@ -307,6 +310,8 @@ module bmb_rdma
   logic                          fill_done_r;
   logic                          desc_done_r;
   logic                          walk_done_r;
+  logic                          rd_error_r;
+  qid_t                          rd_error_qid_r;
   logic       [DEST_INDEX_W-1:0] out_index_r;
   word_addr_t                    out_word_r;
   logic                          out_error_r;
@@ -321,6 +326,7 @@ module bmb_rdma
       fill_done_r <= 1'b0;
       desc_done_r <= 1'b0;
       walk_done_r <= 1'b0;
+      rd_error_r  <= 1'b0;
       out_index_r <= '0;
       out_word_r  <= '0;
       out_error_r <= 1'b0;
@@ -332,6 +338,9 @@ module bmb_rdma
       fill_done_r <= burst_done && (beat_entry.dest == DEST_SLOT || beat_entry.dest == DEST_SCALE);
       desc_done_r <= burst_done && beat_entry.dest == DEST_DESC;
       walk_done_r <= burst_done && beat_entry.dest == DEST_WALK;
+
+      // A failed descriptor fetch is a ring error and goes out with desc_done instead
+      rd_error_r  <= burst_done && burst_error && beat_entry.dest != DEST_DESC;
       if (beat_valid_r) begin
         out_index_r <= beat_entry.dest_index;
         out_word_r  <= beat_word;
@@ -343,6 +352,9 @@ module bmb_rdma
   always_ff @(posedge i_clk) begin
     if (beat_valid_r) begin
       out_data_r <= beat_data_r;
+    end
+    if (burst_done) begin
+      rd_error_qid_r <= beat_entry.qid;
     end
   end
 
@@ -372,6 +384,9 @@ module bmb_rdma
   assign o_walk_done_valid = walk_done_r;
   assign o_walk_done_line = out_index_r[WALK_LINE_W-1:0];
   assign o_walk_done_error = out_error_r;
+
+  assign o_rd_error_valid = rd_error_r;
+  assign o_rd_error_qid = rd_error_qid_r;
 
   // Per-queue busy counts
   logic [OUTSTANDING_W-1:0] busy_count_r[QUEUE_DEPTH];
@@ -516,6 +531,11 @@ module bmb_rdma
   a_rready_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rready_seen_r |-> o_rready)
   else $error("bmb_rdma: RREADY dropped out of reset");
+
+  a_error_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_error_valid |-> (o_burst_done_valid || o_walk_done_valid) && out_error_r)
+  else $error("bmb_rdma: read error event without a failed slot, scale or walker burst");
 
   for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_busy_check
     a_busy_no_underflow :

@@ -112,6 +112,8 @@ module tb_bmb_rdma_kvbuf;
   logic                           walk_done_valid;
   logic       [              1:0] walk_done_line;
   logic                           walk_done_error;
+  logic                           rd_error_valid;
+  qid_t                           rd_error_qid;
   logic       [  QUEUE_DEPTH-1:0] rd_busy;
 
   // kvbuf ports
@@ -133,6 +135,10 @@ module tb_bmb_rdma_kvbuf;
   word_addr_t                     scale_rd_word = '0;
   logic                           scale_rd_grant;
   logic       [   AXI_DATA_W-1:0] scale_rd_data;
+  logic                           desc_rd_valid = 1'b0;
+  word_addr_t                     desc_rd_word = '0;
+  logic                           desc_rd_grant;
+  logic       [   AXI_DATA_W-1:0] desc_rd_data;
   logic                           mac_release_valid = 1'b0;
   slot_t                          mac_release_slot = '0;
   logic                           smax_release_valid = 1'b0;
@@ -192,6 +198,8 @@ module tb_bmb_rdma_kvbuf;
       .o_walk_done_valid (walk_done_valid),
       .o_walk_done_line  (walk_done_line),
       .o_walk_done_error (walk_done_error),
+      .o_rd_error_valid  (rd_error_valid),
+      .o_rd_error_qid    (rd_error_qid),
       .o_rd_busy         (rd_busy)
   );
 
@@ -210,6 +218,10 @@ module tb_bmb_rdma_kvbuf;
       .i_scale_wr_valid     (scale_wr_valid),
       .i_scale_wr_word      (scale_wr_word),
       .i_scale_wr_data      (scale_wr_data),
+      .i_desc_wr_valid      (desc_beat_valid),
+      .i_desc_wr_qid        (desc_beat_qid),
+      .i_desc_wr_word       (desc_beat_word),
+      .i_desc_wr_data       (desc_beat_data),
       .i_burst_done_valid   (burst_done_valid),
       .i_burst_done_slot    (burst_done_slot),
       .i_burst_done_error   (burst_done_error),
@@ -226,6 +238,10 @@ module tb_bmb_rdma_kvbuf;
       .i_scale_rd_word      (scale_rd_word),
       .o_scale_rd_grant     (scale_rd_grant),
       .o_scale_rd_data      (scale_rd_data),
+      .i_desc_rd_valid      (desc_rd_valid),
+      .i_desc_rd_word       (desc_rd_word),
+      .o_desc_rd_grant      (desc_rd_grant),
+      .o_desc_rd_data       (desc_rd_data),
       .i_mac_release_valid  (mac_release_valid),
       .i_mac_release_slot   (mac_release_slot),
       .i_smax_release_valid (smax_release_valid),
@@ -348,6 +364,14 @@ module tb_bmb_rdma_kvbuf;
   int desc_beats[QUEUE_DEPTH];
   bit desc_error[QUEUE_DEPTH];
 
+  // Descriptor read-back through the kvbuf port, as cmdq does after a fetch
+  int desc_readback[$];
+  int desc_rd_qid;
+  int desc_rd_index;
+  bit desc_rd_taken;
+  bit desc_check_pending;
+  addr_t desc_check_addr;
+
   bit walk_busy[WALK_LINES];
   addr_t walk_addr[WALK_LINES];
   int walk_word[WALK_LINES];
@@ -377,6 +401,7 @@ module tb_bmb_rdma_kvbuf;
   bit consumer_releasing[CONSUMERS];
   int consumer_delay[CONSUMERS];
   bit consumer_pending[CONSUMERS];
+  bit consumer_pending_zero[CONSUMERS];
   addr_t consumer_pending_addr[CONSUMERS];
   int consumer_last_number[CONSUMERS];
 
@@ -394,6 +419,12 @@ module tb_bmb_rdma_kvbuf;
   int items_done = 0;
   int cancels = 0;
   int zero_cancels = 0;
+  int busy_cancels = 0;
+  int full_pool_cancels = 0;
+  int cancelled_reads = 0;
+  int read_error_events = 0;
+  int desc_reads = 0;
+  int desc_denials = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -466,6 +497,11 @@ module tb_bmb_rdma_kvbuf;
     if (c == SMAX) begin
       consumer_words[c].push_back(2 * item.slot);
       consumer_words[c].push_back(2 * item.slot + 1);
+    end else if (item.cancelled) begin
+      // A cancelled slot reads as zero wherever its consumer looks
+      for (int w = 0; w < 4; w++) begin
+        consumer_words[c].push_back(rand_below(SLOT_WORDS));
+      end
     end else begin
       for (int w = 0; w < SLOT_WORDS; w++) begin
         if (item.word_expected[w]) begin
@@ -491,6 +527,10 @@ module tb_bmb_rdma_kvbuf;
       busy_model[q] = 0;
       desc_busy[q]  = 1'b0;
     end
+    desc_readback.delete();
+    desc_rd_taken = 1'b0;
+    desc_check_pending = 1'b0;
+    desc_rd_valid = 1'b0;
     for (int line = 0; line < WALK_LINES; line++) begin
       walk_busy[line] = 1'b0;
     end
@@ -503,6 +543,7 @@ module tb_bmb_rdma_kvbuf;
       consumer_reading[c] = 1'b0;
       consumer_releasing[c] = 1'b0;
       consumer_pending[c] = 1'b0;
+      consumer_pending_zero[c] = 1'b0;
       consumer_last_number[c] = -1;
     end
     slave_pick = -1;
@@ -551,7 +592,7 @@ module tb_bmb_rdma_kvbuf;
       return 1'b0;
     end
     if (cmdq_req_valid && !cmdq_req_taken || walk_req_valid && !walk_req_taken ||
-        sched_req_valid && !sched_req_taken) begin
+        sched_req_valid && !sched_req_taken || desc_rd_valid || desc_check_pending) begin
       return 1'b0;
     end
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
@@ -621,6 +662,24 @@ module tb_bmb_rdma_kvbuf;
         rresp = beat_error(addr) ? RESP_SLVERR : AXI_RESP_OKAY;
         rlast = 32'(burst.beat) == 32'(burst.len);
       end
+    end
+
+    // Descriptor read-back holds its request until the grant
+    if (desc_rd_taken) begin
+      desc_rd_taken = 1'b0;
+      if (desc_rd_index == 0) begin
+        desc_rd_index = 1;
+        desc_rd_word  = word_addr_t'(2 * desc_rd_qid + 1);
+      end else begin
+        desc_rd_valid = 1'b0;
+        desc_busy[desc_rd_qid] = 1'b0;
+      end
+    end
+    if (!desc_rd_valid && desc_readback.size() != 0 && chance(profile.request_pct)) begin
+      desc_rd_qid   = desc_readback.pop_front();
+      desc_rd_index = 0;
+      desc_rd_valid = 1'b1;
+      desc_rd_word  = word_addr_t'(2 * desc_rd_qid);
     end
 
     // cmdq client
@@ -708,7 +767,7 @@ module tb_bmb_rdma_kvbuf;
       if (!slot_ready[item.slot]) begin
         continue;
       end
-      if (consumer_reading[c] && consumer_words[c].size() != 0 && !item.cancelled && !chance(
+      if (consumer_reading[c] && consumer_words[c].size() != 0 && !chance(
               profile.consumer_gap_pct
           )) begin
         word_addr_t word = word_addr_t'(consumer_words[c][0]);
@@ -802,10 +861,58 @@ module tb_bmb_rdma_kvbuf;
       end
       consumer_pending[c] = 1'b0;
       data = c == MAC ? load_data : c == QUANT ? quant_rd_data : scale_rd_data;
-      if (data !== beat_data(consumer_pending_addr[c])) begin
+      if (consumer_pending_zero[c]) begin
+        cancelled_reads++;
+        if (data !== '0) begin
+          fail($sformatf("consumer %0d read nonzero data from a cancelled slot", c));
+        end
+      end else if (data !== beat_data(consumer_pending_addr[c])) begin
         fail($sformatf("consumer %0d read wrong data for address %h", c, consumer_pending_addr[c]));
       end
     end
+    if (desc_check_pending) begin
+      desc_check_pending = 1'b0;
+      if (desc_rd_data !== beat_data(desc_check_addr)) begin
+        fail($sformatf("descriptor read-back wrong for address %h", desc_check_addr));
+      end
+    end
+  endfunction
+
+  // The descriptor port loses to R-channel writes and to smax
+  function automatic void take_desc_read();
+    bit grant = desc_rd_valid && !scale_wr_valid && !desc_beat_valid && !scale_rd_valid;
+    if (desc_rd_grant != grant) begin
+      fail($sformatf("descriptor read grant %0b, expected %0b", desc_rd_grant, grant));
+    end
+    if (desc_rd_valid && !grant) begin
+      desc_denials++;
+    end
+    if (desc_rd_valid && desc_rd_grant) begin
+      desc_reads++;
+      desc_check_pending = 1'b1;
+      desc_check_addr = desc_addr[desc_rd_qid] + addr_t'(desc_rd_index * BEAT_BYTES);
+      desc_rd_taken = 1'b1;
+    end
+  endfunction
+
+  // Every failed slot, scale or walker burst raises one read error for its queue entry
+  function automatic void check_read_error();
+    bit expected = 1'b0;
+    int qid = -1;
+    if (burst_done_valid && burst_done_error && slot_item[burst_done_slot] != null) begin
+      expected = 1'b1;
+      qid = slot_item[burst_done_slot].qid;
+    end
+    if (walk_done_valid && walk_done_error) begin
+      expected = 1'b1;
+      qid = walk_req_qid[walk_done_line];
+    end
+    if (rd_error_valid != expected) begin
+      fail($sformatf("read error event %0b, expected %0b", rd_error_valid, expected));
+    end else if (expected && int'(rd_error_qid) != qid) begin
+      fail($sformatf("read error event for qid %0d, expected %0d", rd_error_qid, qid));
+    end
+    read_error_events += int'(rd_error_valid);
   endfunction
 
   function automatic void take_fill();
@@ -908,6 +1015,8 @@ module tb_bmb_rdma_kvbuf;
     slot_bursts = item.burst_addr.size();
     cancels++;
     zero_cancels += int'(item.issued == 0);
+    busy_cancels += int'(item.issued > item.dones);
+    full_pool_cancels += int'(accepted_queue.size() + slave_queue.size() == NUM_RD_IDS);
     item.cancelled = 1'b1;
     item.bursts = item.issued;
     item.error_bursts = 0;
@@ -959,7 +1068,11 @@ module tb_bmb_rdma_kvbuf;
              ));
       end
       error_bursts_seen += int'(desc_done_error);
-      desc_busy[qid] = 1'b0;
+      if (desc_done_error) begin
+        desc_busy[qid] = 1'b0;
+      end else begin
+        desc_readback.push_back(qid);
+      end
       busy_model[qid]--;
     end
 
@@ -1098,7 +1211,7 @@ module tb_bmb_rdma_kvbuf;
     end
     item.slot = int'(alloc_slot);
     slot_item[item.slot] = item;
-    slot_ready_at[item.slot] = item.bursts == 0 ? cycle + 2 : 32'h7fff_ffff;
+    slot_ready_at[item.slot] = item.bursts == 0 ? cycle + 1 : 32'h7fff_ffff;
     for (int b = 0; b < item.burst_addr.size(); b++) begin
       sched_queue.push_back('{addr: item.burst_addr[b], len: BURST_LEN_W'(item.burst_len[b]),
                             dest: DEST_SLOT, dest_index: 4'(item.slot),
@@ -1142,13 +1255,14 @@ module tb_bmb_rdma_kvbuf;
           smax_release_valid;
       if (c == SMAX && scale_rd_valid && !scale_rd_grant) begin
         scale_denials++;
-        if (!scale_wr_valid) begin
-          fail("scale read denied with no scale write");
+        if (!scale_wr_valid && !desc_beat_valid) begin
+          fail("scale read denied with no write to the shared macro");
         end
       end
       if (read_fire) begin
         int word = consumer_words[c].pop_front();
         consumer_pending[c] = 1'b1;
+        consumer_pending_zero[c] = item.cancelled;
         consumer_pending_addr[c] = c == SMAX ?
             item.scale_addr + (word[0] ? addr_t'(BEAT_BYTES) : addr_t'(0)) : item.word_addr[word];
         if (consumer_words[c].size() == 0) begin
@@ -1157,7 +1271,7 @@ module tb_bmb_rdma_kvbuf;
           consumer_delay[c] = rand_below(3);
         end
         idle_cycles = 0;
-      end else if (consumer_reading[c] && (consumer_words[c].size() == 0 || item.cancelled) &&
+      end else if (consumer_reading[c] && consumer_words[c].size() == 0 &&
                    slot_ready[item.slot]) begin
         consumer_reading[c] = 1'b0;
         consumer_releasing[c] = 1'b1;
@@ -1201,6 +1315,8 @@ module tb_bmb_rdma_kvbuf;
       return;
     end
     check_consumer_data();
+    check_read_error();
+    take_desc_read();
     take_fill();
     take_cancel();
     take_desc_and_walk();
@@ -1297,9 +1413,16 @@ module tb_bmb_rdma_kvbuf;
         error_bursts_seen, scale_denials, multi_releases, shared_releases);
     $display("coverage: %0d beats, %0d items consumed, %0d cancelled (%0d with no burst issued)",
              beats_seen, items_done, cancels, zero_cancels);
+    $display(
+        "coverage: %0d cancels with reads in flight, %0d with all IDs busy, %0d cancelled reads",
+        busy_cancels, full_pool_cancels, cancelled_reads);
+    $display("coverage: %0d read error events, %0d descriptor read-backs, %0d denied",
+             read_error_events, desc_reads, desc_denials);
     if (max_allocated != NUM_RD_IDS || pool_full_stalls == 0 || interleaves == 0 ||
         out_of_order == 0 || error_bursts_seen == 0 || scale_denials == 0 ||
-        multi_releases == 0 || shared_releases == 0 || cancels == 0 || zero_cancels == 0) begin
+        multi_releases == 0 || shared_releases == 0 || cancels == 0 || zero_cancels == 0 ||
+        busy_cancels == 0 || full_pool_cancels == 0 || cancelled_reads == 0 ||
+        read_error_events == 0 || desc_reads == 0 || desc_denials == 0) begin
       fail("a coverage target was not reached");
     end
     if (errors != 0) begin
