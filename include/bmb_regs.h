@@ -21,6 +21,7 @@
 #define BMB_ERR_STATUS       0x040u
 #define BMB_ABORT_SEQ        0x044u
 #define BMB_ABORT_CTRL       0x048u
+#define BMB_ERR_INDEX        0x04Cu
 
 #define BMB_VERSION_VALUE    0x00010000u
 
@@ -33,8 +34,27 @@
 #define BMB_BASE_HI_MASK            0x000000FFu
 #define BMB_INDEX_MASK              0x0000FFFFu
 #define BMB_INT_CPL                 0x1u
-#define BMB_INT_FETCH_ERR           0x2u
+#define BMB_INT_RING_ERR            0x2u
 #define BMB_INT_SEQ_ABORT           0x4u
+
+#define BMB_ERR_STATUS_VALID        0x80000000u
+#define BMB_ERR_STATUS_CODE_SHIFT   24u
+#define BMB_ERR_STATUS_CODE_MASK    0x0F000000u
+#define BMB_ERR_STATUS_SEQ_MASK     0x0000FFFFu
+#define BMB_ERR_INDEX_MASK          0x0000FFFFu
+
+#define BMB_ABORT_SEQ_MASK          0x0000FFFFu
+#define BMB_ABORT_CTRL_ABORT        0x1u
+#define BMB_ABORT_CTRL_CLEAR        0x2u
+#define BMB_ABORT_CTRL_PRESENT      0x100u
+#define BMB_ABORT_CTRL_FULL         0x200u
+#define BMB_ABORT_CTRL_COUNT_SHIFT  16u
+#define BMB_ABORT_CTRL_COUNT_MASK   0x001F0000u
+#define BMB_ABORT_SET_SIZE          16u
+
+/* ERR_STATUS codes beyond the completion status codes */
+#define BMB_ERR_FETCH               8u
+#define BMB_ERR_CPL                 9u
 
 /* Descriptor, 64 bytes little-endian */
 #define BMB_DESC_BYTES              64u

@@ -1,12 +1,16 @@
 // Descriptor queue: fetches ring entries, hands them to bmb_sched and writes completion records.
-// We fetch up to 16 descriptors ahead into a single-port store, writing each beat as it lands.
-// Entries are allocated, land, are handed over and retire strictly in ring order, so four
-// pointers (head, hand, land, alloc) and a few ring-index counters describe the whole queue.
-// A descriptor retires once all its traffic has drained, and its record goes out through
-// bmb_wdma.
+// We fetch up to 16 descriptors ahead into kvbuf's descriptor and scale macro, where rdma
+// writes each beat as it lands. Entries are allocated, land, are handed over and retire
+// strictly in ring order, so four pointers (head, hand, land, alloc) and a few ring-index
+// counters describe the whole queue. A descriptor retires once all its traffic has drained
+// and bmb_cmdq_abort has settled its status, and its record goes out through bmb_wdma.
 module bmb_cmdq
   import bmb_pkg::*;
-(
+#(
+    localparam int SEQ_ID_W = 16,
+    localparam int SET_COUNT_W = 5,
+    localparam int ERR_CODE_W = 4
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -26,8 +30,23 @@ module bmb_cmdq
     input  logic  [COUNT_W-1:0] i_cpl_head,
     output logic  [COUNT_W-1:0] o_cpl_tail,
     output logic                o_cpl_event,
+    output logic                o_seq_abort_event,
     output logic                o_fetch_error,
     output logic                o_idle,
+
+    // Host abort and error record through bmb_csr
+    input  logic                      i_abort_valid,
+    input  logic                      i_abort_clear,
+    input  logic  [SEQ_ID_W-1:0]      i_abort_seq,
+    output logic                      o_abort_refused,
+    output logic                      o_abort_present,
+    output logic                      o_abort_full,
+    output logic  [SET_COUNT_W-1:0]   o_abort_count,
+    input  logic                      i_err_clear,
+    output logic                      o_err_valid,
+    output logic  [ERR_CODE_W-1:0]    o_err_code,
+    output logic  [SEQ_ID_W-1:0]      o_err_seq,
+    output logic  [COUNT_W-1:0]       o_err_index,
 
     // bmb_rdma
     output logic                     o_rd_req_valid,
@@ -36,10 +55,21 @@ module bmb_cmdq
     input  logic                     i_desc_beat_valid,
     input  qid_t                     i_desc_beat_qid,
     input  logic                     i_desc_beat_word,
+    // Only the seq_id of the first beat is kept here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic    [AXI_DATA_W-1:0] i_desc_beat_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     i_desc_done_valid,
     input  qid_t                     i_desc_done_qid,
     input  logic                     i_desc_done_error,
+    input  logic                     i_rd_error_valid,
+    input  qid_t                     i_rd_error_qid,
+
+    // bmb_kvbuf descriptor port
+    output logic                     o_desc_rd_valid,
+    output word_addr_t               o_desc_rd_word,
+    input  logic                     i_desc_rd_grant,
+    input  logic    [AXI_DATA_W-1:0] i_desc_rd_data,
 
     // bmb_sched
     output logic      o_desc_valid,
@@ -55,6 +85,8 @@ module bmb_cmdq
     input logic                   i_kvapp_done_valid,
     input qid_t                   i_kvapp_done_qid,
     input logic [QUEUE_DEPTH-1:0] i_rd_busy,
+    input logic [QUEUE_DEPTH-1:0] i_rd_pending,
+    input logic [QUEUE_DEPTH-1:0] i_walk_busy,
     input logic [QUEUE_DEPTH-1:0] i_wr_busy,
 
     // bmb_wdma
@@ -65,31 +97,31 @@ module bmb_cmdq
     input  logic     i_wr_beat_ready,
     output wr_beat_t o_wr_beat,
     input  logic     i_wr_resp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wr_resp_t i_wr_resp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    // bmb_bwalk and bmb_sched
-    output logic                   o_retire_valid,
-    output qid_t                   o_retire_qid,
-    output logic [QUEUE_DEPTH-1:0] o_queue_valid,
-    output qid_t                   o_queue_head
+    // bmb_bwalk, bmb_sched, bmb_kvapp and bmb_norm
+    output logic                                    o_retire_valid,
+    output qid_t                                    o_retire_qid,
+    output logic [QUEUE_DEPTH-1:0]                  o_queue_valid,
+    output qid_t                                    o_queue_head,
+    output logic [QUEUE_DEPTH-1:0]                  o_abort,
+    output logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] o_older
 );
 
   localparam int COUNT_PTR_W = QID_W + 1;
-  localparam int STORE_DEPTH = 64;
-  localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
-  localparam int STATUS_BITS = 3;
   localparam int RING_SHIFT = $clog2(DESC_BYTES);
   localparam int CPL_SHIFT = $clog2(CPL_BYTES);
-  localparam int SEQ_W = 16;
   localparam int RING_INDEX_W = 32;
   localparam logic [BURST_LEN_W-1:0] DESC_LEN = BURST_LEN_W'(DESC_BYTES / BEAT_BYTES - 1);
 
+  // Bytes 59 to 63 of a descriptor are reserved, so only the low 27 bytes of word 1 are kept
+  localparam int WORD1_USED_W = 8 * (DESC_OFF_APPPTR + 5) - AXI_DATA_W;
+
   typedef enum logic [1:0] {
-    HAND_IDLE,
     HAND_WORD0,
-    HAND_WORD1
+    HAND_WORD1,
+    HAND_LOAD,
+    HAND_VALID
   } hand_state_e;
 
   // Queue pointers, one wrap bit above the entry index
@@ -119,6 +151,7 @@ module bmb_cmdq
   logic        [     COUNT_W-1:0] issue_ring_r;
   logic        [     COUNT_W-1:0] cpl_issue_r;
   logic        [     COUNT_W-1:0] cpl_tail_r;
+  logic        [     COUNT_W-1:0] head_ring_r;
   logic                           fetch_stopped_r;
 
   // Per-entry state
@@ -127,8 +160,6 @@ module bmb_cmdq
   logic        [ QUEUE_DEPTH-1:0] queue_valid_r;
   logic        [ QUEUE_DEPTH-1:0] norm_done_r;
   logic        [ QUEUE_DEPTH-1:0] kvapp_done_r;
-  logic        [ STATUS_BITS-1:0] status_r         [QUEUE_DEPTH];
-  logic        [       SEQ_W-1:0] seq_r            [QUEUE_DEPTH];
 
   // Fetch
   logic                           ring_pending;
@@ -138,21 +169,17 @@ module bmb_cmdq
   qid_t                           error_offset;
   logic                           rd_req_valid_r;
   rd_req_t                        rd_req_r;
-  logic                           fetch_error_r;
+  logic                           ring_error_r;
+  logic                           cpl_error;
 
   // Handoff
   hand_state_e                    hand_state_r;
   hand_state_e                    hand_state_nxt;
   logic                           hand_ready;
   logic                           hand_accept;
+  logic                           word0_load_r;
   logic        [  AXI_DATA_W-1:0] word0_r;
-
-  // Descriptor store
-  logic                           store_ce;
-  logic                           store_we;
-  logic                           store_read;
-  logic        [STORE_ADDR_W-1:0] store_addr;
-  logic        [  AXI_DATA_W-1:0] store_rdata;
+  logic        [WORD1_USED_W-1:0] word1_r;
 
   // Completion records
   logic                           issue_ready;
@@ -162,10 +189,15 @@ module bmb_cmdq
   logic                           wr_req_valid_r;
   wr_req_t                        wr_req_r;
   logic                           wr_beat_valid_r;
-  logic        [       SEQ_W-1:0] record_seq_r;
-  logic        [ STATUS_BITS-1:0] record_status_r;
+  logic        [    SEQ_ID_W-1:0] record_seq_r;
+  status_e                        record_status_r;
   logic        [     COUNT_W-1:0] record_index_r;
+  logic                           issue_hold;
+  status_e                        issue_status;
+  logic        [    SEQ_ID_W-1:0] issue_seq;
+  logic                           retire_abort;
   logic                           cpl_event_r;
+  logic                           seq_abort_event_r;
   logic                           retire_valid_r;
   qid_t                           retire_qid_r;
   logic                           idle_r;
@@ -238,82 +270,73 @@ module bmb_cmdq
   assign land_advance = land_cnt_r != alloc_cnt_r && fetched_r[land_ptr];
 
   // Handoff to bmb_sched
-  assign hand_ready   = hand_cnt_r != land_cnt_r;
-  assign hand_accept  = hand_state_r == HAND_WORD1 && i_desc_ready;
+  // Both words are kept in flops, because smax reads of the shared macro replace its output.
+  assign hand_ready  = hand_cnt_r != land_cnt_r;
+  assign hand_accept = hand_state_r == HAND_VALID && i_desc_ready;
 
-  // Beats from rdma must always be taken, so they own the store port and reads wait.
   always_comb begin
-    store_read = 1'b0;
-    hand_state_nxt = hand_state_r;
+    o_desc_rd_valid = 1'b0;
+    hand_state_nxt  = hand_state_r;
     case (hand_state_r)
-      HAND_IDLE: begin
-        if (hand_ready && !i_desc_beat_valid) begin
-          store_read = 1'b1;
-          hand_state_nxt = HAND_WORD0;
-        end
-      end
       HAND_WORD0: begin
-        if (!i_desc_beat_valid) begin
-          store_read = 1'b1;
+        o_desc_rd_valid = hand_ready;
+        if (i_desc_rd_grant) begin
           hand_state_nxt = HAND_WORD1;
         end
       end
       HAND_WORD1: begin
-        if (i_desc_ready) begin
-          hand_state_nxt = HAND_IDLE;
+        o_desc_rd_valid = 1'b1;
+        if (i_desc_rd_grant) begin
+          hand_state_nxt = HAND_LOAD;
         end
       end
-      default: hand_state_nxt = HAND_IDLE;
+      HAND_LOAD: hand_state_nxt = HAND_VALID;
+      HAND_VALID: begin
+        if (i_desc_ready) begin
+          hand_state_nxt = HAND_WORD0;
+        end
+      end
+      default: hand_state_nxt = HAND_WORD0;
     endcase
   end
 
+  assign o_desc_rd_word = {1'b0, hand_ptr, hand_state_r != HAND_WORD0};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hand_state_r <= HAND_IDLE;
+      hand_state_r <= HAND_WORD0;
+      word0_load_r <= 1'b0;
     end else begin
       hand_state_r <= hand_state_nxt;
+      word0_load_r <= hand_state_r == HAND_WORD0 && i_desc_rd_grant;
     end
   end
 
-  // Word 0 stays on the store output until the word 1 read replaces it
   always_ff @(posedge i_clk) begin
-    if (hand_state_r == HAND_WORD0 && store_read) begin
-      word0_r <= store_rdata;
+    if (word0_load_r) begin
+      word0_r <= i_desc_rd_data;
+    end
+    if (hand_state_r == HAND_LOAD) begin
+      word1_r <= i_desc_rd_data[WORD1_USED_W-1:0];
     end
   end
 
-  assign o_desc_valid = hand_state_r == HAND_WORD1;
+  assign o_desc_valid = hand_state_r == HAND_VALID;
   assign o_desc.qid = hand_ptr;
   assign o_desc.ring_index = RING_INDEX_W'(hand_ring_r);
-  assign o_desc.desc = desc_unpack({store_rdata, word0_r});
-
-  // Descriptor store
-  assign store_we = i_desc_beat_valid;
-  assign store_ce = store_we || store_read;
-  assign store_addr = store_we ? {1'b0, i_desc_beat_qid, i_desc_beat_word} :
-      {1'b0, hand_ptr, hand_state_r == HAND_WORD0};
-
-  bmb_ram_sp #(
-      .DEPTH(STORE_DEPTH),
-      .WIDTH(AXI_DATA_W)
-  ) u_store (
-      .i_clk  (i_clk),
-      .i_ce   (store_ce),
-      .i_we   (store_we),
-      .i_addr (store_addr),
-      .i_wdata(i_desc_beat_data),
-      .o_rdata(store_rdata)
-  );
+  assign o_desc.desc = desc_unpack({(DESC_W - AXI_DATA_W - WORD1_USED_W)'(0), word1_r, word0_r});
 
   // Retirement
   assign issue_ready = issue_cnt_r != hand_cnt_r && norm_done_r[issue_ptr] &&
-      kvapp_done_r[issue_ptr] && !i_rd_busy[issue_ptr] && !i_wr_busy[issue_ptr];
+      kvapp_done_r[issue_ptr] && !i_rd_busy[issue_ptr] && !i_rd_pending[issue_ptr] &&
+      !i_walk_busy[issue_ptr] && !i_wr_busy[issue_ptr] && !issue_hold;
   assign cpl_room = ((cpl_issue_r + COUNT_W'(1)) & i_cpl_mask) != i_cpl_head;
   assign record_load = issue_ready && cpl_room && !wr_req_valid_r && !wr_beat_valid_r;
 
   // A record write that fails still retires its entry, because the host has no
   // way to replay it and holding the queue would stop every later descriptor.
   assign record_done = i_wr_resp_valid && i_wr_resp.src == SRC_CMDQ;
+  assign cpl_error = record_done && i_wr_resp.error;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -342,8 +365,8 @@ module bmb_cmdq
       wr_req_r.len <= '0;
       wr_req_r.qid <= issue_ptr;
       wr_req_r.tag <= '0;
-      record_seq_r <= seq_r[issue_ptr];
-      record_status_r <= status_r[issue_ptr];
+      record_seq_r <= issue_seq;
+      record_status_r <= issue_status;
       record_index_r <= issue_ring_r;
     end
   end
@@ -372,9 +395,11 @@ module bmb_cmdq
       issue_ring_r <= '0;
       cpl_issue_r <= '0;
       cpl_tail_r <= '0;
+      head_ring_r <= '0;
       fetch_stopped_r <= 1'b0;
-      fetch_error_r <= 1'b0;
+      ring_error_r <= 1'b0;
       cpl_event_r <= 1'b0;
+      seq_abort_event_r <= 1'b0;
       retire_valid_r <= 1'b0;
       retire_qid_r <= '0;
       idle_r <= 1'b1;
@@ -382,13 +407,14 @@ module bmb_cmdq
       enable_q_r <= i_enable;
       alloc_cnt_r <= alloc_cnt_nxt;
       fetch_ring_r <= fetch_ring_nxt;
-      fetch_error_r <= fetch_error;
+      ring_error_r <= fetch_error || cpl_error;
       cpl_event_r <= record_done;
+      seq_abort_event_r <= record_done && retire_abort;
       retire_valid_r <= record_done;
       retire_qid_r <= head_ptr;
       idle_r <= idle_nxt;
 
-      if (fetch_error) begin
+      if (fetch_error || cpl_error) begin
         fetch_stopped_r <= 1'b1;
       end else if (enable_rise) begin
         fetch_stopped_r <= 1'b0;
@@ -414,6 +440,7 @@ module bmb_cmdq
         issue_ring_r <= '0;
         cpl_issue_r  <= '0;
         cpl_tail_r   <= '0;
+        head_ring_r  <= '0;
       end else begin
         if (land_advance) begin
           land_ring_r <= (land_ring_r + COUNT_W'(1)) & i_ring_mask;
@@ -426,7 +453,8 @@ module bmb_cmdq
           cpl_issue_r  <= (cpl_issue_r + COUNT_W'(1)) & i_cpl_mask;
         end
         if (record_done) begin
-          cpl_tail_r <= (cpl_tail_r + COUNT_W'(1)) & i_cpl_mask;
+          cpl_tail_r  <= (cpl_tail_r + COUNT_W'(1)) & i_cpl_mask;
+          head_ring_r <= (head_ring_r + COUNT_W'(1)) & i_ring_mask;
         end
       end
     end
@@ -440,9 +468,6 @@ module bmb_cmdq
       queue_valid_r <= '0;
       norm_done_r <= '0;
       kvapp_done_r <= '0;
-      for (int e = 0; e < QUEUE_DEPTH; e++) begin
-        status_r[e] <= '0;
-      end
     end else begin
       if (i_desc_done_valid) begin
         fetch_busy_r[i_desc_done_qid] <= 1'b0;
@@ -462,27 +487,62 @@ module bmb_cmdq
         kvapp_done_r[i_kvapp_done_qid] <= 1'b1;
       end
 
-      // The first bad status reported for a descriptor is the one recorded
-      if (i_status_valid && status_r[i_status_qid] == '0) begin
-        status_r[i_status_qid] <= STATUS_BITS'(i_status);
-      end
-
       // Allocation comes last, since the entry it takes has no other event pending
       if (fetch_load) begin
         fetch_busy_r[alloc_ptr] <= 1'b1;
         fetched_r[alloc_ptr] <= 1'b0;
         norm_done_r[alloc_ptr] <= 1'b0;
         kvapp_done_r[alloc_ptr] <= 1'b0;
-        status_r[alloc_ptr] <= '0;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (hand_accept) begin
-      seq_r[hand_ptr] <= word0_r[SEQ_W-1:0];
-    end
-  end
+  // Abort decision
+  bmb_cmdq_abort u_abort (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_alloc_valid      (fetch_load),
+      .i_alloc_qid        (alloc_ptr),
+      .i_seq_valid        (i_desc_beat_valid && !i_desc_beat_word),
+      .i_seq_qid          (i_desc_beat_qid),
+      .i_seq              (i_desc_beat_data[SEQ_ID_W-1:0]),
+      .i_land_valid       (land_advance),
+      .i_land_qid         (land_ptr),
+      .i_record_valid     (record_load),
+      .i_issue_qid        (issue_ptr),
+      .o_issue_hold       (issue_hold),
+      .o_issue_status     (issue_status),
+      .o_issue_seq        (issue_seq),
+      .i_retire_valid     (record_done),
+      .i_head_qid         (head_ptr),
+      .o_retire_abort     (retire_abort),
+      .i_head_ring        (head_ring_r),
+      .i_ring_mask        (i_ring_mask),
+      .i_fetch_error      (fetch_error),
+      .i_fetch_error_index(fetch_ring_nxt),
+      .i_cpl_error        (cpl_error),
+      .i_rd_error_valid   (i_rd_error_valid),
+      .i_rd_error_qid     (i_rd_error_qid),
+      .i_wr_resp_valid    (i_wr_resp_valid),
+      .i_wr_resp          (i_wr_resp),
+      .i_status_valid     (i_status_valid),
+      .i_status_qid       (i_status_qid),
+      .i_status           (i_status),
+      .i_abort_valid      (i_abort_valid),
+      .i_abort_clear      (i_abort_clear),
+      .i_abort_seq        (i_abort_seq),
+      .o_abort_refused    (o_abort_refused),
+      .o_abort_present    (o_abort_present),
+      .o_abort_full       (o_abort_full),
+      .o_abort_count      (o_abort_count),
+      .i_err_clear        (i_err_clear),
+      .o_err_valid        (o_err_valid),
+      .o_err_code         (o_err_code),
+      .o_err_seq          (o_err_seq),
+      .o_err_index        (o_err_index),
+      .o_abort            (o_abort),
+      .o_older            (o_older)
+  );
 
   // Idle
   // A ring that is about to be fetched counts as busy, so a STATUS read right after
@@ -495,7 +555,8 @@ module bmb_cmdq
   assign o_ring_head = land_ring_r;
   assign o_cpl_tail = cpl_tail_r;
   assign o_cpl_event = cpl_event_r;
-  assign o_fetch_error = fetch_error_r;
+  assign o_seq_abort_event = seq_abort_event_r;
+  assign o_fetch_error = ring_error_r;
   assign o_idle = idle_r;
   assign o_retire_valid = retire_valid_r;
   assign o_retire_qid = retire_qid_r;
@@ -549,8 +610,7 @@ module bmb_cmdq
 
   a_status_for_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_status_valid |-> queue_valid_r[i_status_qid] && i_status != ST_OK &&
-      32'(i_status) < (1 << STATUS_BITS));
+      i_status_valid |-> queue_valid_r[i_status_qid] && i_status != ST_OK);
 
   a_norm_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -564,8 +624,14 @@ module bmb_cmdq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       record_done |-> issue_cnt_r != head_cnt_r && i_wr_resp.qid == head_ptr);
 
-  a_store_port_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store_read && i_desc_beat_valid));
+  a_desc_read_handed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_rd_valid |-> hand_ready)
+  else $error("bmb_cmdq: descriptor read of entry %0d that has not landed", hand_ptr);
+
+  a_ring_error_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_error || cpl_error |=> fetch_stopped_r || $past(enable_rise))
+  else $error("bmb_cmdq: ring error did not stop the fetch");
 `endif
 
 endmodule

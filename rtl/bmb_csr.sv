@@ -1,7 +1,11 @@
-// APB register file: ring pointers, interrupts, status
+// APB register file: ring pointers, interrupts, status, error record and host abort
 module bmb_csr
   import bmb_pkg::*;
-(
+#(
+    localparam int SEQ_ID_W = 16,
+    localparam int SET_COUNT_W = 5,
+    localparam int ERR_CODE_W = 4
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -27,8 +31,23 @@ module bmb_csr
     output logic  [COUNT_W-1:0] o_cpl_head,
     input  logic  [COUNT_W-1:0] i_cpl_tail,
     input  logic                i_cpl_event,
+    input  logic                i_seq_abort_event,
     input  logic                i_fetch_error,
-    input  logic                i_idle
+    input  logic                i_idle,
+
+    // Host abort and error record, kept in bmb_cmdq
+    output logic                   o_abort_valid,
+    output logic                   o_abort_clear,
+    output logic [   SEQ_ID_W-1:0] o_abort_seq,
+    input  logic                   i_abort_refused,
+    input  logic                   i_abort_present,
+    input  logic                   i_abort_full,
+    input  logic [SET_COUNT_W-1:0] i_abort_count,
+    output logic                   o_err_clear,
+    input  logic                   i_err_valid,
+    input  logic [ ERR_CODE_W-1:0] i_err_code,
+    input  logic [   SEQ_ID_W-1:0] i_err_seq,
+    input  logic [    COUNT_W-1:0] i_err_index
 );
 
   // Word offsets (byte offset / 4)
@@ -51,15 +70,23 @@ module bmb_csr
   localparam logic [REG_ADDR_W-1:0] REG_ERR_STATUS = REG_ADDR_W'('h040 >> 2);
   localparam logic [REG_ADDR_W-1:0] REG_ABORT_SEQ = REG_ADDR_W'('h044 >> 2);
   localparam logic [REG_ADDR_W-1:0] REG_ABORT_CTRL = REG_ADDR_W'('h048 >> 2);
+  localparam logic [REG_ADDR_W-1:0] REG_ERR_INDEX = REG_ADDR_W'('h04C >> 2);
 
   // Field layout
   localparam int CTRL_ENABLE = 0;
   localparam int STATUS_IDLE = 0;
   localparam int STATUS_FETCH_STOPPED = 1;
   localparam int INT_CPL = 0;
-  localparam int INT_FETCH_ERR = 1;
+  localparam int INT_RING_ERR = 1;
   localparam int INT_SEQ_ABORT = 2;
   localparam int INT_W = 3;
+  localparam int ERR_VALID = 31;
+  localparam int ERR_CODE_LSB = 24;
+  localparam int ABORT_BIT = 0;
+  localparam int CLEAR_BIT = 1;
+  localparam int ABORT_PRESENT = 8;
+  localparam int ABORT_FULL = 9;
+  localparam int ABORT_COUNT_LSB = 16;
   localparam int RING_ALIGN_W = 6;
   localparam int CPL_ALIGN_W = 5;
   localparam int BASE_HI_W = AXI_ADDR_W - 32;
@@ -81,8 +108,7 @@ module bmb_csr
   logic [      INT_W-1:0] int_enable_nxt;
   logic [      INT_W-1:0] int_set;
   logic [      INT_W-1:0] int_clear;
-  logic [ APB_DATA_W-1:0] abort_seq_r;
-  logic [ APB_DATA_W-1:0] abort_ctrl_r;
+  logic [   SEQ_ID_W-1:0] abort_seq_r;
   logic                   irq_r;
 
   logic [ REG_ADDR_W-1:0] reg_addr;
@@ -108,7 +134,8 @@ module bmb_csr
       REG_VERSION, REG_CTRL, REG_STATUS,
       REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_TAIL, REG_RING_HEAD,
       REG_CPL_BASE_LO, REG_CPL_BASE_HI, REG_CPL_SIZE, REG_CPL_HEAD, REG_CPL_TAIL,
-      REG_INT_STATUS, REG_INT_ENABLE, REG_ERR_STATUS, REG_ABORT_SEQ, REG_ABORT_CTRL:
+      REG_INT_STATUS, REG_INT_ENABLE, REG_ERR_STATUS, REG_ABORT_SEQ, REG_ABORT_CTRL,
+      REG_ERR_INDEX:
       ;
       default: mapped = 1'b0;
     endcase
@@ -136,8 +163,18 @@ module bmb_csr
       REG_CPL_TAIL: read_data = APB_DATA_W'(i_cpl_tail);
       REG_INT_STATUS: read_data = APB_DATA_W'(int_status_r);
       REG_INT_ENABLE: read_data = APB_DATA_W'(int_enable_r);
-      REG_ABORT_SEQ: read_data = abort_seq_r;
-      REG_ABORT_CTRL: read_data = abort_ctrl_r;
+      REG_ERR_STATUS: begin
+        read_data[ERR_VALID] = i_err_valid;
+        read_data[ERR_CODE_LSB+:ERR_CODE_W] = i_err_code;
+        read_data[SEQ_ID_W-1:0] = i_err_seq;
+      end
+      REG_ABORT_SEQ: read_data = APB_DATA_W'(abort_seq_r);
+      REG_ABORT_CTRL: begin
+        read_data[ABORT_PRESENT] = i_abort_present;
+        read_data[ABORT_FULL] = i_abort_full;
+        read_data[ABORT_COUNT_LSB+:SET_COUNT_W] = i_abort_count;
+      end
+      REG_ERR_INDEX: read_data = APB_DATA_W'(i_err_index);
       default: read_data = '0;
     endcase
   end
@@ -148,8 +185,8 @@ module bmb_csr
   always_comb begin
     int_set = '0;
     int_set[INT_CPL] = i_cpl_event;
-    int_set[INT_FETCH_ERR] = i_fetch_error;
-    int_set[INT_SEQ_ABORT] = 1'b0;
+    int_set[INT_RING_ERR] = i_fetch_error;
+    int_set[INT_SEQ_ABORT] = i_seq_abort_event;
 
     int_clear = '0;
     if (write && reg_addr == REG_INT_STATUS) begin
@@ -179,7 +216,6 @@ module bmb_csr
       int_status_r <= '0;
       int_enable_r <= '0;
       abort_seq_r <= '0;
-      abort_ctrl_r <= '0;
       irq_r <= 1'b0;
     end else begin
       int_status_r <= int_status_nxt;
@@ -198,8 +234,7 @@ module bmb_csr
           REG_CTRL: enable_r <= i_pwdata[CTRL_ENABLE];
           REG_RING_TAIL: ring_tail_r <= i_pwdata[COUNT_W-1:0];
           REG_CPL_HEAD: cpl_head_r <= i_pwdata[COUNT_W-1:0];
-          REG_ABORT_SEQ: abort_seq_r <= i_pwdata;
-          REG_ABORT_CTRL: abort_ctrl_r <= i_pwdata;
+          REG_ABORT_SEQ: abort_seq_r <= i_pwdata[SEQ_ID_W-1:0];
           default: ;
         endcase
       end
@@ -219,10 +254,19 @@ module bmb_csr
     end
   end
 
+  // Host abort and error record
+  // A write with both ABORT and CLEAR set, or neither, changes nothing.
+  assign o_abort_valid = write && reg_addr == REG_ABORT_CTRL &&
+      i_pwdata[ABORT_BIT] != i_pwdata[CLEAR_BIT];
+  assign o_abort_clear = i_pwdata[CLEAR_BIT];
+  assign o_abort_seq = abort_seq_r;
+  assign o_err_clear = write && reg_addr == REG_ERR_STATUS && i_pwdata[ERR_VALID];
+
   // Outputs
-  // No transfer can complete while the block is in reset.
+  // No transfer can complete while the block is in reset. cmdq answers a refused ABORT
+  // in the access cycle.
   assign o_pready = i_rst_n;
-  assign o_pslverr = access && !mapped;
+  assign o_pslverr = access && (!mapped || i_abort_refused);
   assign o_prdata = read_data;
   assign o_irq = irq_r;
 
@@ -259,6 +303,10 @@ module bmb_csr
   ) && $stable(
       o_cpl_mask
   ));
+
+  a_refused_on_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort_refused |-> o_abort_valid && !o_abort_clear);
 
   a_apb_setup_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

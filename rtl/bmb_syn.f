@@ -10,6 +10,7 @@ rtl/common/bmb_ram_sp.sv
 // units
 rtl/bmb_bwalk.sv
 rtl/bmb_cmdq.sv
+rtl/bmb_cmdq_abort.sv
 rtl/bmb_csr.sv
 rtl/bmb_kvapp.sv
 rtl/bmb_kvbuf.sv
