@@ -3,6 +3,7 @@
 // and fetches only the beats the job needs. It runs one line ahead of the emit side,
 // which reads the entries in job order into the output FIFO and checks the pool
 // range. Lines are tagged with the queue entry and dropped when that entry retires.
+// Jobs and queued lines of an aborted entry are dropped without a read or a translation.
 module bmb_bwalk
   import bmb_pkg::*;
 (
@@ -31,8 +32,10 @@ module bmb_bwalk
     input  logic       [           1:0] i_walk_done_line,
     input  logic                        i_walk_done_error,
 
-    input logic i_retire_valid,
-    input qid_t i_retire_qid
+    input  logic                   i_retire_valid,
+    input  qid_t                   i_retire_qid,
+    input  logic [QUEUE_DEPTH-1:0] i_abort,
+    output logic [QUEUE_DEPTH-1:0] o_walk_busy
 );
 
   localparam int LINES = 4;
@@ -48,6 +51,7 @@ module bmb_bwalk
   localparam int OUT_COUNT_W = 4;
 
   typedef struct packed {
+    qid_t qid;
     logic [LINE_W-1:0] line;
     logic [3:0] first;
     logic [3:0] last;
@@ -82,6 +86,7 @@ module bmb_bwalk
   logic [LINE_W-1:0] victim_ptr_r;
   logic [LINE_W-1:0] look_index;
   logic [1:0] fetch_beats;
+  logic look_drop;
   logic look_fire;
 
   // Read requests
@@ -109,6 +114,7 @@ module bmb_bwalk
   logic [3:0] emit_index_r;
   logic [3:0] emit_index;
   page_t emit_page;
+  logic emit_drop;
   logic emit_ready;
   logic emit_fire;
 
@@ -171,9 +177,10 @@ module bmb_bwalk
   assign fetch_beats = look_hit ?
       look_beats & ~(beat_valid_r[hit_line] | beat_pending_r[hit_line]) : look_beats;
 
-  assign look_fire = i_job_valid && !(&lq_valid_r) && (look_hit || victim_any) &&
+  assign look_drop = i_job_valid && i_abort[i_job.qid];
+  assign look_fire = i_job_valid && !look_drop && !(&lq_valid_r) && (look_hit || victim_any) &&
       (fetch_beats == '0 || !req_valid_r);
-  assign o_job_ready = look_fire && look_final;
+  assign o_job_ready = look_drop || look_fire && look_final;
 
   // Beat 0 and beat 1 of a line are one 2-beat burst unless they sit on two 4 KB pages
   assign line_base = i_job.bt_ptr[AXI_ADDR_W-1:5] + BEAT_ADDR_W'({look_line, 1'b0});
@@ -184,6 +191,8 @@ module bmb_bwalk
       started_r <= 1'b0;
       next_line_r <= '0;
       victim_ptr_r <= '0;
+    end else if (look_drop) begin
+      started_r <= 1'b0;
     end else if (look_fire) begin
       started_r   <= !look_final;
       next_line_r <= look_line + TAG_W'(1);
@@ -320,6 +329,7 @@ module bmb_bwalk
 
   always_ff @(posedge i_clk) begin
     if (look_fire) begin
+      lq_r[lq_tail_r].qid <= i_job.qid;
       lq_r[lq_tail_r].line <= look_index;
       lq_r[lq_tail_r].first <= look_first;
       lq_r[lq_tail_r].last <= look_last;
@@ -328,16 +338,20 @@ module bmb_bwalk
   end
 
   // Emit in job order
+  // A queued line of an aborted entry leaves at once, and its fill still completes.
   assign emit_index = emit_started_r ? emit_index_r : lq_head.first;
   assign emit_page = entry_r[lq_head.line][emit_index];
+  assign emit_drop = lq_valid_r[lq_head_r] && i_abort[lq_head.qid];
   assign emit_ready = lq_valid_r[lq_head_r] && beat_valid_r[lq_head.line][emit_index[3]];
-  assign emit_fire = emit_ready && out_room;
-  assign lq_pop = emit_fire && emit_index == lq_head.last;
+  assign emit_fire = emit_ready && out_room && !emit_drop;
+  assign lq_pop = emit_drop || emit_fire && emit_index == lq_head.last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       emit_started_r <= 1'b0;
       emit_index_r   <= '0;
+    end else if (emit_drop) begin
+      emit_started_r <= 1'b0;
     end else if (emit_fire) begin
       emit_started_r <= !lq_pop;
       emit_index_r   <= emit_index + 4'd1;
@@ -365,8 +379,26 @@ module bmb_bwalk
 
   always_ff @(posedge i_clk) begin
     if (emit_fire) begin
+      out_r[out_wr_r].qid <= lq_head.qid;
       out_r[out_wr_r].page <= emit_page;
-      out_r[out_wr_r].out_of_range <= emit_page >= lq_head.pool_pages || error_r[lq_head.line];
+      out_r[out_wr_r].out_of_range <= !error_r[lq_head.line] && emit_page >= lq_head.pool_pages;
+      out_r[out_wr_r].skip <= error_r[lq_head.line];
+    end
+  end
+
+  // Busy per queue entry
+  // Queued lines and waiting translations count too, so an entry never retires while
+  // something tagged with it could still reach sched after the entry is reused.
+  always_comb begin
+    o_walk_busy = '0;
+    for (int l = 0; l < LINES; l++) begin
+      if (fills_r[l] != '0) o_walk_busy[tag_qid_r[l]] = 1'b1;
+    end
+    for (int k = 0; k < LOOKAHEAD; k++) begin
+      if (lq_valid_r[k]) o_walk_busy[lq_r[k].qid] = 1'b1;
+    end
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      if (OUT_COUNT_W'(OUT_PTR_W'(k) - out_rd_r) < out_count_r) o_walk_busy[out_r[k].qid] = 1'b1;
     end
   end
 
@@ -397,6 +429,16 @@ module bmb_bwalk
       o_xlat
   ))
   else $error("bmb_bwalk: translation changed while waiting");
+
+  a_no_read_when_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_fire |-> !i_abort[i_job.qid])
+  else $error("bmb_bwalk: block-table lookup for aborted entry %0d", i_job.qid);
+
+  a_retire_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_retire_valid |-> !o_walk_busy[i_retire_qid])
+  else $error("bmb_bwalk: entry %0d retired while busy", i_retire_qid);
 
   a_victim_not_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
