@@ -62,8 +62,27 @@ module bmb_top
   logic [          15:0] cpl_head;
   logic [          15:0] cpl_tail;
   logic                  cpl_event;
+  logic                  seq_abort_event;
   logic                  fetch_error;
   logic                  idle;
+  logic                  host_abort_valid;
+  logic                  host_abort_clear;
+  logic [          15:0] host_abort_seq;
+  logic                  host_abort_refused;
+  logic                  host_abort_present;
+  logic                  host_abort_full;
+  logic [           4:0] host_abort_count;
+  logic                  err_clear;
+  logic                  err_valid;
+  logic [           3:0] err_code;
+  logic [          15:0] err_seq;
+  logic [          15:0] err_index;
+
+  // abort flags and read errors
+  logic [QUEUE_DEPTH-1:0] abort;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older;
+  logic                  rd_error_valid;
+  qid_t                  rd_error_qid;
 
   // read requests
   logic                  cmdq_rd_req_valid;
@@ -76,6 +95,8 @@ module bmb_top
   logic                  sched_rd_req_ready;
   rd_req_t               sched_rd_req;
   logic [QUEUE_DEPTH-1:0] rd_busy;
+  logic [QUEUE_DEPTH-1:0] rd_pending;
+  logic [QUEUE_DEPTH-1:0] walk_busy;
 
   // read data steering
   logic                  slot_wr_valid;
@@ -134,6 +155,10 @@ module bmb_top
   word_addr_t            scale_rd_word;
   logic                  scale_rd_grant;
   logic [AXI_DATA_W-1:0] scale_rd_data;
+  logic                  desc_rd_valid;
+  word_addr_t            desc_rd_word;
+  logic                  desc_rd_grant;
+  logic [AXI_DATA_W-1:0] desc_rd_data;
   logic                  mac_release_valid;
   slot_t                 mac_release_slot;
   logic                  smax_release_valid;
@@ -245,14 +270,21 @@ module bmb_top
   logic                  kvapp_done_valid;
   qid_t                  kvapp_done_qid;
 
-  // Abort is part of the error handling, which is not built yet
+  // slot cancel from the sched burst stage
   logic                  cancel_valid;
   slot_t                 cancel_slot;
   logic [SLOT_BURSTS_W-1:0] cancel_bursts;
 
-  assign cancel_valid  = 1'b0;
-  assign cancel_slot   = '0;
-  assign cancel_bursts = '0;
+  assign cancel_valid  = 1'b0;  // TEMP
+  assign cancel_slot   = '0;  // TEMP
+  assign cancel_bursts = '0;  // TEMP
+
+  // TEMP
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign older_unused = older;  // TEMP
+  assign rd_pending = '0;  // TEMP
 
   bmb_csr u_csr (
       .i_clk         (i_clk),
@@ -276,8 +308,21 @@ module bmb_top
       .o_cpl_head    (cpl_head),
       .i_cpl_tail    (cpl_tail),
       .i_cpl_event   (cpl_event),
+      .i_seq_abort_event(seq_abort_event),
       .i_fetch_error (fetch_error),
-      .i_idle        (idle)
+      .i_idle        (idle),
+      .o_abort_valid (host_abort_valid),
+      .o_abort_clear (host_abort_clear),
+      .o_abort_seq   (host_abort_seq),
+      .i_abort_refused(host_abort_refused),
+      .i_abort_present(host_abort_present),
+      .i_abort_full  (host_abort_full),
+      .i_abort_count (host_abort_count),
+      .o_err_clear   (err_clear),
+      .i_err_valid   (err_valid),
+      .i_err_code    (err_code),
+      .i_err_seq     (err_seq),
+      .i_err_index   (err_index)
   );
 
   bmb_cmdq u_cmdq (
@@ -293,8 +338,21 @@ module bmb_top
       .i_cpl_head         (cpl_head),
       .o_cpl_tail         (cpl_tail),
       .o_cpl_event        (cpl_event),
+      .o_seq_abort_event  (seq_abort_event),
       .o_fetch_error      (fetch_error),
       .o_idle             (idle),
+      .i_abort_valid      (host_abort_valid),
+      .i_abort_clear      (host_abort_clear),
+      .i_abort_seq        (host_abort_seq),
+      .o_abort_refused    (host_abort_refused),
+      .o_abort_present    (host_abort_present),
+      .o_abort_full       (host_abort_full),
+      .o_abort_count      (host_abort_count),
+      .i_err_clear        (err_clear),
+      .o_err_valid        (err_valid),
+      .o_err_code         (err_code),
+      .o_err_seq          (err_seq),
+      .o_err_index        (err_index),
       .o_rd_req_valid     (cmdq_rd_req_valid),
       .i_rd_req_ready     (cmdq_rd_req_ready),
       .o_rd_req           (cmdq_rd_req),
@@ -305,6 +363,12 @@ module bmb_top
       .i_desc_done_valid  (desc_done_valid),
       .i_desc_done_qid    (desc_done_qid),
       .i_desc_done_error  (desc_done_error),
+      .i_rd_error_valid   (rd_error_valid),
+      .i_rd_error_qid     (rd_error_qid),
+      .o_desc_rd_valid    (desc_rd_valid),
+      .o_desc_rd_word     (desc_rd_word),
+      .i_desc_rd_grant    (desc_rd_grant),
+      .i_desc_rd_data     (desc_rd_data),
       .o_desc_valid       (desc_valid),
       .i_desc_ready       (desc_ready),
       .o_desc             (desc_cmd),
@@ -316,6 +380,8 @@ module bmb_top
       .i_kvapp_done_valid (kvapp_done_valid),
       .i_kvapp_done_qid   (kvapp_done_qid),
       .i_rd_busy          (rd_busy),
+      .i_rd_pending       (rd_pending),
+      .i_walk_busy        (walk_busy),
       .i_wr_busy          (wr_busy),
       .o_wr_req_valid     (cmdq_wr_req_valid),
       .i_wr_req_ready     (cmdq_wr_req_ready),
@@ -328,7 +394,9 @@ module bmb_top
       .o_retire_valid     (retire_valid),
       .o_retire_qid       (retire_qid),
       .o_queue_valid      (queue_valid),
-      .o_queue_head       (queue_head)
+      .o_queue_head       (queue_head),
+      .o_abort            (abort),
+      .o_older            (older)
   );
 
   bmb_sched u_sched (
@@ -399,7 +467,9 @@ module bmb_top
       .i_walk_done_line  (walk_done_line),
       .i_walk_done_error (walk_done_error),
       .i_retire_valid    (retire_valid),
-      .i_retire_qid      (retire_qid)
+      .i_retire_qid      (retire_qid),
+      .i_abort           (abort),
+      .o_walk_busy       (walk_busy)
   );
 
   bmb_rdma u_rdma (
@@ -451,6 +521,8 @@ module bmb_top
       .o_walk_done_valid  (walk_done_valid),
       .o_walk_done_line   (walk_done_line),
       .o_walk_done_error  (walk_done_error),
+      .o_rd_error_valid   (rd_error_valid),
+      .o_rd_error_qid     (rd_error_qid),
       .o_rd_busy          (rd_busy)
   );
 
@@ -469,6 +541,10 @@ module bmb_top
       .i_scale_wr_valid     (scale_wr_valid),
       .i_scale_wr_word      (scale_wr_word),
       .i_scale_wr_data      (scale_wr_data),
+      .i_desc_wr_valid      (desc_beat_valid),
+      .i_desc_wr_qid        (desc_beat_qid),
+      .i_desc_wr_word       (desc_beat_word),
+      .i_desc_wr_data       (desc_beat_data),
       .i_burst_done_valid   (burst_done_valid),
       .i_burst_done_slot    (burst_done_slot),
       .i_burst_done_error   (burst_done_error),
@@ -485,6 +561,10 @@ module bmb_top
       .i_scale_rd_word      (scale_rd_word),
       .o_scale_rd_grant     (scale_rd_grant),
       .o_scale_rd_data      (scale_rd_data),
+      .i_desc_rd_valid      (desc_rd_valid),
+      .i_desc_rd_word       (desc_rd_word),
+      .o_desc_rd_grant      (desc_rd_grant),
+      .o_desc_rd_data       (desc_rd_data),
       .i_mac_release_valid  (mac_release_valid),
       .i_mac_release_slot   (mac_release_slot),
       .i_smax_release_valid (smax_release_valid),
