@@ -301,7 +301,8 @@ module bmb_cmdq_abort
 
   // Record status and retirement
   // MALFORMED wins over an abort. An event that reaches the entry this cycle holds the
-  // record back, so the status it carries is final.
+  // record back, so the status it carries is final. The entry has landed, so the landing
+  // check is left out of the hold to keep it off the landing compare path.
   always_comb begin
     o_issue_status = ST_OK;
     if (malformed_r[i_issue_qid]) begin
@@ -311,7 +312,9 @@ module bmb_cmdq_abort
     end
   end
 
-  assign o_issue_hold = pending_r[i_issue_qid] || new_abort[i_issue_qid];
+  assign o_issue_hold = pending_r[i_issue_qid] || error_hit[i_issue_qid] ||
+      host_insert && host_entry_match[i_issue_qid] ||
+      (older_r[i_issue_qid] & newly_aborted_r) != '0;
   assign o_issue_seq = seq_r[i_issue_qid];
   assign o_retire_abort = record_abort_r[i_head_qid];
 
@@ -407,6 +410,11 @@ module bmb_cmdq_abort
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_retire_valid |-> !pending_r[i_head_qid] && landed_r[i_head_qid])
   else $error("bmb_cmdq_abort: entry %0d retires with a set insertion pending", i_head_qid);
+
+  a_record_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_record_valid |-> !new_abort[i_issue_qid])
+  else $error("bmb_cmdq_abort: record of entry %0d issued in the cycle of its abort", i_issue_qid);
 
   a_record_without_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
