@@ -237,8 +237,9 @@ module bmb_kvbuf
   end
 
   // Read data select
-  // A cancelled slot holds a previous owner's words, or none at all after reset, so its
-  // reads return zero to keep undefined values out of the array and the quantizer.
+  // A cancelled slot holds a previous owner's words, or none at all after reset, and the
+  // quantizer would take old INT8 page data as BF16 with NaN and infinity patterns. Its
+  // reads return zero instead.
   slot_t load_slot_r;
   slot_t quant_slot_r;
   logic  load_zero_r;
