@@ -273,14 +273,9 @@ module bmb_cmdq_abort
           aborted_r[e] <= 1'b0;
         end
 
-        // Allocation comes last, since the entry it takes has no other event pending
+        // Retirement already cleared the rest, and the status is read only while aborted
         if (i_alloc_valid && i_alloc_qid == QID_W'(e)) begin
-          older_r[e] <= '0;
-          landed_r[e] <= 1'b0;
-          aborted_r[e] <= 1'b0;
           malformed_r[e] <= 1'b0;
-          pending_r[e] <= 1'b0;
-          status_r[e] <= '0;
         end
       end
 
@@ -438,6 +433,12 @@ module bmb_cmdq_abort
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       entry_error |-> new_abort[error_qid] && error_status[error_qid] == STATUS_W'(error_code))
   else $error("bmb_cmdq_abort: recorded error does not abort entry %0d", error_qid);
+
+  a_alloc_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc_valid |-> !landed_r[i_alloc_qid] && !aborted_r[i_alloc_qid] &&
+      !pending_r[i_alloc_qid] && older_r[i_alloc_qid] == '0)
+  else $error("bmb_cmdq_abort: entry %0d allocated with state left over", i_alloc_qid);
 
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry_check
     a_older_landed :
