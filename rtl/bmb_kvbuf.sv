@@ -434,6 +434,10 @@ module bmb_kvbuf
         cancel_hit[s] |-> state_r[s] == SLOT_ALLOCATED || state_r[s] == SLOT_FILLING)
     else $error("bmb_kvbuf: cancel of slot %0d in state %s", s, state_r[s].name());
 
+    a_cancel_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_hit[s] |-> !cancelled_r[s])
+    else $error("bmb_kvbuf: slot %0d cancelled twice", s);
+
     a_cancelled_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cancelled_r[s] |-> !slot_free[s])
     else $error("bmb_kvbuf: free slot %0d still marked cancelled", s);
