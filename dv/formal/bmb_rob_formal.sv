@@ -157,10 +157,12 @@ module bmb_rob_formal
       .o_walk_done_valid (),
       .o_walk_done_line  (),
       .o_walk_done_error (),
+      .o_rd_error_valid  (),
+      .o_rd_error_qid    (),
       .o_rd_busy         ()
   );
 
-  // Consumers do not read the banks here, and cancel is not driven by sched yet
+  // Consumers do not read the banks here, and nothing cancels a slot
   bmb_kvbuf u_kvbuf (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -176,6 +178,10 @@ module bmb_rob_formal
       .i_scale_wr_valid     (scale_wr_valid),
       .i_scale_wr_word      (scale_wr_word),
       .i_scale_wr_data      (scale_wr_data),
+      .i_desc_wr_valid      (desc_beat_valid),
+      .i_desc_wr_qid        (desc_beat_qid),
+      .i_desc_wr_word       (desc_beat_word),
+      .i_desc_wr_data       (desc_beat_data),
       .i_burst_done_valid   (burst_done_valid),
       .i_burst_done_slot    (burst_done_slot),
       .i_burst_done_error   (burst_done_error),
@@ -192,6 +198,10 @@ module bmb_rob_formal
       .i_scale_rd_word      ('0),
       .o_scale_rd_grant     (),
       .o_scale_rd_data      (),
+      .i_desc_rd_valid      (1'b0),
+      .i_desc_rd_word       ('0),
+      .o_desc_rd_grant      (),
+      .o_desc_rd_data       (),
       .i_mac_release_valid  (release_valid[0]),
       .i_mac_release_slot   (i_release_slot[0]),
       .i_smax_release_valid (release_valid[1]),
