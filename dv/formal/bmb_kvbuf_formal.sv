@@ -1,6 +1,7 @@
 // Slot side of the reorder buffer: bmb_kvbuf against a fill source that keeps the bmb_rdma
 // contract proven in bmb_rob_formal (beats and one credit per burst, only while the burst
 // is in flight). We count bursts in flight per slot and check the slot states against it.
+// A slot may be cancelled while bursts are held back, and then expects only those issued.
 module bmb_kvbuf_formal
   import bmb_pkg::*;
 (
@@ -26,6 +27,8 @@ module bmb_kvbuf_formal
     input logic       i_done_go,
     input slot_t      i_done_slot,
     input logic       i_done_error,
+    input logic       i_cancel_go,
+    input slot_t      i_cancel_slot,
 
     // Consumer reads
     input logic       i_load_go,
@@ -52,6 +55,8 @@ module bmb_kvbuf_formal
   logic                           done_valid;
   logic                           load_valid;
   logic                           quant_valid;
+  logic                           cancel_valid;
+  logic       [SLOT_BURSTS_W-1:0] cancel_bursts;
 
   /* verilator lint_off PINCONNECTEMPTY */
   bmb_kvbuf u_kvbuf (
@@ -99,14 +104,15 @@ module bmb_kvbuf_formal
       .i_smax_release_slot  (i_release_slot[1]),
       .i_quant_release_valid(release_valid[2]),
       .i_quant_release_slot (i_release_slot[2]),
-      .i_cancel_valid       (1'b0),
-      .i_cancel_slot        ('0),
-      .i_cancel_bursts      ('0)
+      .i_cancel_valid       (cancel_valid),
+      .i_cancel_slot        (i_cancel_slot),
+      .i_cancel_bursts      (cancel_bursts)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Slot owner model
   logic [    NUM_SLOTS-1:0] owned_r;
+  logic [    NUM_SLOTS-1:0] cancelled_r;
   logic [SLOT_BURSTS_W-1:0] expected_r   [NUM_SLOTS];
   logic [SLOT_BURSTS_W-1:0] issued_r     [NUM_SLOTS];
   logic [ SLOT_USERS_W-1:0] users_r      [NUM_SLOTS];
@@ -127,8 +133,7 @@ module bmb_kvbuf_formal
     end else if (!alloc_valid_r || alloc_ready) begin
       alloc_valid_r <= i_alloc_go;
       alloc_users_r <= (i_alloc_users == '0) ? SLOT_USERS_W'(1) : i_alloc_users;
-      alloc_bursts_r <= (i_alloc_bursts == '0) ? SLOT_BURSTS_W'(1) :
-          (i_alloc_bursts == '1) ? SLOT_BURSTS_W'(6) : i_alloc_bursts;
+      alloc_bursts_r <= (i_alloc_bursts == '1) ? SLOT_BURSTS_W'(6) : i_alloc_bursts;
     end
   end
 
@@ -146,8 +151,14 @@ module bmb_kvbuf_formal
     end
   end
 
-  // Fill source: beats and credits only for a burst in flight
-  assign issue = i_issue_go && owned_r[i_issue_slot] && issued_r[i_issue_slot] != expected_r[i_issue_slot];
+  // Fill source: beats and credits only for a burst in flight. A cancel withholds the
+  // bursts not yet issued, so it never meets an issue to the same slot.
+  assign cancel_bursts = issued_r[i_cancel_slot];
+  assign cancel_valid = i_cancel_go && owned_r[i_cancel_slot] && !cancelled_r[i_cancel_slot] &&
+      issued_r[i_cancel_slot] != expected_r[i_cancel_slot];
+  assign issue = i_issue_go && owned_r[i_issue_slot] &&
+      issued_r[i_issue_slot] != expected_r[i_issue_slot] &&
+      !(cancel_valid && i_cancel_slot == i_issue_slot);
   assign write_valid = i_write_go && flight_r[i_write_slot] != '0;
   assign scale_valid = i_scale_go && flight_r[i_scale_slot] != '0;
   assign scale_word = WORD_ADDR_W'({i_scale_slot, i_scale_half});
@@ -158,6 +169,7 @@ module bmb_kvbuf_formal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owned_r <= '0;
+      cancelled_r <= '0;
       ready_seen_r <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         expected_r[s] <= '0;
@@ -173,8 +185,13 @@ module bmb_kvbuf_formal
         logic done_hit;
         issue_hit = issue && i_issue_slot == SLOT_W'(s);
         done_hit  = done_valid && i_done_slot == SLOT_W'(s);
+        if (cancel_valid && i_cancel_slot == SLOT_W'(s)) begin
+          expected_r[s]  <= issued_r[s];
+          cancelled_r[s] <= 1'b1;
+        end
         if (alloc_hit[s]) begin
           owned_r[s] <= 1'b1;
+          cancelled_r[s] <= 1'b0;
           expected_r[s] <= alloc_bursts_r;
           issued_r[s] <= '0;
           users_r[s] <= alloc_users_r;
@@ -198,13 +215,14 @@ module bmb_kvbuf_formal
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_ok[s] = owned_r[s] == (u_kvbuf.state_r[s] != 2'd0) && !u_kvbuf.cancelled_r[s] &&
+      slot_ok[s] = owned_r[s] == (u_kvbuf.state_r[s] != 2'd0) &&
+          u_kvbuf.cancelled_r[s] == (owned_r[s] && cancelled_r[s]) &&
           CREDIT_W'(issued_r[s]) == credited_r[s] + flight_r[s] && issued_r[s] <= expected_r[s] &&
           credited_r[s] <= CREDIT_W'(issued_r[s]) && flight_r[s] <= CREDIT_W'(issued_r[s]);
       if (owned_r[s]) begin
         slot_ok[s] = slot_ok[s] && u_kvbuf.expected_r[s] == expected_r[s] &&
             CREDIT_W'(u_kvbuf.done_r[s]) == credited_r[s] && u_kvbuf.users_r[s] == users_r[s] &&
-            users_r[s] != '0 && expected_r[s] != '0 && expected_r[s] <= 3'd6;
+            users_r[s] != '0 && expected_r[s] <= 3'd6;
       end else begin
         slot_ok[s] = slot_ok[s] && flight_r[s] == '0;
       end
@@ -227,10 +245,12 @@ module bmb_kvbuf_formal
     if (i_rst_n) begin
       h_slots : assert (slot_ok == '1);
       h_alloc :
-      assert (!alloc_valid_r || (alloc_users_r != '0 && alloc_bursts_r != '0 &&
-          alloc_bursts_r <= 3'd6));
+      assert (!alloc_valid_r || (alloc_users_r != '0 && alloc_bursts_r <= 3'd6));
       p_alloc_free_slot : assert (alloc_hit == '0 || (alloc_hit & owned_r) == '0);
       c_slot_cycle : cover (alloc_hit[1] && ready_seen_r[0] && credited_r[1] == 3'd0);
+      c_cancel_in_flight : cover (cancel_valid && flight_r[i_cancel_slot] != '0);
+      c_cancel_none_issued : cover (cancel_valid && issued_r[i_cancel_slot] == '0);
+      c_zero_burst_ready : cover (owned_r[2] && expected_r[2] == '0 && slot_ready[2] && !cancelled_r[2]);
     end
   end
 

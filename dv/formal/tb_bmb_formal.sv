@@ -83,6 +83,8 @@ module tb_bmb_formal;
   logic                                       kv_done_go;
   slot_t                                      kv_done_slot;
   logic                                       kv_done_error;
+  logic                                       kv_cancel_go;
+  slot_t                                      kv_cancel_slot;
   logic                                       kv_load_go;
   slot_t                                      kv_load_slot;
   logic                                       kv_quant_go;
@@ -109,6 +111,8 @@ module tb_bmb_formal;
       .i_done_go      (kv_done_go),
       .i_done_slot    (kv_done_slot),
       .i_done_error   (kv_done_error),
+      .i_cancel_go    (kv_cancel_go),
+      .i_cancel_slot  (kv_cancel_slot),
       .i_load_go      (kv_load_go),
       .i_load_slot    (kv_load_slot),
       .i_quant_go     (kv_quant_go),
@@ -214,12 +218,14 @@ module tb_bmb_formal;
     kv_done_go <= chance(40);
     kv_done_slot <= slot_t'($urandom);
     kv_done_error <= chance(5);
+    kv_cancel_go <= chance(3);
+    kv_cancel_slot <= slot_t'($urandom);
     kv_load_go <= chance(30);
     kv_load_slot <= slot_t'($urandom);
     kv_quant_go <= chance(30);
     kv_quant_slot <= slot_t'($urandom);
     kv_scale_rd_go <= chance(30);
-    kv_scale_rd_word <= word_addr_t'($urandom);
+    kv_scale_rd_word <= word_addr_t'($urandom % (2 * NUM_SLOTS));
 
     rec_go <= chance(60);
     rec_pick <= 2'($urandom);
