@@ -393,9 +393,10 @@ A slot also has a cancel port (``i_cancel_valid``, ``i_cancel_slot``,
 marks it cancelled. The burst stage drives it when it drops the rest of a segment whose
 descriptor was aborted (see Errors and abort). A cancelled slot becomes READY when the
 bursts that were issued are done, or at once when none were, and its own consumers read
-it and release it in order like any other slot. Its contents are stale, which is
-harmless because nothing of an aborted descriptor is written. sched never frees a slot
-itself (DR-5).
+it and release it in order like any other slot. Its banks hold stale words, so every
+read of a cancelled slot (load, quantizer and its scale words) returns zero. The array
+and the quantizer then never see an old INT8 page taken as BF16, and nothing of an
+aborted descriptor is written anyway. sched never frees a slot itself (DR-5).
 
 Read path and reorder buffer
 ----------------------------
