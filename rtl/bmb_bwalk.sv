@@ -431,8 +431,7 @@ module bmb_bwalk
   else $error("bmb_bwalk: translation changed while waiting");
 
   a_no_read_when_aborted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      look_fire |-> !i_abort[i_job.qid])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) look_fire |-> !i_abort[i_job.qid])
   else $error("bmb_bwalk: block-table lookup for aborted entry %0d", i_job.qid);
 
   a_retire_not_busy :

@@ -35,18 +35,18 @@ module bmb_cmdq
     output logic                o_idle,
 
     // Host abort and error record through bmb_csr
-    input  logic                      i_abort_valid,
-    input  logic                      i_abort_clear,
-    input  logic  [SEQ_ID_W-1:0]      i_abort_seq,
-    output logic                      o_abort_refused,
-    output logic                      o_abort_present,
-    output logic                      o_abort_full,
-    output logic  [SET_COUNT_W-1:0]   o_abort_count,
-    input  logic                      i_err_clear,
-    output logic                      o_err_valid,
-    output logic  [ERR_CODE_W-1:0]    o_err_code,
-    output logic  [SEQ_ID_W-1:0]      o_err_seq,
-    output logic  [COUNT_W-1:0]       o_err_index,
+    input  logic                   i_abort_valid,
+    input  logic                   i_abort_clear,
+    input  logic [   SEQ_ID_W-1:0] i_abort_seq,
+    output logic                   o_abort_refused,
+    output logic                   o_abort_present,
+    output logic                   o_abort_full,
+    output logic [SET_COUNT_W-1:0] o_abort_count,
+    input  logic                   i_err_clear,
+    output logic                   o_err_valid,
+    output logic [ ERR_CODE_W-1:0] o_err_code,
+    output logic [   SEQ_ID_W-1:0] o_err_seq,
+    output logic [    COUNT_W-1:0] o_err_index,
 
     // bmb_rdma
     output logic                     o_rd_req_valid,
@@ -66,10 +66,10 @@ module bmb_cmdq
     input  qid_t                     i_rd_error_qid,
 
     // bmb_kvbuf descriptor port
-    output logic                     o_desc_rd_valid,
-    output word_addr_t               o_desc_rd_word,
-    input  logic                     i_desc_rd_grant,
-    input  logic    [AXI_DATA_W-1:0] i_desc_rd_data,
+    output logic                        o_desc_rd_valid,
+    output word_addr_t                  o_desc_rd_word,
+    input  logic                        i_desc_rd_grant,
+    input  logic       [AXI_DATA_W-1:0] i_desc_rd_data,
 
     // bmb_sched
     output logic      o_desc_valid,
@@ -271,8 +271,8 @@ module bmb_cmdq
 
   // Handoff to bmb_sched
   // Both words are kept in flops, because smax reads of the shared macro replace its output.
-  assign hand_ready  = hand_cnt_r != land_cnt_r;
-  assign hand_accept = hand_state_r == HAND_VALID && i_desc_ready;
+  assign hand_ready   = hand_cnt_r != land_cnt_r;
+  assign hand_accept  = hand_state_r == HAND_VALID && i_desc_ready;
 
   always_comb begin
     o_desc_rd_valid = 1'b0;
@@ -296,7 +296,7 @@ module bmb_cmdq
           hand_state_nxt = HAND_WORD0;
         end
       end
-      default: hand_state_nxt = HAND_WORD0;
+      default:   hand_state_nxt = HAND_WORD0;
     endcase
   end
 
@@ -630,7 +630,9 @@ module bmb_cmdq
 
   a_ring_error_stops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fetch_error || cpl_error |=> fetch_stopped_r || $past(enable_rise))
+      fetch_error || cpl_error |=> fetch_stopped_r || $past(
+      enable_rise
+  ))
   else $error("bmb_cmdq: ring error did not stop the fetch");
 `endif
 

@@ -15,21 +15,21 @@ module bmb_cmdq_abort
     input logic i_rst_n,
 
     // Entry life from bmb_cmdq
-    input  logic                i_alloc_valid,
-    input  qid_t                i_alloc_qid,
-    input  logic                i_seq_valid,
-    input  qid_t                i_seq_qid,
-    input  logic  [SEQ_ID_W-1:0] i_seq,
-    input  logic                i_land_valid,
-    input  qid_t                i_land_qid,
-    input  logic                i_record_valid,
-    input  qid_t                i_issue_qid,
-    output logic                o_issue_hold,
-    output status_e             o_issue_status,
-    output logic  [SEQ_ID_W-1:0] o_issue_seq,
-    input  logic                i_retire_valid,
-    input  qid_t                i_head_qid,
-    output logic                o_retire_abort,
+    input  logic                   i_alloc_valid,
+    input  qid_t                   i_alloc_qid,
+    input  logic                   i_seq_valid,
+    input  qid_t                   i_seq_qid,
+    input  logic    [SEQ_ID_W-1:0] i_seq,
+    input  logic                   i_land_valid,
+    input  qid_t                   i_land_qid,
+    input  logic                   i_record_valid,
+    input  qid_t                   i_issue_qid,
+    output logic                   o_issue_hold,
+    output status_e                o_issue_status,
+    output logic    [SEQ_ID_W-1:0] o_issue_seq,
+    input  logic                   i_retire_valid,
+    input  qid_t                   i_head_qid,
+    output logic                   o_retire_abort,
 
     // Ring position of the queue head, for ERR_INDEX
     input logic [COUNT_W-1:0] i_head_ring,
@@ -50,20 +50,20 @@ module bmb_cmdq_abort
     input status_e  i_status,
 
     // Host ABORT and CLEAR through bmb_csr
-    input  logic                  i_abort_valid,
-    input  logic                  i_abort_clear,
-    input  logic [SEQ_ID_W-1:0]   i_abort_seq,
-    output logic                  o_abort_refused,
-    output logic                  o_abort_present,
-    output logic                  o_abort_full,
+    input  logic                   i_abort_valid,
+    input  logic                   i_abort_clear,
+    input  logic [   SEQ_ID_W-1:0] i_abort_seq,
+    output logic                   o_abort_refused,
+    output logic                   o_abort_present,
+    output logic                   o_abort_full,
     output logic [SET_COUNT_W-1:0] o_abort_count,
 
     // First-error record
     input  logic                  i_err_clear,
     output logic                  o_err_valid,
-    output logic [ ERR_CODE_W-1:0] o_err_code,
-    output logic [   SEQ_ID_W-1:0] o_err_seq,
-    output logic [    COUNT_W-1:0] o_err_index,
+    output logic [ERR_CODE_W-1:0] o_err_code,
+    output logic [  SEQ_ID_W-1:0] o_err_seq,
+    output logic [   COUNT_W-1:0] o_err_index,
 
     // Abort flags and masks to the other units
     output logic [QUEUE_DEPTH-1:0]                  o_abort,
@@ -75,7 +75,7 @@ module bmb_cmdq_abort
   localparam int STATUS_W = 3;
 
   // Per-entry state
-  logic [   SEQ_ID_W-1:0]                  seq_r           [QUEUE_DEPTH];
+  logic [   SEQ_ID_W-1:0]                  seq_r            [QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older_r;
   logic [QUEUE_DEPTH-1:0]                  landed_r;
   logic [QUEUE_DEPTH-1:0]                  aborted_r;
@@ -83,11 +83,11 @@ module bmb_cmdq_abort
   logic [QUEUE_DEPTH-1:0]                  malformed_r;
   logic [QUEUE_DEPTH-1:0]                  pending_r;
   logic [QUEUE_DEPTH-1:0]                  record_abort_r;
-  logic [   STATUS_W-1:0]                  status_r        [QUEUE_DEPTH];
+  logic [   STATUS_W-1:0]                  status_r         [QUEUE_DEPTH];
 
   // Aborted set
   logic [   SET_SIZE-1:0]                  set_valid_r;
-  logic [   SEQ_ID_W-1:0]                  set_seq_r       [   SET_SIZE];
+  logic [   SEQ_ID_W-1:0]                  set_seq_r        [   SET_SIZE];
   logic [SET_COUNT_W-1:0]                  set_count_r;
   logic [   SET_SIZE-1:0]                  host_match;
   logic [   SET_SIZE-1:0]                  operand_match;
@@ -113,7 +113,7 @@ module bmb_cmdq_abort
   logic [QUEUE_DEPTH-1:0]                  write_hit;
   logic [QUEUE_DEPTH-1:0]                  abort_hit;
   logic [QUEUE_DEPTH-1:0]                  new_abort;
-  logic [   STATUS_W-1:0]                  error_status    [QUEUE_DEPTH];
+  logic [   STATUS_W-1:0]                  error_status     [QUEUE_DEPTH];
 
   // Error record
   logic                                    read_new;
@@ -178,8 +178,8 @@ module bmb_cmdq_abort
   end
 
   // Set updates, at most one per cycle
-  assign host_insert = i_abort_valid && !i_abort_clear && !o_abort_present && !set_full;
-  assign host_remove = i_abort_valid && i_abort_clear && o_abort_present;
+  assign host_insert  = i_abort_valid && !i_abort_clear && !o_abort_present && !set_full;
+  assign host_remove  = i_abort_valid && i_abort_clear && o_abort_present;
   assign error_insert = insert_try && !set_hit && !set_full;
 
   always_ff @(posedge i_clk) begin
@@ -314,7 +314,7 @@ module bmb_cmdq_abort
   assign o_retire_abort = record_abort_r[i_head_qid];
 
   // First-error record
-    // First-error record
+  // First-error record
   // Each source reports one entry per cycle, so we take the earliest of at most three in
   // queue order, and the status order for one entry.
   assign read_new = i_rd_error_valid && !aborted_r[i_rd_error_qid];
@@ -338,7 +338,7 @@ module bmb_cmdq_abort
     end
   end
 
-  assign entry_error = read_new || write_new || page_new;
+  assign entry_error  = read_new || write_new || page_new;
   assign error_offset = error_qid - i_head_qid;
 
   always_ff @(posedge i_clk) begin
@@ -376,8 +376,8 @@ module bmb_cmdq_abort
   end
 
   assign o_err_valid = err_valid_r;
-  assign o_err_code  = err_code_r;
-  assign o_err_seq   = err_seq_r;
+  assign o_err_code = err_code_r;
+  assign o_err_seq = err_seq_r;
   assign o_err_index = err_index_r;
 
   assign o_abort = aborted_r;
@@ -397,8 +397,7 @@ module bmb_cmdq_abort
   else $error("bmb_cmdq_abort: read error for entry %0d that has not landed", i_rd_error_qid);
 
   a_land_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_land_valid |-> !landed_r[i_land_qid])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_land_valid |-> !landed_r[i_land_qid])
   else $error("bmb_cmdq_abort: entry %0d lands twice", i_land_qid);
 
   a_retire_without_pending :
@@ -412,14 +411,13 @@ module bmb_cmdq_abort
   else $error("bmb_cmdq_abort: record of entry %0d issued in the cycle of its abort", i_issue_qid);
 
   a_record_without_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_record_valid |-> !o_issue_hold)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid |-> !o_issue_hold)
   else $error("bmb_cmdq_abort: record of entry %0d issued while held", i_issue_qid);
 
   a_set_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) set_count_r == $countones(set_valid_r))
-  else $error("bmb_cmdq_abort: set count %0d with %0d members", set_count_r,
-              $countones(set_valid_r));
+  else
+    $error("bmb_cmdq_abort: set count %0d with %0d members", set_count_r, $countones(set_valid_r));
 
   a_set_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_match))

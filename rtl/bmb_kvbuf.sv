@@ -273,18 +273,19 @@ module bmb_kvbuf
   localparam int SHARED_DEPTH = 64;
   localparam int SCALE_INDEX_W = WORD_ADDR_W - 1;
 
-  word_addr_t            shared_addr;
-  word_addr_t            scale_addr;
-  word_addr_t            desc_addr;
-  logic                  shared_write;
-  logic                  shared_read;
-  logic [AXI_DATA_W-1:0] shared_wdata;
-  logic [AXI_DATA_W-1:0] shared_rdata;
-  slot_t                 scale_slot;
-  logic                  scale_zero_r;
+  word_addr_t                  shared_addr;
+  word_addr_t                  scale_addr;
+  word_addr_t                  desc_addr;
+  logic                        shared_write;
+  logic                        shared_read;
+  logic       [AXI_DATA_W-1:0] shared_wdata;
+  logic       [AXI_DATA_W-1:0] shared_rdata;
+  slot_t                       scale_slot;
+  logic                        scale_zero_r;
 
-  assign scale_addr = {1'b1, i_scale_wr_valid ? i_scale_wr_word[SCALE_INDEX_W-1:0] :
-      i_scale_rd_word[SCALE_INDEX_W-1:0]};
+  assign scale_addr = {
+    1'b1, i_scale_wr_valid ? i_scale_wr_word[SCALE_INDEX_W-1:0] : i_scale_rd_word[SCALE_INDEX_W-1:0]
+  };
   assign desc_addr = i_desc_wr_valid ? {1'b0, i_desc_wr_qid, i_desc_wr_word} : i_desc_rd_word;
   assign shared_write = i_scale_wr_valid || i_desc_wr_valid;
   assign o_scale_rd_grant = i_scale_rd_valid && !shared_write;
