@@ -5,8 +5,11 @@
 // same sequence is pending. The write side takes its own copy of the command with
 // both page addresses worked out, so the next chunk can start quantizing while
 // this one drains. Every row becomes a row burst followed by a one-beat scale write.
+// A chunk of an aborted entry still takes its rows from the quantizer, but every
+// burst it has not yet requested is dropped and its count withdrawn on its tag.
 module bmb_kvapp
   import bmb_pkg::*;
+  import bmb_sched_pkg::PEND_COUNT_W;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,13 +18,17 @@ module bmb_kvapp
     output logic                         o_cmd_ready,
     input  kvapp_cmd_t                   i_cmd,
     input  logic       [QUEUE_DEPTH-1:0] i_war_clear,
+    input  logic       [QUEUE_DEPTH-1:0] i_abort,
 
     output logic                        o_req_valid,
     input  logic                        i_req_ready,
     output quant_req_t                  o_req,
     input  logic                        i_beat_valid,
     output logic                        o_beat_ready,
+    // The residual belongs to query rows only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  quant_beat_t                 i_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [NUM_SLOTS-1:0] i_slot_ready,
 
     output logic     o_wr_req_valid,
@@ -30,6 +37,10 @@ module bmb_kvapp
     output logic     o_wr_beat_valid,
     input  logic     i_wr_beat_ready,
     output wr_beat_t o_wr_beat,
+
+    output logic                    o_withdraw_valid,
+    output logic [    WR_TAG_W-1:0] o_withdraw_tag,
+    output logic [PEND_COUNT_W-1:0] o_withdraw_count,
 
     output logic o_done_valid,
     output qid_t o_done_qid
@@ -49,9 +60,13 @@ module bmb_kvapp
   localparam logic [TOKEN_INDEX_W-1:0] LAST_BEAT_D64 = 3'd1;
   localparam logic [TOKEN_INDEX_W-1:0] LAST_BEAT_D128 = 3'd3;
 
-  typedef enum logic [1:0] {
+  localparam logic [PEND_COUNT_W-1:0] ROW_WITHDRAW = PEND_COUNT_W'(2);
+  localparam logic [PEND_COUNT_W-1:0] SCALE_WITHDRAW = PEND_COUNT_W'(1);
+
+  typedef enum logic [2:0] {
     WR_ROW_REQ,
     WR_ROW_BEATS,
+    WR_ROW_DROP,
     WR_SCALE_REQ,
     WR_SCALE_BEAT
   } wr_state_e;
@@ -64,6 +79,7 @@ module bmb_kvapp
   logic                           req_value_r;
   logic                           req_done_r;
   logic                           req_last;
+  logic                           req_aborted;
   logic                           req_fire;
   logic                           handoff;
   logic                           end_fire;
@@ -77,8 +93,10 @@ module bmb_kvapp
 
   assign req_last = req_token_r == cmd_r.tokens_m1 && req_value_r;
 
-  assign o_req_valid = cmd_valid_r && !cmd_r.desc_end && !req_done_r && i_war_clear[cmd_r.qid]
-      && i_slot_ready[cmd_r.slot];
+  // Rows of an aborted chunk are never written, so they need not wait for the reads
+  assign req_aborted = cmd_r.aborted || i_abort[cmd_r.qid];
+  assign o_req_valid = cmd_valid_r && !cmd_r.desc_end && !req_done_r &&
+      (i_war_clear[cmd_r.qid] || req_aborted) && i_slot_ready[cmd_r.slot];
   assign o_req.slot = cmd_r.slot;
   assign o_req.word = cmd_r.d128 ? {req_token_r[1:0], req_value_r, 3'b000}
                                  : {req_token_r, req_value_r, 2'b00};
@@ -153,6 +171,7 @@ module bmb_kvapp
   // Write side
   wr_state_e                     wr_state_r;
   qid_t                          wr_qid_r;
+  logic                          wr_cmd_aborted_r;
   logic                          wr_d128_r;
   logic      [TOKEN_INDEX_W-1:0] wr_tokens_m1_r;
   addr_t                         wr_page_base_r [PAGES];
@@ -165,13 +184,33 @@ module bmb_kvapp
   logic      [       BF16_W-1:0] wr_scale_r;
   logic                          wr_last_row;
   logic                          wr_clear;
+  logic                          wr_aborted;
+  logic                          wr_req_held_r;
+  logic                          wr_drop;
+  logic                          wr_row_done;
   addr_t                         row_offset;
   addr_t                         row_addr;
   addr_t                         scale_addr;
 
   assign wr_last_row = wr_token_r == wr_tokens_m1_r && wr_value_r;
   assign wr_clear = i_war_clear[wr_qid_r];
-  assign wr_finish = wr_active_r && wr_state_r == WR_SCALE_BEAT && i_wr_beat_ready && wr_last_row;
+  assign wr_aborted = wr_cmd_aborted_r || i_abort[wr_qid_r];
+
+  // A request already shown to wdma stays up until taken, so only a burst not yet
+  // requested can be dropped
+  assign wr_drop = wr_active_r && wr_aborted && !wr_req_held_r &&
+      (wr_state_r == WR_ROW_REQ || wr_state_r == WR_SCALE_REQ);
+
+  always_comb begin
+    unique case (wr_state_r)
+      WR_ROW_DROP:   wr_row_done = i_beat_valid && i_beat.last;
+      WR_SCALE_REQ:  wr_row_done = wr_drop;
+      WR_SCALE_BEAT: wr_row_done = i_wr_beat_ready;
+      default:       wr_row_done = 1'b0;
+    endcase
+  end
+
+  assign wr_finish = wr_active_r && wr_row_done && wr_last_row;
 
   assign row_offset = wr_d128_r
       ? addr_t'({wr_value_r, wr_slot_r}) << ROW_SHIFT_D128
@@ -184,6 +223,7 @@ module bmb_kvapp
       wr_active_r <= 1'b0;
       wr_state_r <= WR_ROW_REQ;
       wr_qid_r <= '0;
+      wr_cmd_aborted_r <= 1'b0;
       wr_d128_r <= 1'b0;
       wr_tokens_m1_r <= '0;
       wr_token_r <= '0;
@@ -199,6 +239,7 @@ module bmb_kvapp
       wr_active_r <= 1'b1;
       wr_state_r <= WR_ROW_REQ;
       wr_qid_r <= cmd_r.qid;
+      wr_cmd_aborted_r <= cmd_r.aborted;
       wr_d128_r <= cmd_r.d128;
       wr_tokens_m1_r <= cmd_r.tokens_m1;
       wr_token_r <= '0;
@@ -212,7 +253,9 @@ module bmb_kvapp
     end else if (wr_active_r) begin
       case (wr_state_r)
         WR_ROW_REQ: begin
-          if (o_wr_req_valid && i_wr_req_ready) begin
+          if (wr_drop) begin
+            wr_state_r <= WR_ROW_DROP;
+          end else if (o_wr_req_valid && i_wr_req_ready) begin
             wr_state_r <= WR_ROW_BEATS;
           end
         end
@@ -226,24 +269,45 @@ module bmb_kvapp
             wr_state_r <= WR_SCALE_BEAT;
           end
         end
-        WR_SCALE_BEAT: begin
-          if (i_wr_beat_ready) begin
-            wr_state_r <= WR_ROW_REQ;
-            wr_value_r <= !wr_value_r;
-            if (wr_value_r) begin
-              wr_token_r <= wr_token_r + 1'b1;
-              wr_slot_r  <= wr_slot_r + 1'b1;
-              if (wr_slot_r == '1) begin
-                wr_page_r <= 1'b1;
-              end
-            end
-            if (wr_last_row) begin
-              wr_active_r <= 1'b0;
-            end
+        default: begin
+        end
+      endcase
+
+      if (wr_row_done) begin
+        wr_state_r <= WR_ROW_REQ;
+        wr_value_r <= !wr_value_r;
+        if (wr_value_r) begin
+          wr_token_r <= wr_token_r + 1'b1;
+          wr_slot_r  <= wr_slot_r + 1'b1;
+          if (wr_slot_r == '1) begin
+            wr_page_r <= 1'b1;
           end
         end
-        default: wr_state_r <= WR_ROW_REQ;
-      endcase
+        if (wr_last_row) begin
+          wr_active_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_req_held_r <= 1'b0;
+    end else begin
+      wr_req_held_r <= o_wr_req_valid && !i_wr_req_ready;
+    end
+  end
+
+  // Withdraws, one per dropped row (row and scale) or dropped scale
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_withdraw_valid <= 1'b0;
+      o_withdraw_tag   <= '0;
+      o_withdraw_count <= '0;
+    end else begin
+      o_withdraw_valid <= wr_drop;
+      o_withdraw_tag   <= wr_tag_r[wr_page_r];
+      o_withdraw_count <= wr_state_r == WR_ROW_REQ ? ROW_WITHDRAW : SCALE_WITHDRAW;
     end
   end
 
@@ -269,14 +333,17 @@ module bmb_kvapp
 
     case (wr_state_r)
       WR_ROW_REQ: begin
-        o_wr_req_valid = wr_active_r && wr_clear && i_beat_valid;
+        o_wr_req_valid = wr_active_r && !wr_drop && wr_clear && i_beat_valid;
       end
       WR_ROW_BEATS: begin
         o_wr_beat_valid = wr_active_r && i_beat_valid;
         o_beat_ready = wr_active_r && i_wr_beat_ready;
       end
+      WR_ROW_DROP: begin
+        o_beat_ready = wr_active_r;
+      end
       WR_SCALE_REQ: begin
-        o_wr_req_valid = wr_active_r && wr_clear;
+        o_wr_req_valid = wr_active_r && !wr_drop && wr_clear;
         o_wr_req.addr  = scale_addr;
         o_wr_req.len   = '0;
       end
@@ -355,13 +422,47 @@ module bmb_kvapp
 
   a_beat_in_row_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_ready |-> wr_state_r == WR_ROW_BEATS)
+      o_beat_ready |-> wr_state_r == WR_ROW_BEATS || wr_state_r == WR_ROW_DROP)
   else $error("bmb_kvapp: quantizer beat taken outside a row burst");
 
   a_beat_without_q_scale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat_valid && o_beat_ready |-> i_beat.q_mant == '0 && i_beat.q_exp == '0)
   else $error("bmb_kvapp: beat carries a Q scale, so it belongs to the Q loader");
+
+  // Every burst of a chunk is either requested or withdrawn, four per token
+  logic [PEND_COUNT_W-1:0] chunk_bursts_r;
+  logic [PEND_COUNT_W-1:0] chunk_bursts_nxt;
+
+  assign chunk_bursts_nxt = chunk_bursts_r + PEND_COUNT_W'(o_wr_req_valid && i_wr_req_ready) +
+      (wr_drop ? (wr_state_r == WR_ROW_REQ ? ROW_WITHDRAW : SCALE_WITHDRAW) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || handoff) begin
+      chunk_bursts_r <= '0;
+    end else begin
+      chunk_bursts_r <= chunk_bursts_nxt;
+    end
+  end
+
+  a_chunk_accounted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_finish |-> chunk_bursts_nxt == PEND_COUNT_W'({wr_tokens_m1_r, 2'b00}) + PEND_COUNT_W'(4))
+  else $error("bmb_kvapp: chunk issued and withdrew %0d bursts", chunk_bursts_nxt);
+
+  a_no_write_when_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid && !wr_req_held_r |-> !wr_aborted)
+  else $error("bmb_kvapp: new write burst for aborted qid %0d", wr_qid_r);
+
+  a_withdraw_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_withdraw_valid |-> o_withdraw_count == ROW_WITHDRAW || o_withdraw_count == SCALE_WITHDRAW)
+  else $error("bmb_kvapp: withdraw of %0d", o_withdraw_count);
+
+  a_withdraw_before_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_fire |-> !wr_active_r && !wr_drop)
+  else $error("bmb_kvapp: desc_end with withdraws still to come");
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |=> !o_done_valid)

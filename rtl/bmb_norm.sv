@@ -3,6 +3,8 @@
 // accumulator words from bmb_mac, scales them to BF16 with eight lanes and writes the
 // rows as bursts through bmb_wdma, followed by the tile's log-sum-exp burst. A
 // desc_end command reports the descriptor done once all of its writes are accepted.
+// For an aborted entry the tile runs as usual, but beats outside a requested burst are
+// dropped instead of written, so no new burst goes out.
 module bmb_norm
   import bmb_pkg::*;
   import bmb_norm_pkg::*;
@@ -13,6 +15,7 @@ module bmb_norm
     input  logic                    i_cmd_valid,
     output logic                    o_cmd_ready,
     input  norm_cmd_t               i_cmd,
+    input  logic [ QUEUE_DEPTH-1:0] i_abort,
     // smax
     input  logic                    i_row_valid,
     output logic                    o_row_ready,
@@ -117,6 +120,9 @@ module bmb_norm
   logic [AXI_DATA_W-1:0]   beat_data_r;
   logic [AXI_STRB_W-1:0]   beat_strb_r;
   logic                    beat_fire;
+  logic                    beat_drop;
+  logic                    beat_done;
+  logic                    abort_r;
   logic                    beat_free;
   logic [1:0]              lse_beat_r;
   logic [1:0]              lse_beats;
@@ -155,12 +161,12 @@ module bmb_norm
           end
         end
         NORM_OUTPUT: begin
-          if (beat_fire && out_beats_r == BEAT_COUNT_W'(1)) begin
+          if (beat_done && out_beats_r == BEAT_COUNT_W'(1)) begin
             state_r <= NORM_LSE;
           end
         end
         NORM_LSE: begin
-          if (beat_fire && beats_left_r == '0 && burst_left_r == BEAT_COUNT_W'(1)) begin
+          if (beat_done && lse_beat_r == lse_beats) begin
             state_r <= NORM_IDLE;
           end
         end
@@ -335,7 +341,7 @@ module bmb_norm
   );
 
   // Two lane outputs make a beat. The lanes hold while a finished beat waits.
-  assign advance = !beat_valid_r || beat_fire;
+  assign advance = !beat_valid_r || beat_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -357,8 +363,8 @@ module bmb_norm
       beats_left_r : ((BEAT_COUNT_W'(page_room) < BEAT_COUNT_W'(MAX_BURST_BEATS)) ?
       BEAT_COUNT_W'(page_room) : BEAT_COUNT_W'(MAX_BURST_BEATS));
   assign req_fire    = req_valid_r && i_wr_req_ready;
-  assign req_make    = (state_r == NORM_OUTPUT || state_r == NORM_LSE) && !req_valid_r && burst_left_r == '0 &&
-      beats_left_r != '0;
+  assign req_make    = (state_r == NORM_OUTPUT || state_r == NORM_LSE) && !abort_r && !req_valid_r &&
+      burst_left_r == '0 && beats_left_r != '0;
 
   // LSE beats cover lse_addr .. lse_addr + 4R - 1
   assign lse_span  = (BEAT_ADDR_LSB + 2)'(cmd_r.lse_addr[BEAT_ADDR_LSB-1:0]) + (BEAT_ADDR_LSB + 2)'({row_count, 2'b00}) - 1'b1;
@@ -372,7 +378,7 @@ module bmb_norm
     end else begin
       if (tile_start) begin
         beats_left_r <= cmd_r.d128 ? BEAT_COUNT_W'({row_count, 3'b000}) : BEAT_COUNT_W'({row_count, 2'b00});
-      end else if (state_r == NORM_OUTPUT && beat_fire && out_beats_r == BEAT_COUNT_W'(1)) begin
+      end else if (state_r == NORM_OUTPUT && beat_done && out_beats_r == BEAT_COUNT_W'(1)) begin
         beats_left_r <= BEAT_COUNT_W'(lse_beats);
       end else if (req_make) begin
         req_valid_r  <= 1'b1;
@@ -392,7 +398,7 @@ module bmb_norm
       burst_addr_r <= '0;
     end else if (tile_start) begin
       burst_addr_r <= cmd_r.out_addr;
-    end else if (state_r == NORM_OUTPUT && beat_fire && out_beats_r == BEAT_COUNT_W'(1)) begin
+    end else if (state_r == NORM_OUTPUT && beat_done && out_beats_r == BEAT_COUNT_W'(1)) begin
       burst_addr_r <= {cmd_r.lse_addr[AXI_ADDR_W-1:BEAT_ADDR_LSB], 5'd0};
     end else if (req_make) begin
       burst_addr_r <= burst_addr_r + AXI_ADDR_W'({burst_beats, 5'd0});
@@ -411,13 +417,24 @@ module bmb_norm
   assign o_wr_req_valid = req_valid_r;
   assign o_wr_req       = req_r;
 
+  // The flag is sampled a cycle late, which only lets a burst made in that cycle go out
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= 1'b0;
+    end else begin
+      abort_r <= i_abort[cmd_r.qid];
+    end
+  end
+
   // Beats, sent only inside an accepted burst
   logic                  beat_load;
   logic [AXI_DATA_W-1:0] lse_data;
   logic [AXI_STRB_W-1:0] lse_strb;
 
   assign beat_fire = beat_valid_r && burst_left_r != '0 && !req_valid_r && i_wr_beat_ready;
-  assign beat_free = !beat_valid_r || beat_fire;
+  assign beat_drop = beat_valid_r && burst_left_r == '0 && !req_valid_r && abort_r;
+  assign beat_done = beat_fire || beat_drop;
+  assign beat_free = !beat_valid_r || beat_done;
   assign beat_load = advance && out_valid && half_full_r;
   assign lse_load  = state_r == NORM_LSE && beat_free && lse_beat_r != lse_beats;
 
@@ -441,7 +458,7 @@ module bmb_norm
       beat_valid_r <= 1'b0;
     end else if (beat_load || lse_load) begin
       beat_valid_r <= 1'b1;
-    end else if (beat_fire) begin
+    end else if (beat_done) begin
       beat_valid_r <= 1'b0;
     end
   end
@@ -454,7 +471,7 @@ module bmb_norm
       out_beats_r <= cmd_r.d128 ? BEAT_COUNT_W'({row_count, 3'b000}) : BEAT_COUNT_W'({row_count, 2'b00});
       lse_beat_r  <= '0;
     end else begin
-      if (state_r == NORM_OUTPUT && beat_fire) begin
+      if (state_r == NORM_OUTPUT && beat_done) begin
         out_beats_r <= out_beats_r - 1'b1;
       end
       if (lse_load) begin
@@ -515,6 +532,16 @@ module bmb_norm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       recip_valid |-> state_r == NORM_ROWS || state_r == NORM_WAIT)
   else $error("bmb_norm: row factors arrived outside a tile");
+
+  a_drop_only_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_drop |-> i_abort[cmd_r.qid])
+  else $error("bmb_norm: beat dropped for a running entry");
+
+  a_tile_end_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == NORM_LSE && beat_done && lse_beat_r == lse_beats |->
+      !req_valid_r && burst_left_r == BEAT_COUNT_W'(beat_fire))
+  else $error("bmb_norm: tile ended with a burst still open");
 
   a_half_word_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

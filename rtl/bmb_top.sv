@@ -245,6 +245,16 @@ module bmb_top
   logic                  kvapp_done_valid;
   qid_t                  kvapp_done_qid;
 
+  // abort and append withdraws
+  logic [QUEUE_DEPTH-1:0] abort;
+  /* verilator lint_off UNUSEDSIGNAL */  // TEMP until bmb_sched takes the withdraws
+  logic                  withdraw_valid;
+  logic [  WR_TAG_W-1:0] withdraw_tag;
+  logic [bmb_sched_pkg::PEND_COUNT_W-1:0] withdraw_count;
+  /* verilator lint_on UNUSEDSIGNAL */  // TEMP
+
+  assign abort = '0;  // TEMP until bmb_cmdq drives o_abort
+
   // Abort is part of the error handling, which is not built yet
   logic                  cancel_valid;
   slot_t                 cancel_slot;
@@ -611,6 +621,7 @@ module bmb_top
       .i_cmd_valid          (norm_cmd_valid),
       .o_cmd_ready          (norm_cmd_ready),
       .i_cmd                (norm_cmd),
+      .i_abort              (abort),
       .i_row_valid          (row_valid),
       .o_row_ready          (row_ready),
       .i_row                (row),
@@ -640,6 +651,7 @@ module bmb_top
       .o_cmd_ready     (kvapp_cmd_ready),
       .i_cmd           (kvapp_cmd),
       .i_war_clear     (war_clear),
+      .i_abort         (abort),
       .o_req_valid     (app_req_valid),
       .i_req_ready     (app_req_ready),
       .o_req           (app_req),
@@ -653,6 +665,9 @@ module bmb_top
       .o_wr_beat_valid (kvapp_wr_beat_valid),
       .i_wr_beat_ready (kvapp_wr_beat_ready),
       .o_wr_beat       (kvapp_wr_beat),
+      .o_withdraw_valid(withdraw_valid),
+      .o_withdraw_tag  (withdraw_tag),
+      .o_withdraw_count(withdraw_count),
       .o_done_valid    (kvapp_done_valid),
       .o_done_qid      (kvapp_done_qid)
   );

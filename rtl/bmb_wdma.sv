@@ -370,7 +370,9 @@ module bmb_wdma
   assign o_wr_resp_valid = wr_resp_valid_r;
   assign o_wr_resp = wr_resp_r;
 
-  // Busy per descriptor, from request handshake to B
+  // Busy per descriptor, from request handshake to the response pulse. A burst stays
+  // busy until its response, error or not, is in front of cmdq and sched, so cmdq
+  // never retires an entry a cycle before it sees that entry's write error.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
@@ -379,7 +381,7 @@ module bmb_wdma
     end else begin
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
         busy_cnt_r[q] <= busy_cnt_r[q] + BUSY_W'(admit && pick_req.qid == qid_t'(q)) -
-            BUSY_W'(b_fire && b_info.qid == qid_t'(q));
+            BUSY_W'(wr_resp_valid_r && wr_resp_r.qid == qid_t'(q));
       end
     end
   end
@@ -472,7 +474,84 @@ module bmb_wdma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> in_active_r || admit);
 
   a_busy_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> busy_cnt_r[b_info.qid] != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_resp_valid_r |-> busy_cnt_r[wr_resp_r.qid] != '0);
+
+  // Each count equals the entry's bursts in the table before AW, in the response FIFO
+  // and in the response register
+  logic [BUSY_W-1:0] busy_model[QUEUE_DEPTH];
+
+  always_comb begin
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      busy_model[q] = BUSY_W'(wr_resp_valid_r && wr_resp_r.qid == qid_t'(q));
+    end
+    for (int e = 0; e < TABLE_DEPTH; e++) begin
+      if (TABLE_COUNT_W'(e) < tail_cnt_r - aw_cnt_r) begin
+        busy_model[table_info_r[aw_ptr+TABLE_PTR_W'(e)].qid] += BUSY_W'(1);
+      end
+    end
+    for (int e = 0; e < RESP_DEPTH; e++) begin
+      if (RESP_COUNT_W'(e) < resp_tail_r - resp_head_r) begin
+        busy_model[resp_info_r[resp_head_r[RESP_PTR_W-1:0]+RESP_PTR_W'(e)].qid] += BUSY_W'(1);
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_busy_check
+    a_busy_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cnt_r[q] == busy_model[q])
+    else $error("bmb_wdma: busy count of qid %0d is %0d, %0d bursts open", q, busy_cnt_r[q],
+                busy_model[q]);
+  end
+
+  a_busy_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      admit |-> busy_cnt_r[pick_req.qid] != '1);
+
+  a_resp_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resp_tail_r - resp_head_r <= RESP_COUNT_W'(RESP_DEPTH));
+
+  // A response carries the source, entry and tag its burst was admitted with
+  a_resp_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_resp_valid_r |-> wr_resp_r.src == SRC_NORM || wr_resp_r.src == SRC_KVAPP ||
+      wr_resp_r.src == SRC_CMDQ);
+
+  localparam int ORDER_DEPTH = 64;
+  localparam int ORDER_PTR_W = $clog2(ORDER_DEPTH);
+
+  resp_info_t             order_info_r[ORDER_DEPTH];
+  logic [ORDER_PTR_W-1:0] order_head_r;
+  logic [ORDER_PTR_W-1:0] order_tail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_head_r <= '0;
+      order_tail_r <= '0;
+    end else begin
+      if (admit) begin
+        order_info_r[order_tail_r] <= '{src: pick, qid: pick_req.qid, tag: pick_req.tag};
+        order_tail_r <= order_tail_r + ORDER_PTR_W'(1);
+      end
+      if (wr_resp_valid_r) begin
+        order_head_r <= order_head_r + ORDER_PTR_W'(1);
+      end
+    end
+  end
+
+  a_resp_matches_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_resp_valid_r |-> order_head_r != order_tail_r &&
+      wr_resp_r.src == order_info_r[order_head_r].src &&
+      wr_resp_r.qid == order_info_r[order_head_r].qid &&
+      wr_resp_r.tag == order_info_r[order_head_r].tag)
+  else $error("bmb_wdma: response src %0d qid %0d tag %0d out of burst order", wr_resp_r.src,
+              wr_resp_r.qid, wr_resp_r.tag);
+
+  a_resp_follows_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |=> o_wr_resp_valid &&
+      o_wr_resp.error == (($past(i_bresp)) != AXI_RESP_OKAY));
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

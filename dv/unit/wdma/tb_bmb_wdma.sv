@@ -1,4 +1,5 @@
-// Smoke test of bmb_wdma alone: three random sources against a random AXI write slave
+// bmb_wdma alone: three random sources against a random AXI write slave that also
+// answers with SLVERR and DECERR, in runs
 module tb_bmb_wdma;
   import bmb_pkg::*;
 
@@ -7,6 +8,8 @@ module tb_bmb_wdma;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int MAX_REPORTS = 10;
   localparam int MAX_B_DELAY = 40;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   typedef struct {
     int src;
@@ -80,6 +83,8 @@ module tb_bmb_wdma;
   int                            ready_percent;
   longint                        w_beats_total;
   longint                        resps_seen;
+  longint                        error_resps;
+  int                            error_run;
 
   bmb_wdma u_dut (
       .i_clk             (clk),
@@ -182,6 +187,8 @@ module tb_bmb_wdma;
     w_in_burst = 1'b0;
     w_beats_total = 0;
     resps_seen = 0;
+    error_resps = 0;
+    error_run = 0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -306,11 +313,22 @@ module tb_bmb_wdma;
         resp.tag = burst.tag;
         resp.error = bresp != AXI_RESP_OKAY;
         expect_resp.push_back(resp);
-        busy_model[burst.qid]--;
+        if (resp.error) begin
+          error_resps++;
+        end
         bvalid <= 1'b0;
       end else if (!bvalid && pending_b.size() != 0 && pending_b[0].due <= cycle) begin
+        // Errors come alone or in runs, to catch a response paired with the wrong burst
+        if (error_run == 0 && chance(8)) begin
+          error_run = 1 + random_below(6);
+        end
         bvalid <= 1'b1;
-        bresp  <= chance(10) ? 2'b10 : AXI_RESP_OKAY;
+        if (error_run != 0) begin
+          error_run--;
+          bresp <= chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+        end else begin
+          bresp <= AXI_RESP_OKAY;
+        end
       end
 
       awready <= chance(ready_percent);
@@ -318,7 +336,8 @@ module tb_bmb_wdma;
     end
   endtask
 
-  // Busy flags, once this edge's handshakes are in the model
+  // Busy flags, once this edge's handshakes are in the model. A burst stays busy until
+  // its response pulse, so cmdq sees a write error before the entry can retire.
   always @(negedge clk) begin
     if (rst_n) begin
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
@@ -338,6 +357,10 @@ module tb_bmb_wdma;
       end else begin
         resp_t resp;
         resp = expect_resp.pop_front();
+        busy_model[resp.qid]--;
+        if (wr_busy[resp.qid] != 1'b1) begin
+          fail($sformatf("wr_busy[%0d] clear while its response is shown", resp.qid));
+        end
         if (int'(wr_resp.src) != resp.src || int'(wr_resp.qid) != resp.qid ||
             int'(wr_resp.tag) != resp.tag || wr_resp.error != resp.error) begin
           fail($sformatf(
@@ -376,13 +399,16 @@ module tb_bmb_wdma;
     if (!finished) begin
       fail($sformatf("watchdog, %0d of %0d responses", resps_seen, SOURCES * BURSTS_PER_SOURCE));
     end
+    if (error_resps == 0) begin
+      fail("no error response in the run");
+    end
     repeat (4) @(negedge clk);
     if (wr_busy != '0) begin
       fail("wr_busy set after the last response");
     end
     if (errors == 0) begin
-      $display("tb_bmb_wdma: %0d bursts, %0d W beats in %0d cycles", resps_seen, w_beats_total,
-               cycle);
+      $display("tb_bmb_wdma: %0d bursts (%0d error responses), %0d W beats in %0d cycles",
+               resps_seen, error_resps, w_beats_total, cycle);
       $display("PASS tb_bmb_wdma");
       $finish;
     end else begin
