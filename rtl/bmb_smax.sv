@@ -52,6 +52,8 @@ module bmb_smax
   localparam int SCALE_LINE_W = PAGE_TOKENS * BF16_W;
   localparam int GROUP_SCALE_W = SMAX_LANES * BF16_W;
   localparam logic [SMAX_GROUP_W-1:0] LAST_GROUP = SMAX_GROUP_W'(SMAX_GROUPS - 1);
+  localparam int P_STAGE_ROWS = 3;
+  localparam int P_WORDS = 2 * MAX_ROWS;
 
   typedef enum logic [2:0] {
     SETUP_IDLE,
@@ -145,9 +147,13 @@ module bmb_smax
   logic                           tile_done;
 
   // P buffers
-  p_row_t                         p_bank_rd    [2];
+  logic       [P_ROW_W-1:0]       p_stage_r    [P_STAGE_ROWS];
+  logic       [1:0]               p_stage_wr_r;
+  logic       [1:0]               p_stage_rd_r;
+  p_row_t                         p_wr_data;
+  p_row_t                         p_ram_rd;
   row_t       [1:0]               p_rows_m1_r;
-  p_row_t                         p_rd_data_r;
+  logic                           p_rd_zero_r;
 
   // Command stage
   assign o_cmd_ready = setup_state_r == SETUP_IDLE;
@@ -478,23 +484,49 @@ module bmb_smax
   assign page_done = ctl_valid && ctl_grp.last_row;
   assign tile_done = page_done && ctl_grp.tile_last;
 
-  // One array per buffer keeps each below the flop-array limit of 4,096 bits
-  for (genvar bank = 0; bank < 2; bank++) begin : g_p_bank
-    p_row_t rows_r[MAX_ROWS];
-
-    always_ff @(posedge i_clk) begin
-      if (pw_valid && pw_grp.bank == bank[0]) begin
-        rows_r[pw_grp.row].p[SMAX_LANES*P_W*pw_grp.group+:SMAX_LANES*P_W] <= pw_data;
+  // A row's weights wait here until its control comes out of the row stage, seven
+  // cycles after its last group, and then go into the RAM as one word. Rows issue
+  // at most one every four cycles, so three rows can be waiting at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_stage_wr_r <= '0;
+      p_stage_rd_r <= '0;
+    end else begin
+      if (pw_valid && pw_grp.group == LAST_GROUP) begin
+        p_stage_wr_r <= p_stage_wr_r == 2'(P_STAGE_ROWS - 1) ? '0 : p_stage_wr_r + 1'b1;
       end
-      if (ctl_valid && ctl_grp.bank == bank[0]) begin
-        rows_r[ctl_grp.row].clear <= ctl_clear;
-        rows_r[ctl_grp.row].old_shift <= ctl_old_shift;
-        rows_r[ctl_grp.row].part_shift <= ctl_part_shift;
+      if (ctl_valid) begin
+        p_stage_rd_r <= p_stage_rd_r == 2'(P_STAGE_ROWS - 1) ? '0 : p_stage_rd_r + 1'b1;
       end
     end
-
-    assign p_bank_rd[bank] = rows_r[i_p_rd_row];
   end
+
+  always_ff @(posedge i_clk) begin
+    if (pw_valid) begin
+      p_stage_r[p_stage_wr_r][SMAX_LANES*P_W*pw_grp.group+:SMAX_LANES*P_W] <= pw_data;
+    end
+  end
+
+  assign p_wr_data = '{
+          p: p_stage_r[p_stage_rd_r],
+          clear: ctl_clear,
+          old_shift: ctl_old_shift,
+          part_shift: ctl_part_shift
+      };
+
+  // Both buffers in one RAM, word {buffer, row}
+  bmb_ram_1r1w #(
+      .DEPTH(P_WORDS),
+      .WIDTH($bits(p_row_t))
+  ) u_p_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_p_rd_valid),
+      .i_raddr({i_p_rd_buf, i_p_rd_row}),
+      .o_rdata(p_ram_rd),
+      .i_we   (ctl_valid),
+      .i_waddr({ctl_grp.bank, ctl_grp.row}),
+      .i_wdata(p_wr_data)
+  );
 
   always_ff @(posedge i_clk) begin
     if (issue_load) begin
@@ -516,18 +548,17 @@ module bmb_smax
     end
   end
 
+  // Rows beyond the page's last read as zero
   always_ff @(posedge i_clk) begin
-    if (i_p_rd_valid) begin
-      if (i_p_rd_row > p_rows_m1_r[i_p_rd_buf]) begin
-        p_rd_data_r <= '0;
-      end else begin
-        p_rd_data_r <= p_bank_rd[i_p_rd_buf];
-      end
+    if (!i_rst_n) begin
+      p_rd_zero_r <= 1'b0;
+    end else if (i_p_rd_valid) begin
+      p_rd_zero_r <= i_p_rd_row > p_rows_m1_r[i_p_rd_buf];
     end
   end
 
   assign o_p_full    = p_full_r;
-  assign o_p_rd_data = p_rd_data_r;
+  assign o_p_rd_data = p_rd_zero_r ? '0 : p_ram_rd;
 
   // Row states to norm at the end of a tile
   assign stream_load = stream_active_r && (!row_valid_r || i_row_ready);
@@ -629,6 +660,32 @@ module bmb_smax
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tile_done || empty_start |-> !stream_active_r && !(tile_done && empty_start))
   else $error("bmb_smax: row stream started while one is running");
+
+  // Rows between their first weights and their control
+  logic [2:0] p_stage_rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_stage_rows_r <= '0;
+    end else begin
+      p_stage_rows_r <= p_stage_rows_r + 3'(pw_valid && pw_grp.group == '0) - 3'(ctl_valid);
+    end
+  end
+
+  a_p_stage_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p_stage_rows_r <= 3'(P_STAGE_ROWS))
+  else $error("bmb_smax: more than %0d rows waiting for their control", P_STAGE_ROWS);
+
+  a_p_stage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctl_valid |-> p_stage_rows_r != '0)
+  else $error("bmb_smax: control for row %0d before its weights", ctl_grp.row);
+
+  a_p_write_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctl_valid |-> bank_busy_r[ctl_grp.bank] && !p_full_r[ctl_grp.bank])
+  else $error("bmb_smax: P row written into buffer %0d while mac may read it", ctl_grp.bank);
 
   a_issue_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

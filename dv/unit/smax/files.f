@@ -1,5 +1,6 @@
 $RTL/bmb_pkg.sv
 $RTL/bmb_tables_pkg.sv
+$RTL/common/bmb_ram_1r1w.sv
 $RTL/bmb_norm_pkg.sv
 $RTL/bmb_norm_recip.sv
 $RTL/bmb_norm_lanes.sv

@@ -183,6 +183,7 @@ module tb_bmb_smax;
       .i_cmd_valid          (norm_cmd_valid),
       .o_cmd_ready          (norm_cmd_ready),
       .i_cmd                (norm_cmd),
+      .i_abort              ('0),
       .i_row_valid          (row_valid),
       .o_row_ready          (row_ready),
       .i_row                (row),
