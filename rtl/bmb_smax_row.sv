@@ -266,9 +266,7 @@ module bmb_smax_row
   logic [     BOUND_W-1:0] acc_3_sum_r;
   logic                    acc_3_grow_r;
   logic                    acc_3_grow_big_r;
-  logic [     BOUND_W-1:0] acc_3_bound_up_r;
-  logic [     BOUND_W-1:0] acc_3_bound_down_r;
-  logic [     BOUND_W-1:0] acc_3_bound_down1_r;
+  logic [     BOUND_W-1:0] acc_3_bound_shift_r;
   logic [     BOUND_W-1:0] acc_3_sum_down_r;
   logic [ OLD_SHIFT_W-1:0] acc_3_old_shift_r;
   logic signed [PART_SHIFT_W-1:0] acc_3_part_shift_r;
@@ -285,11 +283,14 @@ module bmb_smax_row
     acc_3_sum_r      <= acc_2_sum_r;
     acc_3_grow_r     <= acc_2_growth_r > 0;
     acc_3_grow_big_r <= acc_2_growth_r > wide_expo_t'(MAX_SMALL_GROWTH);
-    acc_3_bound_up_r <= BOUND_W'(acc_2_bound_r) << acc_2_growth_r[3:0];
-    acc_3_bound_down_r <= (acc_2_drop_r >= wide_expo_t'(BIG_SHIFT)) ? '0 :
-        BOUND_W'(acc_2_bound_r) >> acc_2_drop_r[4:0];
-    acc_3_bound_down1_r <= (acc_2_drop_r >= wide_expo_t'(BIG_SHIFT - 1)) ? '0 :
-        BOUND_W'(acc_2_bound_r >> 1) >> acc_2_drop_r[4:0];
+    // The page bound moves up by g when the page grows, else down by -g
+    if (acc_2_growth_r > 0) begin
+      acc_3_bound_shift_r <= BOUND_W'(acc_2_bound_r) << acc_2_growth_r[3:0];
+    end else if (acc_2_drop_r >= wide_expo_t'(BIG_SHIFT)) begin
+      acc_3_bound_shift_r <= '0;
+    end else begin
+      acc_3_bound_shift_r <= BOUND_W'(acc_2_bound_r) >> acc_2_drop_r[4:0];
+    end
     acc_3_sum_down_r <= (acc_2_growth_r >= wide_expo_t'(BIG_SHIFT)) ? '0 :
         acc_2_sum_r >> acc_2_growth_r[4:0];
     acc_3_old_shift_r <= (acc_2_growth_r >= wide_expo_t'(MAX_OLD_SHIFT)) ? OLD_SHIFT_W'(MAX_OLD_SHIFT) :
@@ -316,10 +317,8 @@ module bmb_smax_row
   logic signed [PART_SHIFT_W-1:0] acc_4_part_shift_r;
   logic signed [PART_SHIFT_W-1:0] acc_4_part_shift1_r;
   logic [PART_SHIFT_W-1:0] acc_4_part_grow_r;
-  logic [WIDE_BOUND_W-1:0] acc_4_sum_up_r;
-  logic [WIDE_BOUND_W-1:0] acc_4_sum_same_r;
-  logic [     BOUND_W-1:0] acc_4_sum_rescale_r;
-  logic [     BOUND_W-1:0] acc_4_sum_half_r;
+  logic [WIDE_BOUND_W-1:0] acc_4_sum_kept_r;
+  logic [     BOUND_W-1:0] acc_4_sum_moved_r;
 
   always_ff @(posedge i_clk) begin
     acc_4_grp_r         <= acc_3_grp_r;
@@ -335,10 +334,15 @@ module bmb_smax_row
     acc_4_part_shift_r  <= acc_3_part_shift_r;
     acc_4_part_shift1_r <= acc_3_part_shift1_r;
     acc_4_part_grow_r   <= acc_3_part_grow_r;
-    acc_4_sum_up_r      <= WIDE_BOUND_W'(acc_3_sum_r) + WIDE_BOUND_W'(acc_3_bound_up_r);
-    acc_4_sum_same_r    <= WIDE_BOUND_W'(acc_3_sum_r) + WIDE_BOUND_W'(acc_3_bound_down_r) + 1'b1;
-    acc_4_sum_rescale_r <= acc_3_sum_down_r + BOUND_W'(acc_3_bound_r) + 1'b1;
-    acc_4_sum_half_r    <= (acc_3_sum_r >> 1) + acc_3_bound_down1_r + BOUND_W'(2);
+    // A growing page needs U + (b << g) or the rescaled U, the others U + bt or the
+    // halved U, so two adders serve both. b >> (1 - g) is (b >> -g) >> 1.
+    acc_4_sum_kept_r <= WIDE_BOUND_W'(acc_3_sum_r) + WIDE_BOUND_W'(acc_3_bound_shift_r) +
+        WIDE_BOUND_W'(!acc_3_grow_r);
+    if (acc_3_grow_r) begin
+      acc_4_sum_moved_r <= acc_3_sum_down_r + BOUND_W'(acc_3_bound_r) + 1'b1;
+    end else begin
+      acc_4_sum_moved_r <= (acc_3_sum_r >> 1) + (acc_3_bound_shift_r >> 1) + BOUND_W'(2);
+    end
   end
 
   // Stage 5: pick the case, write the state and the control
@@ -371,21 +375,21 @@ module bmb_smax_row
       next_clear   = 1'b1;
       next_exp     = acc_4_pexp_r;
       next_sum     = BOUND_W'(acc_4_bound_r);
-    end else if (acc_4_grow_big_r || (acc_4_grow_r && acc_4_sum_up_r >= ACC_BOUND)) begin
+    end else if (acc_4_grow_big_r || (acc_4_grow_r && acc_4_sum_kept_r >= ACC_BOUND)) begin
       next_old_shift = acc_4_old_shift_r;
       next_exp       = acc_4_pexp_r;
-      next_sum       = acc_4_sum_rescale_r;
+      next_sum       = acc_4_sum_moved_r;
     end else if (acc_4_grow_r) begin
       next_part_shift = acc_4_part_grow_r;
-      next_sum        = BOUND_W'(acc_4_sum_up_r);
-    end else if (acc_4_sum_same_r < ACC_BOUND) begin
+      next_sum        = BOUND_W'(acc_4_sum_kept_r);
+    end else if (acc_4_sum_kept_r < ACC_BOUND) begin
       next_part_shift = acc_4_part_shift_r;
-      next_sum        = BOUND_W'(acc_4_sum_same_r);
+      next_sum        = BOUND_W'(acc_4_sum_kept_r);
     end else begin
       next_old_shift  = OLD_SHIFT_W'(1);
       next_part_shift = acc_4_part_shift1_r;
       next_exp        = expo_t'(acc_4_exp_inc_r);
-      next_sum        = acc_4_sum_half_r;
+      next_sum        = acc_4_sum_moved_r;
     end
   end
 
