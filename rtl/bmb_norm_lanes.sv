@@ -1,6 +1,7 @@
 // Output lanes of bmb_norm. Each lane scales one 32-bit accumulator by the row's
 // reciprocal, out = A * Y * 2^scale_exp, and rounds it to BF16 (nearest even, flush
 // to zero, overflow to infinity). The whole pipe holds while i_advance is low.
+// |A| is normalized before the multiply, so the product only needs a one-bit shift.
 module bmb_norm_lanes
   import bmb_pkg::*;
   import bmb_norm_pkg::*;
@@ -23,11 +24,13 @@ module bmb_norm_lanes
   localparam int MANT_W = 8;
   localparam int BF16_BIAS = 127;
   localparam int EXP_ALL_ONES = 255;
+  localparam int MAG_LEAD_W = 5;
+  localparam int RECIP_BIAS = 15;
 
   logic [STAGES-1:0] valid_r;
   logic              zero_r      [STAGES];
   norm_expo_t        scale_exp_r [STAGES];
-  logic [RECIP_W-1:0] recip_r;
+  logic [RECIP_W-1:0] recip_r     [2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -41,7 +44,8 @@ module bmb_norm_lanes
     if (i_advance) begin
       zero_r[0]      <= i_zero;
       scale_exp_r[0] <= i_scale_exp;
-      recip_r        <= i_recip;
+      recip_r[0]     <= i_recip;
+      recip_r[1]     <= recip_r[0];
       for (int stage = 1; stage < STAGES; stage++) begin
         zero_r[stage]      <= zero_r[stage-1];
         scale_exp_r[stage] <= scale_exp_r[stage-1];
@@ -70,18 +74,38 @@ module bmb_norm_lanes
       end
     end
 
-    // Stage 1: two half products with Y
+    // Stage 1: leading one at bit 31
+    logic [MAG_LEAD_W-1:0] lead;
+    logic [ACC_MAG_W-1:0] normalized_r;
+    logic [MAG_LEAD_W-1:0] lead_r[1:3];
+    logic nonzero_r[1:3];
+
+    assign lead = MAG_LEAD_W'(leading_one(64'(magnitude_r)));
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        normalized_r <= magnitude_r << (MAG_LEAD_W'(ACC_MAG_W - 1) - lead);
+        lead_r[1]    <= lead;
+        nonzero_r[1] <= magnitude_r != '0;
+        for (int stage = 2; stage <= 3; stage++) begin
+          lead_r[stage]    <= lead_r[stage-1];
+          nonzero_r[stage] <= nonzero_r[stage-1];
+        end
+      end
+    end
+
+    // Stage 2: two half products with Y
     logic [PART_W-1:0] part_low_r;
     logic [PART_W-1:0] part_high_r;
 
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
-        part_low_r  <= PART_W'(magnitude_r[HALF_W-1:0]) * PART_W'(recip_r);
-        part_high_r <= PART_W'(magnitude_r[ACC_MAG_W-1:HALF_W]) * PART_W'(recip_r);
+        part_low_r  <= PART_W'(normalized_r[HALF_W-1:0]) * PART_W'(recip_r[1]);
+        part_high_r <= PART_W'(normalized_r[ACC_MAG_W-1:HALF_W]) * PART_W'(recip_r[1]);
       end
     end
 
-    // Stage 2: |A| * Y
+    // Stage 3: normalized |A| * Y, in [2^46, 2^48) because Y is in [2^15, 2^16]
     logic [NORM_PROD_W-1:0] product_r;
 
     always_ff @(posedge i_clk) begin
@@ -90,34 +114,26 @@ module bmb_norm_lanes
       end
     end
 
-    // Stage 3: leading one
-    logic [NORM_PROD_W-1:0] product_3_r;
-    logic [5:0] lead_r;
-
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        product_3_r <= product_r;
-        lead_r <= leading_one(64'(product_r));
-      end
-    end
-
-    // Stage 4: normalize, keep 8 bits, the round bit and a sticky bit
+    // Stage 4: keep 8 bits, the round bit and a sticky bit
+    logic top;
     logic [NORM_PROD_W-1:0] aligned;
     logic [MANT_W-1:0] mant_r;
     logic round_r;
     logic sticky_r;
-    logic nonzero_r;
+    logic nonzero_4_r;
     norm_expo_t exp_4_r;
 
-    assign aligned = product_3_r << (6'(NORM_PROD_W - 1) - lead_r);
+    assign top = product_r[NORM_PROD_W-1];
+    assign aligned = top ? product_r : product_r << 1;
 
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
-        mant_r    <= aligned[NORM_PROD_W-1-:MANT_W];
-        round_r   <= aligned[NORM_PROD_W-1-MANT_W];
-        sticky_r  <= aligned[NORM_PROD_W-2-MANT_W:0] != '0;
-        nonzero_r <= product_3_r != '0;
-        exp_4_r   <= norm_expo_t'(lead_r) + scale_exp_r[3] + norm_expo_t'(BF16_BIAS);
+        mant_r      <= aligned[NORM_PROD_W-1-:MANT_W];
+        round_r     <= aligned[NORM_PROD_W-1-MANT_W];
+        sticky_r    <= aligned[NORM_PROD_W-2-MANT_W:0] != '0;
+        nonzero_4_r <= nonzero_r[3];
+        exp_4_r     <= norm_expo_t'(lead_r[3]) + norm_expo_t'(RECIP_BIAS) + norm_expo_t'(top) +
+            scale_exp_r[3] + norm_expo_t'(BF16_BIAS);
       end
     end
 
@@ -138,7 +154,7 @@ module bmb_norm_lanes
           mant_5_r <= rounded[MANT_W-2:0];
           exp_5_r  <= exp_4_r;
         end
-        nonzero_5_r <= nonzero_r;
+        nonzero_5_r <= nonzero_4_r;
       end
     end
 
