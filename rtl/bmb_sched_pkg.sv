@@ -16,7 +16,7 @@ package bmb_sched_pkg;
   localparam int PEND_COUNT_MAX = 64;
   localparam int PEND_COUNT_W = 7;
   localparam int PEND_ADD_W = 6;
-  localparam int WITHDRAW_W = 8;
+  localparam int WITHDRAW_W = 2;
   localparam int PEND_PAGE_W = AXI_ADDR_W - 12;
 
   // Park queue for page segments that wait on appends

@@ -270,17 +270,13 @@ module bmb_top
   logic                  kvapp_done_valid;
   qid_t                  kvapp_done_qid;
 
-  // slot cancel from the sched burst stage
+  // slot cancel and append withdraws
   logic                  cancel_valid;
   slot_t                 cancel_slot;
   logic [SLOT_BURSTS_W-1:0] cancel_bursts;
   logic                  withdraw_valid;
   logic [WR_TAG_W-1:0]   withdraw_tag;
-  logic [7:0]            withdraw_count;
-
-  assign withdraw_valid = 1'b0;  // TEMP until kvapp drives o_withdraw_valid
-  assign withdraw_tag = '0;  // TEMP
-  assign withdraw_count = '0;  // TEMP
+  logic [bmb_sched_pkg::WITHDRAW_W-1:0] withdraw_count;
 
   bmb_csr u_csr (
       .i_clk         (i_clk),
@@ -696,6 +692,7 @@ module bmb_top
       .i_cmd_valid          (norm_cmd_valid),
       .o_cmd_ready          (norm_cmd_ready),
       .i_cmd                (norm_cmd),
+      .i_abort              (abort),
       .i_row_valid          (row_valid),
       .o_row_ready          (row_ready),
       .i_row                (row),
@@ -725,6 +722,7 @@ module bmb_top
       .o_cmd_ready     (kvapp_cmd_ready),
       .i_cmd           (kvapp_cmd),
       .i_war_clear     (war_clear),
+      .i_abort         (abort),
       .o_req_valid     (app_req_valid),
       .i_req_ready     (app_req_ready),
       .o_req           (app_req),
@@ -738,6 +736,9 @@ module bmb_top
       .o_wr_beat_valid (kvapp_wr_beat_valid),
       .i_wr_beat_ready (kvapp_wr_beat_ready),
       .o_wr_beat       (kvapp_wr_beat),
+      .o_withdraw_valid(withdraw_valid),
+      .o_withdraw_tag  (withdraw_tag),
+      .o_withdraw_count(withdraw_count),
       .o_done_valid    (kvapp_done_valid),
       .o_done_qid      (kvapp_done_qid)
   );
