@@ -3,8 +3,9 @@
 // Each command names a Q buffer and the slot(s) that hold the tile's BF16 Q rows.
 // We wait for the buffer to come back from smax, then hand the rows to the shared
 // quantizer one at a time and write the INT8 beats and per-row Q scales beside
-// that buffer. The quantizer is granted per row, round-robin between our own rows
-// and the append path, and a tag travelling with each row tells the beats apart.
+// that buffer, with the residual beats in their own store. The quantizer is granted
+// per row, round-robin between our own rows and the append path, and a tag
+// travelling with each row tells the beats apart.
 module bmb_qload
   import bmb_pkg::*;
 (
@@ -35,6 +36,12 @@ module bmb_qload
     input  word_addr_t                  i_qbuf_rd_word,
     output logic       [AXI_DATA_W-1:0] o_qbuf_rd_data,
     output logic       [           1:0] o_qbuf_ready,
+
+    input  logic                   i_qres_rd_valid,
+    input  logic                   i_qres_rd_buf,
+    input  row_t                   i_qres_rd_row,
+    input  logic [            1:0] i_qres_rd_slice,
+    output logic [QRES_BEAT_W-1:0] o_qres_rd_data,
 
     output logic  [1:0][MAX_ROWS-1:0][QMANT_W-1:0] o_qscale_mant,
     output expo_t [1:0][MAX_ROWS-1:0]              o_qscale_exp,
@@ -260,6 +267,44 @@ module bmb_qload
 
   assign o_qbuf_rd_data = qbuf_rdata[rd_buf_r];
 
+  // Residual store, word {buffer, row, slice[1]}. Even slices sit in the low half
+  // and odd slices in the high half, and each half has its own write enable so that
+  // a beat is written alone.
+  localparam int QRES_WORDS = SLOT_WORDS;
+
+  logic       [QRES_BEAT_W-1:0] qres_rdata    [2];
+  word_addr_t                   qres_waddr;
+  word_addr_t                   qres_raddr;
+  logic                         qres_rd_odd_r;
+
+  assign qres_waddr = {quant_beat_tag.qbuf, quant_beat_tag.row, beat_index_r[1]};
+  assign qres_raddr = {i_qres_rd_buf, i_qres_rd_row, i_qres_rd_slice[1]};
+
+  for (genvar half = 0; half < 2; half++) begin : g_qres
+    bmb_ram_1r1w #(
+        .DEPTH(QRES_WORDS),
+        .WIDTH(QRES_BEAT_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_re   (i_qres_rd_valid && i_qres_rd_slice[0] == half[0]),
+        .i_raddr(qres_raddr),
+        .o_rdata(qres_rdata[half]),
+        .i_we   (load_beat && beat_index_r[0] == half[0]),
+        .i_waddr(qres_waddr),
+        .i_wdata(quant_beat.residual)
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qres_rd_odd_r <= 1'b0;
+    end else if (i_qres_rd_valid) begin
+      qres_rd_odd_r <= i_qres_rd_slice[0];
+    end
+  end
+
+  assign o_qres_rd_data = qres_rdata[qres_rd_odd_r];
+
   // Assertions
 `ifndef SYNTHESIS
   a_cmd_stable :
@@ -302,6 +347,16 @@ module bmb_qload
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_qbuf_rd_valid |-> qbuf_ready_r[i_qbuf_rd_buf])
   else $error("bmb_qload: mac read Q buffer %0d before it was loaded", i_qbuf_rd_buf);
+
+  a_mac_reads_ready_residual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qres_rd_valid |-> qbuf_ready_r[i_qres_rd_buf])
+  else $error("bmb_qload: mac read residuals of Q buffer %0d before it was loaded", i_qres_rd_buf);
+
+  a_residual_slice_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_beat && !quant_beat_tag.d128 |-> !beat_index_r[1])
+  else $error("bmb_qload: D = 64 row with more than two beats");
 
   a_release_ready_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

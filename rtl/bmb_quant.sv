@@ -5,7 +5,8 @@
 // by QUANT_RECIP of that mantissa. It starts right behind the first pass, because the
 // absmax is registered before the first word of the second pass reaches stage 3. A
 // row starts its second pass only when the output FIFO has room for all of its beats,
-// which keeps a slow client from stalling the pipeline.
+// which keeps a slow client from stalling the pipeline. Query rows also get a 4-bit
+// residual per element, taken from four more bits of the same product.
 module bmb_quant
   import bmb_pkg::*;
   import bmb_tables_pkg::*;
@@ -36,17 +37,19 @@ module bmb_quant
 
   localparam int ELEMS = AXI_DATA_W / BF16_W;
   localparam int HALF_W = AXI_DATA_W / 2;
+  localparam int RES_HALF_W = QRES_BEAT_W / 2;
   localparam int MAG_W = 15;
   localparam int EF_W = 8;
   localparam int FRAC_W = 7;
   localparam int MANT_W = 8;
   localparam int RECIP_W = 24;
   localparam int PROD_W = MANT_W + RECIP_W;
-  localparam int TOP_LSB = 23;
-  localparam int TOP_W = PROD_W - TOP_LSB;
+  localparam int FINE_LSB = 19;
+  localparam int FINE_W = PROD_W - FINE_LSB;
   localparam int SHIFT_W = 4;
-  localparam logic [EF_W-1:0] MAX_SHIFT = 8'd8;
   localparam int INT8_W = 8;
+  localparam int MAG_SUM_W = FINE_W - QRES_W + 1;
+  localparam int HALF_STEP_W = QRES_W + 1;
   localparam int GROUPS = 4;
   localparam int WORD_INDEX_W = 3;
   localparam int FIFO_DEPTH = 4;
@@ -63,7 +66,8 @@ module bmb_quant
   localparam logic [QPROD_W-1:0] QPROD_HALF = 24'd128;
   localparam expo_t QEXP_OFFSET = expo_t'(QCONST_EXP + 8 - 134);
   localparam logic [MAG_W-1:0] MAG_ZERO = '0;
-  localparam logic [INT8_W-1:0] INT8_MAX = 8'd127;
+  localparam logic [QRES_W-1:0] RES_MAX = 4'd7;
+  localparam logic [QRES_W-1:0] RES_STEP = 4'd8;
 
   typedef struct packed {
     logic             pass2;
@@ -273,7 +277,8 @@ module bmb_quant
   end
 
   // Stage 3, second pass: exponent gap of each element and the row reciprocal.
-  // Subnormal elements are flushed, and a gap above 8 always rounds to zero.
+  // Subnormal elements and gaps of 16 or more enter the multiplier as a zero
+  // mantissa, which gives a zero INT8 value and residual.
   logic      [   EF_W-1:0] row_exponent;
   logic      [   EF_W-1:0] element_exponent[ELEMS];
   logic      [   EF_W-1:0] element_gap     [ELEMS];
@@ -284,7 +289,6 @@ module bmb_quant
   logic      [  TAG_W-1:0] s4_tag_r;
   logic      [ MANT_W-1:0] s4_mant_r       [ELEMS];
   logic      [SHIFT_W-1:0] s4_shift_r      [ELEMS];
-  logic      [  ELEMS-1:0] s4_zero_r;
   logic      [  ELEMS-1:0] s4_sign_r;
   logic      [RECIP_W-1:0] recip_r;
   row_info_t               row_info_r;
@@ -315,9 +319,12 @@ module bmb_quant
   always_ff @(posedge i_clk) begin
     if (s3_valid_r && s3_ctl_r.pass2) begin
       for (int i = 0; i < ELEMS; i++) begin
-        s4_mant_r[i]  <= {1'b1, s3_data_r[i*BF16_W+:FRAC_W]};
+        if (element_exponent[i] == '0 || element_gap[i][EF_W-1:SHIFT_W] != '0) begin
+          s4_mant_r[i] <= '0;
+        end else begin
+          s4_mant_r[i] <= {1'b1, s3_data_r[i*BF16_W+:FRAC_W]};
+        end
         s4_shift_r[i] <= element_gap[i][SHIFT_W-1:0];
-        s4_zero_r[i]  <= element_exponent[i] == '0 || element_gap[i] > MAX_SHIFT;
         s4_sign_r[i]  <= s3_data_r[i*BF16_W+BF16_W-1];
       end
       recip_r <= QUANT_RECIP[row_max_r[FRAC_W-1:0]];
@@ -329,21 +336,23 @@ module bmb_quant
     end
   end
 
-  // Stage 4: 8x24 multiply, keeping the bits that reach the rounded result
-  logic [ PROD_W-1:0] product    [ELEMS];
+  // Stage 4: 8x24 multiply and the exponent gap shift. What is kept is the
+  // element in 1/32 units, truncated, from which both roundings follow.
+  logic [PROD_W-1:0] product     [ELEMS];
+  logic [FINE_W-1:0] fine        [ELEMS];
 
-  logic               s5_valid_r;
-  logic               s5_odd_r;
-  logic               s5_last_r;
-  logic [  TAG_W-1:0] s5_tag_r;
-  logic [  TOP_W-1:0] s5_top_r   [ELEMS];
-  logic [SHIFT_W-1:0] s5_shift_r [ELEMS];
-  logic [  ELEMS-1:0] s5_zero_r;
-  logic [  ELEMS-1:0] s5_sign_r;
+  logic              s5_valid_r;
+  logic              s5_odd_r;
+  logic              s5_last_r;
+  logic              s5_q_fold_r;
+  logic [ TAG_W-1:0] s5_tag_r;
+  logic [FINE_W-1:0] s5_fine_r   [ELEMS];
+  logic [ ELEMS-1:0] s5_sign_r;
 
   always_comb begin
     for (int i = 0; i < ELEMS; i++) begin
       product[i] = PROD_W'(s4_mant_r[i]) * PROD_W'(recip_r);
+      fine[i] = product[i][FINE_LSB+:FINE_W] >> s4_shift_r[i];
     end
   end
 
@@ -363,12 +372,9 @@ module bmb_quant
 
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
-      for (int i = 0; i < ELEMS; i++) begin
-        s5_top_r[i]   <= product[i][TOP_LSB+:TOP_W];
-        s5_shift_r[i] <= s4_shift_r[i];
-      end
-      s5_zero_r <= s4_zero_r;
-      s5_sign_r <= s4_sign_r;
+      s5_fine_r   <= fine;
+      s5_sign_r   <= s4_sign_r;
+      s5_q_fold_r <= row_info_r.q_fold;
     end
   end
 
@@ -406,30 +412,42 @@ module bmb_quant
     end
   end
 
-  // Stage 5: shift, round half up, saturate and apply the sign
-  logic [ TOP_W-1:0] shifted  [ELEMS];
-  logic [   TOP_W:0] rounded  [ELEMS];
-  logic [INT8_W-1:0] mag      [ELEMS];
-  logic [HALF_W-1:0] half_out;
+  // Stage 5: round half up to whole and to 1/16 units, and apply the sign. The
+  // magnitude never exceeds 127, because RQ rounds the absmax element to exactly
+  // 127, so the INT8 clamp is left out. The residual is the rounded 1/16 value
+  // minus 16 mag, which depends only on the low five bits of the 1/32 value.
+  logic [  MAG_SUM_W-1:0] mag_sum      [ELEMS];
+  logic [     INT8_W-1:0] mag          [ELEMS];
+  logic [HALF_STEP_W-1:0] half_step    [ELEMS];
+  logic [     QRES_W-1:0] step         [ELEMS];
+  logic [     QRES_W-1:0] residual     [ELEMS];
+  logic [     HALF_W-1:0] half_out;
+  logic [ RES_HALF_W-1:0] res_half_out;
 
   always_comb begin
     for (int i = 0; i < ELEMS; i++) begin
-      shifted[i] = s5_top_r[i] >> s5_shift_r[i];
-      rounded[i] = ({1'b0, shifted[i]} + 1'b1) >> 1;
-      mag[i] = (rounded[i] > (TOP_W + 1)'(INT8_MAX)) ? INT8_MAX : rounded[i][INT8_W-1:0];
-      if (s5_zero_r[i]) begin
-        half_out[i*INT8_W+:INT8_W] = '0;
-      end else if (s5_sign_r[i]) begin
-        half_out[i*INT8_W+:INT8_W] = -mag[i];
+      mag_sum[i] = MAG_SUM_W'(s5_fine_r[i][FINE_W-1:QRES_W]) + 1'b1;
+      mag[i] = mag_sum[i][1+:INT8_W];
+      half_out[i*INT8_W+:INT8_W] = s5_sign_r[i] ? -mag[i] : mag[i];
+
+      // Distance of the 1/16 value from 16 mag, above it when bit 4 is clear
+      half_step[i] = HALF_STEP_W'(s5_fine_r[i][QRES_W-1:0]) + 1'b1;
+      step[i] = s5_fine_r[i][QRES_W] ? RES_STEP - half_step[i][1+:QRES_W] : half_step[i][1+:QRES_W];
+      if (!s5_q_fold_r) begin
+        residual[i] = '0;
+      end else if (s5_fine_r[i][QRES_W] == s5_sign_r[i]) begin
+        residual[i] = (step[i] > RES_MAX) ? RES_MAX : step[i];
       end else begin
-        half_out[i*INT8_W+:INT8_W] = mag[i];
+        residual[i] = -step[i];
       end
+      res_half_out[i*QRES_W+:QRES_W] = residual[i];
     end
   end
 
   // Output FIFO. The even word fills the low half of the tail entry and the
   // odd word the high half, which completes the beat.
   logic  [  AXI_DATA_W-1:0] fifo_data_r  [FIFO_DEPTH];
+  logic  [ QRES_BEAT_W-1:0] fifo_res_r   [FIFO_DEPTH];
   logic                     fifo_last_r  [FIFO_DEPTH];
   logic  [      BF16_W-1:0] fifo_scale_r [FIFO_DEPTH];
   logic  [     QMANT_W-1:0] fifo_q_mant_r[FIFO_DEPTH];
@@ -446,9 +464,11 @@ module bmb_quant
   always_ff @(posedge i_clk) begin
     if (s5_valid_r && !s5_odd_r) begin
       fifo_data_r[fifo_tail_r][0+:HALF_W] <= half_out;
+      fifo_res_r[fifo_tail_r][0+:RES_HALF_W] <= res_half_out;
     end
     if (s5_valid_r && s5_odd_r) begin
       fifo_data_r[fifo_tail_r][HALF_W+:HALF_W] <= half_out;
+      fifo_res_r[fifo_tail_r][RES_HALF_W+:RES_HALF_W] <= res_half_out;
     end
     if (beat_push) begin
       fifo_last_r[fifo_tail_r] <= s5_last_r;
@@ -477,6 +497,7 @@ module bmb_quant
 
   assign o_beat_valid = fifo_count_r != '0;
   assign o_beat.data = fifo_data_r[fifo_head_r];
+  assign o_beat.residual = fifo_res_r[fifo_head_r];
   assign o_beat.last = fifo_last_r[fifo_head_r];
   assign o_beat.scale = fifo_scale_r[fifo_head_r];
   assign o_beat.q_mant = fifo_q_mant_r[fifo_head_r];
@@ -524,6 +545,13 @@ module bmb_quant
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_valid_r && s3_ctl_r.pass2 |-> !max_exponent_seen[EF_W])
   else $error("bmb_quant: second pass found an element above the row absmax");
+
+  for (genvar i = 0; i < ELEMS; i++) begin : g_check
+    a_mag_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s5_valid_r |-> mag_sum[i][MAG_SUM_W-1:INT8_W] == '0)
+    else $error("bmb_quant: element %0d rounds above 127", i);
+  end
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid)

@@ -10,7 +10,8 @@ module tb_bmb_quant;
   localparam int SCALE_LSB = Q_LSB + 8 * MAX_D;
   localparam int QM_LSB = SCALE_LSB + 16;
   localparam int QE_LSB = QM_LSB + 16;
-  localparam int HEAD_LSB = QE_LSB + 16;
+  localparam int R_LSB = QE_LSB + 16;
+  localparam int HEAD_LSB = R_LSB + 4 * MAX_D;
   localparam int RECORD_BITS = HEAD_LSB + 4;
   localparam int MAX_RECORDS = 4096;
 
@@ -66,6 +67,10 @@ module tb_bmb_quant;
     return records[n][Q_LSB+8*i+:8];
   endfunction
 
+  function automatic logic [3:0] rec_r(input int n, input int i);
+    return records[n][R_LSB+4*i+:4];
+  endfunction
+
   function automatic logic [15:0] rec_field(input int n, input int lsb);
     return records[n][lsb+:16];
   endfunction
@@ -92,6 +97,11 @@ module tb_bmb_quant;
   word_addr_t                                               qbuf_rd_word = '0;
   logic        [          255:0]                            qbuf_rd_data;
   logic        [            1:0]                            qbuf_ready;
+  logic                                                     qres_rd_valid = 1'b0;
+  logic                                                     qres_rd_buf = 1'b0;
+  row_t                                                     qres_rd_row = '0;
+  logic        [            1:0]                            qres_rd_slice = '0;
+  logic        [QRES_BEAT_W-1:0]                            qres_rd_data;
   logic        [            1:0][MAX_ROWS-1:0][QMANT_W-1:0] qscale_mant;
   expo_t       [            1:0][MAX_ROWS-1:0]              qscale_exp;
   logic                                                     qbuf_release_valid = 1'b0;
@@ -134,6 +144,11 @@ module tb_bmb_quant;
       .i_qbuf_rd_word       (qbuf_rd_word),
       .o_qbuf_rd_data       (qbuf_rd_data),
       .o_qbuf_ready         (qbuf_ready),
+      .i_qres_rd_valid      (qres_rd_valid),
+      .i_qres_rd_buf        (qres_rd_buf),
+      .i_qres_rd_row        (qres_rd_row),
+      .i_qres_rd_slice      (qres_rd_slice),
+      .o_qres_rd_data       (qres_rd_data),
       .o_qscale_mant        (qscale_mant),
       .o_qscale_exp         (qscale_exp),
       .i_qbuf_release_valid (qbuf_release_valid),
@@ -227,6 +242,9 @@ module tb_bmb_quant;
   int     qtiles_sent = 0;
   int     qtiles_checked = 0;
   int     q_rows_checked = 0;
+  int     zero_rows = 0;
+  int     power_rows = 0;
+  int     residual_seen         [2] [16];
   int     expected_releases = 0;
   bit     q_done = 1'b0;
 
@@ -283,6 +301,16 @@ module tb_bmb_quant;
     q_done = 1'b1;
   end
 
+  // Zero rows and rows whose absmax is a power of two
+  function automatic void classify_row(input int n);
+    logic [14:0] peak = '0;
+    for (int i = 0; i < (rec_d128(n) ? 128 : 64); i++) begin
+      if (rec_x(n, i) [14:0] > peak) peak = rec_x(n, i) [14:0];
+    end
+    if (peak == '0) zero_rows++;
+    else if (peak[6:0] == '0) power_rows++;
+  endfunction
+
   // Stands in for mac and smax: reads every loaded row, then hands the buffer back
   initial begin : q_checker
     wait (rst_n);
@@ -328,9 +356,31 @@ module tb_bmb_quant;
           qbuf_rd_valid = 1'b1;
           qbuf_rd_buf   = tile.qbuf;
           qbuf_rd_word  = word_addr_t'(r * words + c);
+          qres_rd_valid = 1'b1;
+          qres_rd_buf   = tile.qbuf;
+          qres_rd_row   = row_t'(r);
+          qres_rd_slice = 2'(c);
           tick();
           qbuf_rd_valid = 1'b0;
+          qres_rd_valid = 1'b0;
           @(negedge clk);
+          for (int i = 0; i < 32; i++) begin
+            if (qres_rd_data[4*i+:4] != rec_r(n, 32 * c + i)) begin
+              fail($sformatf(
+                   "Q row %0d (record %0d) element %0d: residual %0d, expected %0d",
+                   r,
+                   n,
+                   32 * c + i,
+                   $signed(
+                       qres_rd_data[4*i+:4]
+                   ),
+                   $signed(
+                       rec_r(n, 32 * c + i)
+                   )
+                   ));
+            end
+            residual_seen[tile.d128][qres_rd_data[4*i+:4]]++;
+          end
           for (int i = 0; i < 32; i++) begin
             if (qbuf_rd_data[8*i+:8] != rec_q(n, 32 * c + i)) begin
               fail($sformatf(
@@ -348,6 +398,7 @@ module tb_bmb_quant;
           tick();
         end
         q_rows_checked++;
+        classify_row(n);
       end
       repeat ($urandom_range(40)) tick();
       qbuf_release_valid = 1'b1;
@@ -661,12 +712,18 @@ module tb_bmb_quant;
   always @(negedge clk) begin
     if (rst_n && u_qload.quant_beat_valid && u_qload.quant_beat_ready && u_qload.quant_beat.last) begin
       if (!u_qload.quant_beat_tag.app && u_qload.quant_beat.scale != '0) begin
-        fail($sformatf("query row %0d beat carries BF16 scale %04h", u_qload.quant_beat_tag.row,
-                       u_qload.quant_beat.scale));
+        fail($sformatf(
+             "query row %0d beat carries BF16 scale %04h",
+             u_qload.quant_beat_tag.row,
+             u_qload.quant_beat.scale
+             ));
       end
       if (u_qload.quant_beat_tag.app && (u_qload.quant_beat.q_mant != '0 || u_qload.quant_beat.q_exp != '0)) begin
         fail("K or V row beat carries a query scale");
       end
+    end
+    if (rst_n && app_beat_valid && app_beat.residual != '0) begin
+      fail("K or V row beat carries a residual");
     end
   end
 
@@ -722,6 +779,20 @@ module tb_bmb_quant;
            ));
     end
     if (crossing_chunks < DIRECTED) fail("too few chunks cross a page");
+    if (zero_rows == 0 || power_rows == 0) begin
+      fail($sformatf(
+           "coverage hole: %0d zero Q rows, %0d with a power-of-two absmax", zero_rows, power_rows
+           ));
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int v = 0; v < 16; v++) begin
+        if (residual_seen[d][v] == 0) begin
+          fail($sformatf(
+               "coverage hole: residual %0d never seen at D%0d", $signed(4'(v)), (d != 0) ? 128 : 64
+               ));
+        end
+      end
+    end
 
     $display(
         "tb_bmb_quant: %0d rows, %0d Q tiles, %0d Q rows, %0d K/V rows in %0d chunks (%0d crossing a page), %0d writes, %0d done pulses",
@@ -730,6 +801,8 @@ module tb_bmb_quant;
     $display(
         "tb_bmb_quant: %0d cycles, %0d with both clients waiting, %0d append beat stalls, %0d Q buffer waits",
         cycle, contention_cycles, append_stall_cycles, qbuf_wait_cycles);
+    $display("tb_bmb_quant: %0d zero Q rows, %0d Q rows with a power-of-two absmax", zero_rows,
+             power_rows);
     if (errors != 0) begin
       $display("FAIL tb_bmb_quant: %0d errors", errors);
       $fatal(1);
