@@ -9,10 +9,10 @@ package bmb_smax_pkg;
   localparam int SMAX_GROUP_W = 2;
 
   // Score scaling
-  localparam int ABS_DOT_W = 21;
-  localparam int QK_PROD_W = ABS_DOT_W + QMANT_W;
+  localparam int ABS_DOT_W = SCORE_DOT_W - 1;
   localparam int KMANT_W = 8;
-  localparam int SCORE_PROD_W = QK_PROD_W + KMANT_W;
+  localparam int SCALE_PROD_W = QMANT_W + KMANT_W;
+  localparam int SCORE_PROD_W = ABS_DOT_W + SCALE_PROD_W;
   localparam int SCORE_MAG_W = SCORE_W - 1;
   localparam int WIDE_EXPO_W = 18;
 

@@ -1,31 +1,34 @@
-// Score scaling lanes of bmb_smax. Each lane turns one exact dot product into
-// the fixed-point log2 score S = sign(dot) * sat(|dot| * QM * KM * 2^sh), with the
-// two multiplies and the shift-and-round each in their own stages.
+// Score scaling lanes of bmb_smax. Each lane turns one combined dot product into
+// the fixed-point log2 score S = sign(dot) * sat(|dot| * QM * KM * 2^sh). The two
+// scale mantissas are multiplied while the dot's magnitude is taken, so the wide
+// product needs one stage, and the shift-and-round follows in three more.
 module bmb_smax_score
   import bmb_pkg::*;
   import bmb_smax_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_valid,
-    input  smax_grp_t                       i_grp,
-    input  logic      [  SCORE_ROW_W-1:0]   i_score_row,
-    input  logic      [      QMANT_W-1:0]   i_qmant,
-    input  expo_t                           i_qexp,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_valid,
+    input  smax_grp_t                         i_grp,
+    input  logic      [      SCORE_ROW_W-1:0] i_score_row,
+    input  logic      [          QMANT_W-1:0] i_qmant,
+    input  expo_t                             i_qexp,
     // Scale sign bits are always zero and not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [SMAX_LANES*BF16_W-1:0] i_kscale,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            o_valid,
-    output smax_grp_t                       o_grp,
-    output score_t    [   SMAX_LANES-1:0]   o_score
+    output logic                              o_valid,
+    output smax_grp_t                         o_grp,
+    output score_t    [       SMAX_LANES-1:0] o_score
 );
 
-  localparam int STAGES = 6;
-  localparam int SHIFT_BIAS = 124;
+  localparam int STAGES = 5;
+  localparam int SHIFT_BIAS = 128;
   localparam int SHIFT_SPAN = SCORE_PROD_W + SCORE_MAG_W;
   localparam int ROUND_W = SCORE_W;
   localparam int AMOUNT_W = 7;
+  localparam wide_expo_t TOP_SHIFT = wide_expo_t'(SCORE_MAG_W - 1);
+  localparam wide_expo_t LOW_SHIFT = wide_expo_t'(SCORE_MAG_W - SHIFT_SPAN);
 
   // Control pipe
   logic      [STAGES-1:0] valid_r;
@@ -50,93 +53,81 @@ module bmb_smax_score
   assign o_grp   = grp_r[STAGES-1];
 
   for (genvar lane = 0; lane < SMAX_LANES; lane++) begin : g_lane
-    logic signed [DOT_W-1:0] dot;
-    logic [DOT_W-1:0] dot_magnitude;
+    logic signed [SCORE_DOT_W-1:0] dot;
+    logic [SCORE_DOT_W-1:0] dot_magnitude;
     logic [BF16_W-2:0] kscale_bits;
     logic [7:0] kscale_exp;
+    logic [KMANT_W-1:0] kmant;
+    wide_expo_t shift;
 
-    // Stage 1: magnitude, K mantissa, shift
+    // Stage 1: magnitude, QM x KM and the shift window. The window {prod, 23 zeros}
+    // is shifted right by amount = 22 - sh, and sh above 22 always saturates.
     logic [ABS_DOT_W-1:0] abs_dot_r;
-    logic [KMANT_W-1:0] kmant_r;
-    wide_expo_t shift_r;
+    logic [SCALE_PROD_W-1:0] scale_prod_r;
+    logic saturate_any_r[1:2];
+    logic underflow_r[1:2];
+    logic [AMOUNT_W-1:0] amount_r[1:2];
     logic negative_r[1:STAGES-1];
 
-    assign dot = i_score_row[DOT_W*(SMAX_LANES*i_grp.group+lane)+:DOT_W];
-    assign dot_magnitude = dot[DOT_W-1] ? DOT_W'(-dot) : DOT_W'(dot);
+    assign dot = i_score_row[SCORE_DOT_W*(SMAX_LANES*i_grp.group+lane)+:SCORE_DOT_W];
+    assign dot_magnitude = dot[SCORE_DOT_W-1] ? SCORE_DOT_W'(-dot) : SCORE_DOT_W'(dot);
     assign kscale_bits = i_kscale[lane*BF16_W+:BF16_W-1];
     assign kscale_exp = kscale_bits[14:7];
+    assign kmant = (kscale_exp == '0) ? '0 : {1'b1, kscale_bits[6:0]};
+    assign shift = WIDE_EXPO_W'(i_qexp) + WIDE_EXPO_W'(kscale_exp) - WIDE_EXPO_W'(SHIFT_BIAS);
 
     always_ff @(posedge i_clk) begin
       abs_dot_r <= dot_magnitude[ABS_DOT_W-1:0];
-      kmant_r <= (kscale_exp == '0) ? '0 : {1'b1, kscale_bits[6:0]};
-      shift_r <= WIDE_EXPO_W'(i_qexp) + WIDE_EXPO_W'(kscale_exp) - WIDE_EXPO_W'(SHIFT_BIAS);
-      negative_r[1] <= dot[DOT_W-1];
+      scale_prod_r <= SCALE_PROD_W'(i_qmant) * SCALE_PROD_W'(kmant);
+      saturate_any_r[1] <= shift > TOP_SHIFT;
+      underflow_r[1] <= shift < LOW_SHIFT;
+      amount_r[1] <= AMOUNT_W'(TOP_SHIFT - shift);
+      negative_r[1] <= dot[SCORE_DOT_W-1];
     end
 
-    // Stage 2: |dot| * QM
-    logic [QK_PROD_W-1:0] qk_prod_r;
-    logic [KMANT_W-1:0] kmant_2_r;
-    wide_expo_t shift_2_r;
-    logic [QMANT_W-1:0] qmant_r;
+    // Stage 2: |dot| x QM x KM
+    logic [SCORE_PROD_W-1:0] prod_r;
 
     always_ff @(posedge i_clk) begin
-      qmant_r <= i_qmant;
-    end
-
-    always_ff @(posedge i_clk) begin
-      qk_prod_r <= QK_PROD_W'(abs_dot_r) * QK_PROD_W'(qmant_r);
-      kmant_2_r <= kmant_r;
-      shift_2_r <= shift_r;
+      prod_r <= SCORE_PROD_W'(abs_dot_r) * SCORE_PROD_W'(scale_prod_r);
+      saturate_any_r[2] <= saturate_any_r[1];
+      underflow_r[2] <= underflow_r[1];
+      amount_r[2] <= amount_r[1];
       negative_r[2] <= negative_r[1];
     end
 
-    // Stage 3: times KM, shift amount for the window {prod, 23 zeros}
-    logic [SCORE_PROD_W-1:0] prod_r;
-    logic saturate_any_r;
-    logic underflow_r;
-    logic [AMOUNT_W-1:0] amount_r;
-    logic [AMOUNT_W-1:0] threshold_r;
-
-    always_ff @(posedge i_clk) begin
-      prod_r <= SCORE_PROD_W'(qk_prod_r) * SCORE_PROD_W'(kmant_2_r);
-      saturate_any_r <= shift_2_r > wide_expo_t'(SCORE_MAG_W - 1);
-      underflow_r <= shift_2_r < wide_expo_t'(SCORE_MAG_W - 1 - SHIFT_SPAN + 1);
-      amount_r <= AMOUNT_W'(wide_expo_t'(SCORE_MAG_W - 1) - shift_2_r);
-      threshold_r <= AMOUNT_W'(wide_expo_t'(SCORE_MAG_W) - shift_2_r);
-      negative_r[3] <= negative_r[2];
-    end
-
-    // Stage 4: the leading one decides saturation, the window keeps one extra bit
+    // Stage 3: the leading one decides saturation, the window keeps one extra bit
     logic [ROUND_W-1:0] window;
     logic [5:0] prod_top;
     logic [ROUND_W-1:0] shifted_r;
     logic saturate_r;
 
-    assign window = ROUND_W'({prod_r, SCORE_MAG_W'(0)} >> amount_r);
+    assign window   = ROUND_W'({prod_r, SCORE_MAG_W'(0)} >> amount_r[2]);
     assign prod_top = leading_one(64'(prod_r));
 
     always_ff @(posedge i_clk) begin
-      shifted_r <= underflow_r ? '0 : window;
-      saturate_r <= (prod_r != '0) && (saturate_any_r || (!underflow_r && AMOUNT_W'(prod_top) >= threshold_r));
-      negative_r[4] <= negative_r[3];
+      shifted_r <= underflow_r[2] ? '0 : window;
+      saturate_r <= (prod_r != '0) &&
+          (saturate_any_r[2] || (!underflow_r[2] && AMOUNT_W'(prod_top) > amount_r[2]));
+      negative_r[3] <= negative_r[2];
     end
 
-    // Stage 5: round half up and clamp
+    // Stage 4: round half up and clamp
     logic [ROUND_W:0] rounded;
     logic [SCORE_MAG_W-1:0] magnitude_r;
 
     assign rounded = {1'b0, shifted_r} + 1'b1;
 
     always_ff @(posedge i_clk) begin
-      magnitude_r <= (saturate_r || rounded[ROUND_W]) ? '1 : rounded[ROUND_W-1:1];
-      negative_r[5] <= negative_r[4];
+      magnitude_r   <= (saturate_r || rounded[ROUND_W]) ? '1 : rounded[ROUND_W-1:1];
+      negative_r[4] <= negative_r[3];
     end
 
-    // Stage 6: sign
+    // Stage 5: sign
     score_t score_r;
 
     always_ff @(posedge i_clk) begin
-      score_r <= negative_r[5] ? -score_t'({1'b0, magnitude_r}) : score_t'({1'b0, magnitude_r});
+      score_r <= negative_r[4] ? -score_t'({1'b0, magnitude_r}) : score_t'({1'b0, magnitude_r});
     end
 
     assign o_score[lane] = score_r;
@@ -147,8 +138,9 @@ module bmb_smax_score
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < SMAX_LANES; lane++) begin : g_check
     a_dot_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !g_lane[lane].dot_magnitude[DOT_W-1])
-    else $error("bmb_smax_score: |dot| of lane %0d reaches 2^21", lane);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid |-> !g_lane[lane].dot_magnitude[SCORE_DOT_W-1])
+    else $error("bmb_smax_score: |dot| of lane %0d reaches 2^25", lane);
   end
 `endif
 
