@@ -1,7 +1,8 @@
 // QK and PV engine: the MAC array, its phase controller, the two partial-score
-// banks and the accumulator file. QK holds K stationary and broadcasts Q rows,
-// and sums each slice into a score bank for smax. PV holds V stationary,
-// broadcasts P rows twice over and folds each row into the accumulators.
+// banks and the accumulator file. QK holds K stationary and broadcasts each Q row
+// and its residual row, and sums each slice into a score bank for smax. PV holds
+// V stationary, broadcasts P rows twice over and folds each row into the
+// accumulators.
 module bmb_mac
   import bmb_pkg::*;
 (
@@ -25,6 +26,11 @@ module bmb_mac
     output word_addr_t                   o_qbuf_rd_word,
     input  logic       [ AXI_DATA_W-1:0] i_qbuf_rd_data,
     input  logic       [            1:0] i_qbuf_ready,
+    output logic                         o_qres_rd_valid,
+    output logic                         o_qres_rd_buf,
+    output row_t                         o_qres_rd_row,
+    output logic       [            1:0] o_qres_rd_slice,
+    input  logic       [QRES_BEAT_W-1:0] i_qres_rd_data,
     // smax
     output logic       [            1:0] o_score_full,
     input  logic                         i_score_rd_valid,
@@ -60,11 +66,14 @@ module bmb_mac
   logic       [$clog2(LANES)-1:0]                 array_load_index;
   logic                                           array_swap;
   logic                                           array_qk;
+  logic                                           array_residual;
+  logic       [  LANE_MACS*8-1:0]                 residual_bytes;
   logic       [  LANE_MACS*8-1:0]                 bcast_data;
   logic       [        LANES-1:0][LANE_SUM_W-1:0] sum_lo;
   logic       [        LANES-1:0][    PART_W-1:0] sum_hi;
   logic                                           score_valid;
   logic                                           score_first;
+  logic                                           score_residual;
   logic                                           score_bank;
   row_t                                           score_row;
   logic                                           acc_valid;
@@ -91,10 +100,15 @@ module bmb_mac
       .o_array_load_index    (array_load_index),
       .o_array_swap          (array_swap),
       .o_array_qk            (array_qk),
+      .o_array_residual      (array_residual),
       .o_qbuf_rd_valid       (o_qbuf_rd_valid),
       .o_qbuf_rd_buf         (o_qbuf_rd_buf),
       .o_qbuf_rd_word        (o_qbuf_rd_word),
       .i_qbuf_ready          (i_qbuf_ready),
+      .o_qres_rd_valid       (o_qres_rd_valid),
+      .o_qres_rd_buf         (o_qres_rd_buf),
+      .o_qres_rd_row         (o_qres_rd_row),
+      .o_qres_rd_slice       (o_qres_rd_slice),
       .i_p_full              (i_p_full),
       .o_p_rd_valid          (o_p_rd_valid),
       .o_p_rd_buf            (o_p_rd_buf),
@@ -109,6 +123,7 @@ module bmb_mac
       .i_score_release_bank  (i_score_release_bank),
       .o_score_valid         (score_valid),
       .o_score_first         (score_first),
+      .o_score_residual      (score_residual),
       .o_score_bank          (score_bank),
       .o_score_row           (score_row),
       .o_acc_valid           (acc_valid),
@@ -122,8 +137,21 @@ module bmb_mac
       .i_acc_release_full    (i_acc_release_full)
   );
 
-  // Broadcast row: Q as it is, or the page's 16 P values twice over
-  assign bcast_data = array_qk ? i_qbuf_rd_data : {2{i_p_rd_data.p}};
+  // Broadcast row: Q as it is, its residuals sign-extended to bytes, or the page's
+  // 16 P values twice over
+  for (genvar i = 0; i < LANE_MACS; i++) begin : g_residual
+    assign residual_bytes[8*i+:8] = 8'($signed(i_qres_rd_data[QRES_W*i+:QRES_W]));
+  end
+
+  always_comb begin
+    if (!array_qk) begin
+      bcast_data = {2{i_p_rd_data.p}};
+    end else if (array_residual) begin
+      bcast_data = residual_bytes;
+    end else begin
+      bcast_data = i_qbuf_rd_data;
+    end
+  end
 
   bmb_mac_array u_array (
       .i_clk           (i_clk),
@@ -145,6 +173,7 @@ module bmb_mac
       .i_rst_n   (i_rst_n),
       .i_valid   (score_valid),
       .i_first   (score_first),
+      .i_residual(score_residual),
       .i_bank    (score_bank),
       .i_row     (score_row),
       .i_lane_sum(sum_lo),

@@ -1,11 +1,16 @@
-// Phase controller of bmb_mac. Every command is cut into slice jobs of 16 cycles
-// (D/32 per phase). A job's 16 loads fill the array's shadow register while the
-// previous job broadcasts its rows, and the job advances into the compute stage
-// once that stage is free and its phase may start. Each broadcast row carries a
-// tag down the pipeline to the score and accumulator read-modify-writes.
+// Phase controller of bmb_mac. Every command is cut into slice jobs, one per 32
+// dimensions. A job's 16 loads fill the array's shadow register while the previous
+// job broadcasts its rows, and the job advances into the compute stage once that
+// stage is free and its phase may start. A QK job broadcasts every query row and
+// then its residual row, in 16 cycles for up to 8 rows and 32 cycles above, and a
+// PV job takes 16 cycles. Each broadcast row carries a tag down the pipeline to the
+// score and accumulator read-modify-writes. The next tile's first QK may overtake
+// the current tile's last PV while that PV waits for its P buffer.
 module bmb_mac_ctrl
   import bmb_pkg::*;
-(
+#(
+    localparam int SLICE_W = 2
+) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     // Commands
@@ -30,6 +35,11 @@ module bmb_mac_ctrl
     output logic                           o_qbuf_rd_buf,
     output word_addr_t                     o_qbuf_rd_word,
     input  logic       [              1:0] i_qbuf_ready,
+    output logic                           o_qres_rd_valid,
+    output logic                           o_qres_rd_buf,
+    output row_t                           o_qres_rd_row,
+    output logic       [      SLICE_W-1:0] o_qres_rd_slice,
+    output logic                           o_array_residual,
     input  logic       [              1:0] i_p_full,
     output logic                           o_p_rd_valid,
     output logic                           o_p_rd_buf,
@@ -45,6 +55,7 @@ module bmb_mac_ctrl
     input  logic                           i_score_release_bank,
     output logic                           o_score_valid,
     output logic                           o_score_first,
+    output logic                           o_score_residual,
     output logic                           o_score_bank,
     output row_t                           o_score_row,
     // Accumulators
@@ -59,10 +70,11 @@ module bmb_mac_ctrl
     input  logic                           i_acc_release_full
 );
 
-  localparam int SLICE_W = 2;
   localparam int BEAT_W = $clog2(PAGE_TOKENS);
   localparam int LAST_BEAT = PAGE_TOKENS - 1;
-  localparam int LAST_CYCLE = MAX_ROWS - 1;
+  localparam int CYCLE_W = BEAT_W + 1;
+  localparam logic [CYCLE_W-1:0] LAST_CYCLE_SHORT = CYCLE_W'(MAX_ROWS - 1);
+  localparam logic [CYCLE_W-1:0] LAST_CYCLE_LONG = CYCLE_W'(2 * MAX_ROWS - 1);
   localparam int READ_STAGE = 4;
   localparam int HALF_WORDS = ACC_WORDS / 2;
 
@@ -75,6 +87,7 @@ module bmb_mac_ctrl
   typedef struct packed {
     logic valid;
     logic qk;
+    logic residual;
     logic bank;
     row_t row;
     logic first;
@@ -109,7 +122,11 @@ module bmb_mac_ctrl
 
   // Compute stage
   logic                      cp_active_r;
-  logic        [ BEAT_W-1:0] cp_row_r;
+  logic        [CYCLE_W-1:0] cp_cycle_r;
+  logic        [CYCLE_W-1:0] cp_cycle_last;
+  logic                      cp_long;
+  logic                      cp_residual;
+  row_t                      cp_row;
   // The compute stage reads only some fields of the command
   /* verilator lint_off UNUSEDSIGNAL */
   mac_cmd_t                  cp_cmd_r;
@@ -128,6 +145,14 @@ module bmb_mac_ctrl
   logic        [        1:0] score_busy_r;
   logic        [        1:0] score_full_r;
   logic        [        1:0] acc_release;
+
+  // Tile overlap
+  logic                      head_waits_p;
+  logic                      next_can_start;
+  logic                      overtake;
+  logic                      resume_park;
+  logic                      park_valid_r;
+  mac_cmd_t                  park_cmd_r;
 
   // Row tags
   row_tag_t                  tag0;
@@ -158,12 +183,35 @@ module bmb_mac_ctrl
     end
   end
 
-  assign cp_free_next = !cp_active_r || cp_row_r == BEAT_W'(LAST_CYCLE);
+  assign cp_free_next = !cp_active_r || cp_cycle_r == cp_cycle_last;
   assign advance = ld_done && cp_free_next && start_ok;
 
+  // Tile overlap. The last PV of a tile is set aside at its first slice while its
+  // P buffer is not full, and the next command goes first when it is the next
+  // tile's first QK and every resource of its first slice is free already. Loads
+  // of the PV's first slice are simply repeated when it comes back.
+  assign head_waits_p = ld_state_r != LD_IDLE && !ld_cmd_r.qk && ld_cmd_r.tile_last &&
+      ld_slice_r == '0 && !i_p_full[ld_cmd_r.bank];
+  assign next_can_start = i_cmd.qk && i_cmd.tile_first && i_slot_ready[i_cmd.slot] &&
+      !score_busy_r[i_cmd.bank] && i_qbuf_ready[i_cmd.qbuf];
+  assign overtake = i_cmd_valid && head_waits_p && next_can_start && !park_valid_r;
+  assign resume_park = park_valid_r && advance && ld_last_slice;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_valid_r <= 1'b0;
+      park_cmd_r   <= '0;
+    end else if (overtake) begin
+      park_valid_r <= 1'b1;
+      park_cmd_r   <= ld_cmd_r;
+    end else if (resume_park) begin
+      park_valid_r <= 1'b0;
+    end
+  end
+
   // A new command starts loading when the shadow register is free for it
-  assign take_cmd = (ld_state_r == LD_IDLE || (advance && ld_last_slice)) &&
-      i_slot_ready[i_cmd.slot];
+  assign take_cmd = overtake || (!park_valid_r && i_slot_ready[i_cmd.slot] &&
+      (ld_state_r == LD_IDLE || (advance && ld_last_slice)));
   assign o_cmd_ready = take_cmd;
 
   always_comb begin
@@ -187,6 +235,11 @@ module bmb_mac_ctrl
     if (i_cmd_valid && take_cmd) begin
       ld_state_nxt = LD_RUN;
       ld_cmd_nxt   = i_cmd;
+      ld_slice_nxt = '0;
+      ld_beat_nxt  = '0;
+    end else if (resume_park) begin
+      ld_state_nxt = LD_RUN;
+      ld_cmd_nxt   = park_cmd_r;
       ld_slice_nxt = '0;
       ld_beat_nxt  = '0;
     end
@@ -233,34 +286,42 @@ module bmb_mac_ctrl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cp_active_r <= 1'b0;
-      cp_row_r    <= '0;
+      cp_cycle_r  <= '0;
       cp_cmd_r    <= '0;
       cp_slice_r  <= '0;
     end else if (advance) begin
       cp_active_r <= 1'b1;
-      cp_row_r    <= '0;
+      cp_cycle_r  <= '0;
       cp_cmd_r    <= ld_cmd_r;
       cp_slice_r  <= ld_slice_r;
     end else if (cp_active_r) begin
-      cp_active_r <= cp_row_r != BEAT_W'(LAST_CYCLE);
-      cp_row_r    <= cp_row_r + 1'b1;
+      cp_active_r <= cp_cycle_r != cp_cycle_last;
+      cp_cycle_r  <= cp_cycle_r + 1'b1;
     end
   end
 
+  // Broadcast order. Up to 8 rows: INT8 row r in cycle r and its residual in
+  // cycle 8 + r. Above 8 rows: the residual of row r in cycle 16 + r.
+  assign cp_long = cp_cmd_r.qk && cp_cmd_r.rows_m1[ROW_W-1];
+  assign cp_cycle_last = cp_long ? LAST_CYCLE_LONG : LAST_CYCLE_SHORT;
+  assign cp_residual = cp_cmd_r.qk && (cp_long ? cp_cycle_r[BEAT_W] : cp_cycle_r[BEAT_W-1]);
+  assign cp_row = (cp_cmd_r.qk && !cp_long) ? {1'b0, cp_cycle_r[ROW_W-2:0]} : cp_cycle_r[ROW_W-1:0];
+
   // The first row's operand reaches the multipliers two cycles after its read,
   // so the stationary register is swapped in the cycle after that read.
-  assign o_array_swap  = cp_active_r && cp_row_r == BEAT_W'(1);
+  assign o_array_swap = cp_active_r && cp_cycle_r == CYCLE_W'(1);
 
   assign cp_last_slice = cp_cmd_r.d128 ? cp_slice_r == 2'd3 : cp_slice_r == 2'd1;
-  assign cp_row_word   = cp_cmd_r.d128 ? {cp_row_r, cp_slice_r} : {1'b0, cp_row_r, cp_slice_r[0]};
+  assign cp_row_word = cp_cmd_r.d128 ? {cp_row, cp_slice_r} : {1'b0, cp_row, cp_slice_r[0]};
 
   always_comb begin
-    tag0.valid = cp_active_r && cp_row_r <= cp_cmd_r.rows_m1;
+    tag0.valid = cp_active_r && cp_row <= cp_cmd_r.rows_m1;
     tag0.qk = cp_cmd_r.qk;
+    tag0.residual = cp_residual;
     tag0.bank = cp_cmd_r.bank;
-    tag0.row = cp_row_r;
-    tag0.first = cp_slice_r == '0;
-    tag0.phase_last = cp_last_slice && cp_row_r == cp_cmd_r.rows_m1;
+    tag0.row = cp_row;
+    tag0.first = cp_slice_r == '0 && !cp_residual;
+    tag0.phase_last = cp_last_slice && cp_row == cp_cmd_r.rows_m1 && (!cp_cmd_r.qk || cp_residual);
     tag0.acc_word = cp_row_word;
     if (!cp_cmd_r.acc_full && cp_cmd_r.acc_half) begin
       tag0.acc_word = cp_row_word | WORD_ADDR_W'(HALF_WORDS);
@@ -270,12 +331,16 @@ module bmb_mac_ctrl
     tag0.tile_done = tag0.valid && !cp_cmd_r.qk && cp_cmd_r.tile_last && tag0.phase_last;
   end
 
-  assign o_qbuf_rd_valid = tag0.valid && cp_cmd_r.qk;
+  assign o_qbuf_rd_valid = tag0.valid && cp_cmd_r.qk && !cp_residual;
   assign o_qbuf_rd_buf = cp_cmd_r.qbuf;
   assign o_qbuf_rd_word = cp_row_word;
+  assign o_qres_rd_valid = tag0.valid && cp_residual;
+  assign o_qres_rd_buf = cp_cmd_r.qbuf;
+  assign o_qres_rd_row = cp_row;
+  assign o_qres_rd_slice = cp_slice_r;
   assign o_p_rd_valid = tag0.valid && !cp_cmd_r.qk;
   assign o_p_rd_buf = cp_cmd_r.bank;
-  assign o_p_rd_row = cp_row_r;
+  assign o_p_rd_row = cp_row;
 
   // Row tag pipeline
   always_ff @(posedge i_clk) begin
@@ -299,11 +364,13 @@ module bmb_mac_ctrl
   end
 
   assign o_array_qk = tag_r[1].qk;
+  assign o_array_residual = tag_r[1].residual;
   assign o_p_release_valid = tag_r[1].valid && !tag_r[1].qk && tag_r[1].phase_last;
   assign o_p_release_buf = tag_r[1].bank;
 
   assign o_score_valid = tag_r[READ_STAGE].valid && tag_r[READ_STAGE].qk;
   assign o_score_first = tag_r[READ_STAGE].first;
+  assign o_score_residual = tag_r[READ_STAGE].residual;
   assign o_score_bank = tag_r[READ_STAGE].bank;
   assign o_score_row = tag_r[READ_STAGE].row;
 
@@ -387,6 +454,27 @@ module bmb_mac_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_score_valid |-> score_busy_r[o_score_bank] && !score_full_r[o_score_bank])
   else $error("bmb_mac_ctrl: score write to bank %0d that is not in use", o_score_bank);
+
+  a_overtake_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      overtake |-> !ld_cmd_r.qk && ld_cmd_r.tile_last && i_cmd.qk && i_cmd.tile_first)
+  else $error("bmb_mac_ctrl: overtake of a command other than a tile's last PV");
+
+  a_parked_behind_qk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_valid_r |-> ld_state_r != LD_IDLE && ld_cmd_r.qk && !park_cmd_r.qk)
+  else $error("bmb_mac_ctrl: parked PV without the QK that overtook it");
+
+  a_overtake_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_valid_r && ld_slice_r == '0 |-> !score_busy_r[ld_cmd_r.bank] &&
+      i_qbuf_ready[ld_cmd_r.qbuf])
+  else $error("bmb_mac_ctrl: overtaking QK lost its score bank or Q buffer");
+
+  a_residual_after_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_qres_rd_valid |-> i_qbuf_ready[o_qres_rd_buf])
+  else $error("bmb_mac_ctrl: residual read from a buffer that is not ready");
 
   a_tile_done_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_tile_done |-> o_acc_valid)

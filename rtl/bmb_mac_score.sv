@@ -1,4 +1,6 @@
-// Partial-score banks of bmb_mac with the slice read-add-write and the smax read port
+// Partial-score banks of bmb_mac with the slice read-add-write and the smax read port.
+// A query row's INT8 sums enter shifted left by 4 and its residual sums as they are,
+// which builds the combined dot of every token.
 module bmb_mac_score
   import bmb_pkg::*;
 #(
@@ -9,6 +11,7 @@ module bmb_mac_score
     // Row tag at the read stage, one cycle before the lane sums
     input  logic                                   i_valid,
     input  logic                                   i_first,
+    input  logic                                   i_residual,
     input  logic                                   i_bank,
     input  row_t                                   i_row,
     input  logic [      LANES-1:0][LANE_SUM_W-1:0] i_lane_sum,
@@ -21,6 +24,7 @@ module bmb_mac_score
 
   logic                   wr_valid_r;
   logic                   wr_first_r;
+  logic                   wr_residual_r;
   logic                   wr_bank_r;
   row_t                   wr_row_r;
   logic                   rd_bank_r;
@@ -28,21 +32,23 @@ module bmb_mac_score
   logic [SCORE_ROW_W-1:0] new_row;
   logic [            1:0] mac_read;
   logic [            1:0] smax_read;
-  logic [SCORE_ROW_W-1:0] bank_rdata [2];
+  logic [SCORE_ROW_W-1:0] bank_rdata    [2];
 
   // Read stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
       wr_first_r <= 1'b0;
-      wr_bank_r  <= 1'b0;
-      wr_row_r   <= '0;
-      rd_bank_r  <= 1'b0;
+      wr_residual_r <= 1'b0;
+      wr_bank_r <= 1'b0;
+      wr_row_r <= '0;
+      rd_bank_r <= 1'b0;
     end else begin
       wr_valid_r <= i_valid;
       wr_first_r <= i_first;
-      wr_bank_r  <= i_bank;
-      wr_row_r   <= i_row;
+      wr_residual_r <= i_residual;
+      wr_bank_r <= i_bank;
+      wr_row_r <= i_row;
       if (i_rd_valid) begin
         rd_bank_r <= i_rd_bank;
       end
@@ -53,12 +59,16 @@ module bmb_mac_score
   assign old_row = bank_rdata[wr_bank_r];
 
   for (genvar token = 0; token < PAGE_TOKENS; token++) begin : g_token
-    logic signed [DOT_W-1:0] old_dot;
-    logic signed [DOT_W-1:0] lane_dot;
+    logic signed [SCORE_DOT_W-1:0] old_dot;
+    logic signed [SCORE_DOT_W-1:0] lane_dot;
 
-    assign old_dot = wr_first_r ? '0 : old_row[DOT_W*token+:DOT_W];
-    assign lane_dot = DOT_W'($signed(i_lane_sum[token]));
-    assign new_row[DOT_W*token+:DOT_W] = old_dot + lane_dot;
+    assign old_dot = wr_first_r ? '0 : old_row[SCORE_DOT_W*token+:SCORE_DOT_W];
+    assign lane_dot = wr_residual_r ? SCORE_DOT_W'($signed(
+        i_lane_sum[token]
+    )) : {(SCORE_DOT_W - QRES_W)'($signed(
+        i_lane_sum[token]
+    )), QRES_W'(0)};
+    assign new_row[SCORE_DOT_W*token+:SCORE_DOT_W] = old_dot + lane_dot;
   end
 
   // Banks. A bank is read by the array while it accumulates and by smax once

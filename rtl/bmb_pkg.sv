@@ -54,7 +54,6 @@ package bmb_pkg;
   // Number formats, see the numerics section of the design specification
   localparam int BF16_W = 16;
   localparam int FP32_W = 32;
-  localparam int DOT_W = 22;
   localparam int SCORE_DOT_W = 26;
   localparam int SCORE_ROW_W = PAGE_TOKENS * SCORE_DOT_W;
   localparam int QRES_W = 4;

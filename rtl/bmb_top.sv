@@ -185,6 +185,11 @@ module bmb_top
   expo_t [1:0][MAX_ROWS-1:0] qscale_exp;
   logic                  qbuf_release_valid;
   logic                  qbuf_release_buf;
+  logic                  qres_rd_valid;
+  logic                  qres_rd_buf;
+  row_t                  qres_rd_row;
+  logic [           1:0] qres_rd_slice;
+  logic [QRES_BEAT_W-1:0] qres_rd_data;
 
   // scores and P
   logic [           1:0] score_full;
@@ -520,6 +525,11 @@ module bmb_top
       .i_qbuf_rd_word       (qbuf_rd_word),
       .o_qbuf_rd_data       (qbuf_rd_data),
       .o_qbuf_ready         (qbuf_ready),
+      .i_qres_rd_valid      (qres_rd_valid),
+      .i_qres_rd_buf        (qres_rd_buf),
+      .i_qres_rd_row        (qres_rd_row),
+      .i_qres_rd_slice      (qres_rd_slice),
+      .o_qres_rd_data       (qres_rd_data),
       .o_qscale_mant        (qscale_mant),
       .o_qscale_exp         (qscale_exp),
       .i_qbuf_release_valid (qbuf_release_valid),
@@ -544,6 +554,11 @@ module bmb_top
       .o_qbuf_rd_word        (qbuf_rd_word),
       .i_qbuf_rd_data        (qbuf_rd_data),
       .i_qbuf_ready          (qbuf_ready),
+      .o_qres_rd_valid       (qres_rd_valid),
+      .o_qres_rd_buf         (qres_rd_buf),
+      .o_qres_rd_row         (qres_rd_row),
+      .o_qres_rd_slice       (qres_rd_slice),
+      .i_qres_rd_data        (qres_rd_data),
       .o_score_full          (score_full),
       .i_score_rd_valid      (score_rd_valid),
       .i_score_rd_bank       (score_rd_bank),

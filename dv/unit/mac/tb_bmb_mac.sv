@@ -33,6 +33,7 @@ module tb_bmb_mac;
   localparam int SLOW_SMAX = 64;
   localparam int SLOW_NORM = 128;
   localparam int SLOW_QBUF = 256;
+  localparam int LATE_SLOT = 512;
   localparam int BP_ALL = 63;
 
   // Directed accumulate controls
@@ -73,6 +74,11 @@ module tb_bmb_mac;
   word_addr_t qbuf_rd_word;
   bit [AXI_DATA_W-1:0] qbuf_rd_data;
   logic [1:0] qbuf_ready;
+  logic qres_rd_valid;
+  logic qres_rd_buf;
+  row_t qres_rd_row;
+  logic [1:0] qres_rd_slice;
+  bit [QRES_BEAT_W-1:0] qres_rd_data;
   logic [1:0] score_full;
   logic score_rd_valid = 1'b0;
   logic score_rd_bank = 1'b0;
@@ -109,6 +115,7 @@ module tb_bmb_mac;
   bit tile_acc_full[MAX_TILES];
   bit tile_acc_half[MAX_TILES];
   byte q_data[MAX_TILES][MAX_ROWS][MAX_DIMS];
+  byte r_data[MAX_TILES][MAX_ROWS][MAX_DIMS];
   byte k_data[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
   byte v_data[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
   byte unsigned p_data[MAX_PAGES][MAX_ROWS][PAGE_TOKENS];
@@ -122,8 +129,10 @@ module tb_bmb_mac;
   // Behavioral neighbours
   slot_state_e slot_state[NUM_SLOTS];
   longint slot_ready_at[NUM_SLOTS];
+  int slot_wait_tiles[NUM_SLOTS];
   logic [AXI_DATA_W-1:0] kv_mem[NUM_SLOTS][SLOT_WORDS];
   logic [AXI_DATA_W-1:0] qbuf_mem[2][SLOT_WORDS];
+  logic [QRES_BEAT_W-1:0] qres_mem[2][MAX_ROWS][4];
   int qbuf_loads[2];
   int qbuf_claims[2];
   int qbuf_frees[2];
@@ -145,6 +154,9 @@ module tb_bmb_mac;
   int commands_taken = 0;
   longint qk_start[MAX_PAGES];
   int qk_starts;
+  int residual_rows;
+  int overtakes;
+  int overtakes_refused;
 
   bmb_mac u_dut (
       .i_clk                (clk),
@@ -164,6 +176,11 @@ module tb_bmb_mac;
       .o_qbuf_rd_word       (qbuf_rd_word),
       .i_qbuf_rd_data       (qbuf_rd_data),
       .i_qbuf_ready         (qbuf_ready),
+      .o_qres_rd_valid      (qres_rd_valid),
+      .o_qres_rd_buf        (qres_rd_buf),
+      .o_qres_rd_row        (qres_rd_row),
+      .o_qres_rd_slice      (qres_rd_slice),
+      .i_qres_rd_data       (qres_rd_data),
       .o_score_full         (score_full),
       .i_score_rd_valid     (score_rd_valid),
       .i_score_rd_bank      (score_rd_bank),
@@ -253,6 +270,21 @@ module tb_bmb_mac;
     return byte'(pick(-128, 127));
   endfunction
 
+  // Query rows as the quantizer makes them: INT8 never -128, residuals -8 to 7
+  function automatic byte query_byte(int kind, int row);
+    if (kind == KIND_EXTREME) begin
+      return row % 2 == 0 ? -8'sd127 : 8'sd127;
+    end
+    return byte'(pick(-127, 127));
+  endfunction
+
+  function automatic byte residual_nibble(int kind, int row);
+    if (kind == KIND_EXTREME) begin
+      return row % 2 == 0 ? -8'sd8 : 8'sd7;
+    end
+    return byte'(pick(-8, 7));
+  endfunction
+
   function automatic void add_tile(bit d128, int rows, int pages, int kind, int bp);
     int tile = tile_count;
     int dims = d128 ? 128 : 64;
@@ -276,8 +308,8 @@ module tb_bmb_mac;
 
     for (int r = 0; r < MAX_ROWS; r++) begin
       for (int i = 0; i < MAX_DIMS; i++) begin
-        q_data[tile][r][i] = kind == KIND_EXTREME ? (r % 2 == 0 ? -8'sd127 : 8'sd127) :
-            data_byte(kind, i);
+        q_data[tile][r][i] = query_byte(kind, r);
+        r_data[tile][r][i] = residual_nibble(kind, r);
       end
       start_page[r] = pick(0, 1) == 0 ? 0 : pick(0, pages - 1);
       if (kind != KIND_RANDOM) begin
@@ -351,9 +383,10 @@ module tb_bmb_mac;
         for (int t = 0; t < PAGE_TOKENS; t++) begin
           int dot = 0;
           for (int i = 0; i < dims; i++) begin
-            dot += int'(q_data[tile][r][i]) * int'(k_data[page][t][i]);
+            dot += (16 * int'(q_data[tile][r][i]) + int'(r_data[tile][r][i])) *
+                int'(k_data[page][t][i]);
           end
-          if (dot >= (1 << (DOT_W - 1)) || dot < -(1 << (DOT_W - 1))) begin
+          if (dot >= (1 << (SCORE_DOT_W - 1)) || dot < -(1 << (SCORE_DOT_W - 1))) begin
             $fatal(1, "tb_bmb_mac: dot product beyond the score width");
           end
           score_expected[page][r][t] = dot;
@@ -393,7 +426,7 @@ module tb_bmb_mac;
 
     // Throughput, every input ready
     add_tile(1'b0, 16, 12, KIND_RANDOM, 0);
-    add_tile(1'b1, 16, 12, KIND_RANDOM, 0);
+    add_tile(1'b1, 8, 12, KIND_RANDOM, 0);
 
     // Row counts and sizes
     foreach (shapes[s]) begin
@@ -419,6 +452,15 @@ module tb_bmb_mac;
     add_tile(1'b0, 16, 1, KIND_RANDOM, SLOW_NORM);
     add_tile(1'b0, 16, 1, KIND_RANDOM, 0);
     add_tile(1'b0, 16, 1, KIND_RANDOM, 0);
+
+    // A slow smax holds each tile's last PV. The next tile's first QK overtakes it,
+    // except where that QK's slot is filled only after the tile before is done.
+    add_tile(1'b0, 16, 2, KIND_RANDOM, SLOW_SMAX);
+    add_tile(1'b0, 5, 1, KIND_RANDOM, SLOW_SMAX);
+    add_tile(1'b1, 12, 2, KIND_RANDOM, SLOW_SMAX | LATE_SLOT);
+    add_tile(1'b1, 3, 1, KIND_RANDOM, LATE_SLOT);
+    add_tile(1'b0, 8, 3, KIND_RANDOM, SLOW_SMAX);
+    add_tile(1'b0, 16, 1, KIND_RANDOM, SLOW_SMAX | LATE_SLOT);
 
     // One-row tiles, then Q rows that come late, so the array idles right after
     // a one-row tile-done row
@@ -465,7 +507,7 @@ module tb_bmb_mac;
   end
 
   // Command source and slot allocation, in the array's consumption order
-  task automatic allocate_slot(int tile, output int slot);
+  task automatic allocate_slot(int tile, bit late, output int slot);
     slot = -1;
     while (slot < 0) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -479,6 +521,7 @@ module tb_bmb_mac;
     end
     slot_state[slot] = SLOT_FILLING;
     slot_ready_at[slot] = cycle + 1 + longint'(pause(tile, BP_SLOT, 40));
+    slot_wait_tiles[slot] = late ? tile : 0;
   endtask
 
   task automatic push_command(int tile, int page_in_tile, bit qk, ref int page_slot[MAX_PAGES]);
@@ -488,7 +531,7 @@ module tb_bmb_mac;
     int slot;
 
     if (qk || tile_d128[tile]) begin
-      allocate_slot(tile, slot);
+      allocate_slot(tile, qk && page_in_tile == 0 && (tile_bp[tile] & LATE_SLOT) != 0, slot);
       for (int word = 0; word < SLOT_WORDS; word++) begin
         kv_mem[slot][word] = 'x;
       end
@@ -586,7 +629,8 @@ module tb_bmb_mac;
       slot_state[release_slot] = SLOT_FREE;
     end
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (slot_state[s] == SLOT_FILLING && cycle >= slot_ready_at[s]) begin
+      if (slot_state[s] == SLOT_FILLING && cycle >= slot_ready_at[s] &&
+          tiles_done >= slot_wait_tiles[s]) begin
         slot_state[s] = SLOT_READY;
       end
     end
@@ -612,10 +656,16 @@ module tb_bmb_mac;
       for (int word = 0; word < SLOT_WORDS; word++) begin
         qbuf_mem[buffer][word] = 'x;
       end
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        for (int c = 0; c < 4; c++) begin
+          qres_mem[buffer][r][c] = 'x;
+        end
+      end
       for (int r = 0; r < tile_rows[tile]; r++) begin
         for (int c = 0; c < slices; c++) begin
           for (int i = 0; i < SLICE_DIMS; i++) begin
             qbuf_mem[buffer][r*slices+c][8*i+:8] = q_data[tile][r][32*c+i];
+            qres_mem[buffer][r][c][4*i+:4] = 4'(r_data[tile][r][32*c+i]);
           end
         end
       end
@@ -633,6 +683,30 @@ module tb_bmb_mac;
       if (qbuf_rd_word == '0) begin
         qk_start[qk_starts] = cycle;
         qk_starts++;
+      end
+    end
+    if (qres_rd_valid) begin
+      if (!qbuf_ready[qres_rd_buf]) begin
+        fail("residual read from a buffer that is not ready");
+      end
+      if (qbuf_rd_valid) begin
+        fail("Q row and residual read in one cycle");
+      end
+      qres_rd_data <= qres_mem[qres_rd_buf][qres_rd_row][qres_rd_slice];
+      residual_rows++;
+    end
+  end
+
+  // Tile overlap: the next tile's first QK goes ahead of a waiting last PV, and
+  // cycles where it would have but for its slot
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_ctrl.overtake) begin
+        overtakes++;
+      end
+      if (u_dut.u_ctrl.head_waits_p && cmd_valid && cmd.qk && cmd.tile_first &&
+          !slot_ready[cmd.slot] && !u_dut.u_ctrl.score_busy_r[cmd.bank] && qbuf_ready[cmd.qbuf]) begin
+        overtakes_refused++;
       end
     end
   end
@@ -718,7 +792,7 @@ module tb_bmb_mac;
   always @(posedge clk) begin
     if (score_check_valid) begin
       for (int t = 0; t < PAGE_TOKENS; t++) begin
-        automatic logic signed [31:0] got = 32'($signed(score_rd_data[DOT_W*t+:DOT_W]));
+        automatic logic signed [31:0] got = 32'($signed(score_rd_data[SCORE_DOT_W*t+:SCORE_DOT_W]));
         automatic int want = score_expected[score_check_page][score_check_row][t];
         if (got !== want) begin
           fail($sformatf(
@@ -847,10 +921,12 @@ module tb_bmb_mac;
   initial begin : main
     automatic int score_rows = 0;
     automatic int acc_words = 0;
+    automatic int broadcast_residuals = 0;
 
     build_scenario();
     for (int tile = 0; tile < tile_count; tile++) begin
       score_rows += tile_rows[tile] * tile_pages[tile];
+      broadcast_residuals += tile_rows[tile] * tile_pages[tile] * (tile_d128[tile] ? 4 : 2);
       acc_words += tile_rows[tile] * (tile_d128[tile] ? 4 : 2);
     end
     $display("tb_bmb_mac: %0d tiles, %0d pages, %0d saturating updates", tile_count, page_count,
@@ -863,18 +939,25 @@ module tb_bmb_mac;
     wait (norm_finished && smax_finished);
     repeat (20) @(posedge clk);
 
-    // Throughput of the first two tiles
+    // Throughput of the first two tiles. A page takes D cycles, or 3D / 2 with
+    // more than 8 rows, where the residual rows double the QK slices.
     for (int tile = 0; tile < 2; tile++) begin
       automatic int first = tile_first_page[tile] + PERF_FIRST;
       automatic int last = tile_first_page[tile] + PERF_LAST;
       automatic int dims = tile_d128[tile] ? 128 : 64;
+      automatic int expected = tile_rows[tile] > 8 ? 3 * dims / 2 : dims;
       automatic
       real
       per_page = real'(qk_start[last] - qk_start[first]) / real'(PERF_LAST - PERF_FIRST);
       $display("tb_bmb_mac: D%0d R%0d %0.1f cycles per page (QK plus PV)", dims, tile_rows[tile],
                per_page);
-      if (per_page != real'(dims)) begin
-        fail($sformatf("D%0d throughput %0.1f cycles per page, expected %0d", dims, per_page, dims
+      if (per_page != real'(expected)) begin
+        fail($sformatf(
+             "D%0d R%0d throughput %0.1f cycles per page, expected %0d",
+             dims,
+             tile_rows[tile],
+             per_page,
+             expected
              ));
       end
     end
@@ -892,6 +975,17 @@ module tb_bmb_mac;
     if (qk_starts != page_count) begin
       fail($sformatf("%0d QK phases, expected %0d", qk_starts, page_count));
     end
+    if (residual_rows != broadcast_residuals) begin
+      fail($sformatf("%0d residual rows broadcast, expected %0d", residual_rows, broadcast_residuals
+           ));
+    end
+    if (overtakes == 0 || overtakes_refused == 0) begin
+      fail($sformatf(
+           "coverage hole: %0d overtakes, %0d cycles refused for a slot",
+           overtakes,
+           overtakes_refused
+           ));
+    end
     foreach (slot_state[s]) begin
       if (slot_state[s] != SLOT_FREE) begin
         fail($sformatf("slot %0d not released", s));
@@ -903,6 +997,9 @@ module tb_bmb_mac;
 
     $display("tb_bmb_mac: %0d commands, %0d score rows, %0d accumulator words, %0d cycles",
              commands_taken, scores_checked, words_checked, cycle);
+    $display(
+        "tb_bmb_mac: %0d last PVs overtaken, %0d cycles where a slot that was not ready refused it",
+        overtakes, overtakes_refused);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_bmb_mac: %0d errors", errors);
     end
