@@ -192,19 +192,27 @@ module bmb_qload
     end
   end
 
-  // Q scales live beside their buffer
-  logic  [QBUFS-1:0][MAX_ROWS-1:0][QMANT_W-1:0] qscale_mant_r;
-  expo_t [QBUFS-1:0][MAX_ROWS-1:0]              qscale_exp_r;
+  // Q scales live beside their buffer. QE of a BF16 row is -150 to 103, so we
+  // keep 9 bits of it.
+  localparam int QEXP_W = 9;
+
+  logic        [QBUFS-1:0][MAX_ROWS-1:0][QMANT_W-1:0] qscale_mant_r;
+  logic signed [QBUFS-1:0][MAX_ROWS-1:0][ QEXP_W-1:0] qscale_exp_r;
 
   always_ff @(posedge i_clk) begin
     if (load_beat && quant_beat.last) begin
       qscale_mant_r[quant_beat_tag.qbuf][quant_beat_tag.row] <= quant_beat.q_mant;
-      qscale_exp_r[quant_beat_tag.qbuf][quant_beat_tag.row]  <= quant_beat.q_exp;
+      qscale_exp_r[quant_beat_tag.qbuf][quant_beat_tag.row]  <= QEXP_W'(quant_beat.q_exp);
     end
   end
 
   assign o_qscale_mant = qscale_mant_r;
-  assign o_qscale_exp  = qscale_exp_r;
+
+  for (genvar b = 0; b < QBUFS; b++) begin : g_qscale
+    for (genvar r = 0; r < MAX_ROWS; r++) begin : g_row
+      assign o_qscale_exp[b][r] = expo_t'($signed(qscale_exp_r[b][r]));
+    end
+  end
 
   // Buffer state: busy from the first row request, ready after the last beat
   logic load_done;
@@ -347,6 +355,13 @@ module bmb_qload
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_qbuf_rd_valid |-> qbuf_ready_r[i_qbuf_rd_buf])
   else $error("bmb_qload: mac read Q buffer %0d before it was loaded", i_qbuf_rd_buf);
+
+  a_qexp_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_beat && quant_beat.last |-> quant_beat.q_exp == expo_t'($signed(
+      QEXP_W'(quant_beat.q_exp)
+  )))
+  else $error("bmb_qload: QE %0d beyond 9 bits", quant_beat.q_exp);
 
   a_mac_reads_ready_residual :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

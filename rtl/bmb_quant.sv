@@ -64,7 +64,8 @@ module bmb_quant
   localparam int QPROD_W = MANT_W + QMANT_W;
   localparam logic signed [SCALE_EXP_W-1:0] SCALE_BIAS = 10'sd7;
   localparam logic [QPROD_W-1:0] QPROD_HALF = 24'd128;
-  localparam expo_t QEXP_OFFSET = expo_t'(QCONST_EXP + 8 - 134);
+  localparam int QEXP_W = 9;
+  localparam logic signed [QEXP_W-1:0] QEXP_OFFSET = QEXP_W'(QCONST_EXP + 8 - 134);
   localparam logic [MAG_W-1:0] MAG_ZERO = '0;
   localparam logic [QRES_W-1:0] RES_MAX = 4'd7;
   localparam logic [QRES_W-1:0] RES_STEP = 4'd8;
@@ -378,7 +379,8 @@ module bmb_quant
     end
   end
 
-  // Stage 4: row scale, BF16 for K and V or mantissa and exponent for Q
+  // Stage 4: row scale, BF16 for K and V or mantissa and exponent for Q. The BF16
+  // scale and QM share one register, and QE of a real row fits 9 bits.
   logic signed [SCALE_EXP_W-1:0] scale_exponent;
   logic        [     BF16_W-1:0] kv_scale;
   // The low byte of the Q product only rounds
@@ -387,8 +389,7 @@ module bmb_quant
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [    QMANT_W-1:0] q_constant;
   logic        [     BF16_W-1:0] row_scale_r;
-  logic        [    QMANT_W-1:0] row_q_mant_r;
-  expo_t                         row_q_exp_r;
+  logic signed [     QEXP_W-1:0] row_q_exp_r;
 
   assign scale_exponent = $signed(
       {2'b00, row_info_r.exponent}
@@ -402,12 +403,15 @@ module bmb_quant
 
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
-      row_scale_r  <= row_info_r.q_fold ? '0 : kv_scale;
-      row_q_mant_r <= (!row_info_r.q_fold || row_info_r.zero) ? '0 : q_product[MANT_W+:QMANT_W];
+      if (!row_info_r.q_fold) begin
+        row_scale_r <= kv_scale;
+      end else begin
+        row_scale_r <= row_info_r.zero ? '0 : q_product[MANT_W+:QMANT_W];
+      end
       if (!row_info_r.q_fold || row_info_r.zero) begin
         row_q_exp_r <= '0;
       end else begin
-        row_q_exp_r <= $signed({8'b0, row_info_r.exponent}) + QEXP_OFFSET;
+        row_q_exp_r <= $signed({1'b0, row_info_r.exponent}) + QEXP_OFFSET;
       end
     end
   end
@@ -446,17 +450,17 @@ module bmb_quant
 
   // Output FIFO. The even word fills the low half of the tail entry and the
   // odd word the high half, which completes the beat.
-  logic  [  AXI_DATA_W-1:0] fifo_data_r  [FIFO_DEPTH];
-  logic  [ QRES_BEAT_W-1:0] fifo_res_r   [FIFO_DEPTH];
-  logic                     fifo_last_r  [FIFO_DEPTH];
-  logic  [      BF16_W-1:0] fifo_scale_r [FIFO_DEPTH];
-  logic  [     QMANT_W-1:0] fifo_q_mant_r[FIFO_DEPTH];
-  expo_t                    fifo_q_exp_r [FIFO_DEPTH];
-  logic  [       TAG_W-1:0] fifo_tag_r   [FIFO_DEPTH];
-  logic  [  FIFO_PTR_W-1:0] fifo_head_r;
-  logic  [  FIFO_PTR_W-1:0] fifo_tail_r;
-  logic  [FIFO_COUNT_W-1:0] fifo_count_r;
-  logic                     beat_push;
+  logic        [  AXI_DATA_W-1:0] fifo_data_r  [FIFO_DEPTH];
+  logic        [ QRES_BEAT_W-1:0] fifo_res_r   [FIFO_DEPTH];
+  logic                           fifo_last_r  [FIFO_DEPTH];
+  logic        [      BF16_W-1:0] fifo_scale_r [FIFO_DEPTH];
+  logic                           fifo_q_row_r [FIFO_DEPTH];
+  logic signed [      QEXP_W-1:0] fifo_q_exp_r [FIFO_DEPTH];
+  logic        [       TAG_W-1:0] fifo_tag_r   [FIFO_DEPTH];
+  logic        [  FIFO_PTR_W-1:0] fifo_head_r;
+  logic        [  FIFO_PTR_W-1:0] fifo_tail_r;
+  logic        [FIFO_COUNT_W-1:0] fifo_count_r;
+  logic                           beat_push;
 
   assign beat_push = s5_valid_r && s5_odd_r;
   assign beat_pop  = o_beat_valid && i_beat_ready;
@@ -471,11 +475,11 @@ module bmb_quant
       fifo_res_r[fifo_tail_r][RES_HALF_W+:RES_HALF_W] <= res_half_out;
     end
     if (beat_push) begin
-      fifo_last_r[fifo_tail_r] <= s5_last_r;
+      fifo_last_r[fifo_tail_r]  <= s5_last_r;
       fifo_scale_r[fifo_tail_r] <= row_scale_r;
-      fifo_q_mant_r[fifo_tail_r] <= row_q_mant_r;
+      fifo_q_row_r[fifo_tail_r] <= s5_q_fold_r;
       fifo_q_exp_r[fifo_tail_r] <= row_q_exp_r;
-      fifo_tag_r[fifo_tail_r] <= s5_tag_r;
+      fifo_tag_r[fifo_tail_r]   <= s5_tag_r;
     end
   end
 
@@ -499,9 +503,9 @@ module bmb_quant
   assign o_beat.data = fifo_data_r[fifo_head_r];
   assign o_beat.residual = fifo_res_r[fifo_head_r];
   assign o_beat.last = fifo_last_r[fifo_head_r];
-  assign o_beat.scale = fifo_scale_r[fifo_head_r];
-  assign o_beat.q_mant = fifo_q_mant_r[fifo_head_r];
-  assign o_beat.q_exp = fifo_q_exp_r[fifo_head_r];
+  assign o_beat.scale = fifo_q_row_r[fifo_head_r] ? '0 : fifo_scale_r[fifo_head_r];
+  assign o_beat.q_mant = fifo_q_row_r[fifo_head_r] ? fifo_scale_r[fifo_head_r] : '0;
+  assign o_beat.q_exp = expo_t'(fifo_q_exp_r[fifo_head_r]);
   assign o_beat_tag = fifo_tag_r[fifo_head_r];
 
   // Assertions
