@@ -189,7 +189,7 @@ module bmb_mac_ctrl
   // Tile overlap. The last PV of a tile is set aside at its first slice while its
   // P buffer is not full, and the next command goes first when it is the next
   // tile's first QK and every resource of its first slice is free already. Loads
-  // of the PV's first slice are simply repeated when it comes back.
+  // of the PV's first slice are repeated when it comes back.
   assign head_waits_p = ld_state_r != LD_IDLE && !ld_cmd_r.qk && ld_cmd_r.tile_last &&
       ld_slice_r == '0 && !i_p_full[ld_cmd_r.bank];
   assign next_can_start = i_cmd.qk && i_cmd.tile_first && i_slot_ready[i_cmd.slot] &&
@@ -326,7 +326,7 @@ module bmb_mac_ctrl
     if (!cp_cmd_r.acc_full && cp_cmd_r.acc_half) begin
       tag0.acc_word = cp_row_word | WORD_ADDR_W'(HALF_WORDS);
     end
-    // Gated by valid because the row counter rests at 0 after a job, where a
+    // Gated by valid because the cycle counter rests at 0 after a job, where a
     // one-row phase would match its last row again and repeat the pulse
     tag0.tile_done = tag0.valid && !cp_cmd_r.qk && cp_cmd_r.tile_last && tag0.phase_last;
   end

@@ -99,7 +99,7 @@ module bmb_mac_score
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (mac_read & smax_read) == '0)
   else $error("bmb_mac_score: array and smax read the same bank");
 
-  // A row comes around again 16 cycles later, well after its write
+  // A row comes around again at least 8 cycles later, well after its write
   a_no_row_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && wr_valid_r |-> i_bank != wr_bank_r || i_row != wr_row_r)
