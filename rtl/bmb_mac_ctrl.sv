@@ -5,7 +5,7 @@
 // then its residual row, in 16 cycles for up to 8 rows and 32 cycles above, and a
 // PV job takes 16 cycles. Each broadcast row carries a tag down the pipeline to the
 // score and accumulator read-modify-writes. The next tile's first QK may overtake
-// the current tile's last PV while that PV waits for its P buffer.
+// the current tile's last PV when that PV's P buffer is not full yet.
 module bmb_mac_ctrl
   import bmb_pkg::*;
 #(
@@ -146,13 +146,21 @@ module bmb_mac_ctrl
   logic        [        1:0] score_full_r;
   logic        [        1:0] acc_release;
 
-  // Tile overlap
-  logic                      head_waits_p;
+  // Tile overlap and Q buffer hand-over
+  logic                      ld_free;
+  logic                      take_ok;
+  logic                      park_take;
+  logic                      load_take;
+  logic                      park_decide;
   logic                      next_can_start;
   logic                      overtake;
-  logic                      resume_park;
+  logic                      park_load;
   logic                      park_valid_r;
+  logic                      park_behind_r;
   mac_cmd_t                  park_cmd_r;
+  logic        [        1:0] qbuf_ready_prev_r;
+  logic        [        1:0] qbuf_spent_r;
+  logic        [        1:0] qbuf_usable;
 
   // Row tags
   row_tag_t                  tag0;
@@ -176,7 +184,8 @@ module bmb_mac_ctrl
     start_ok = 1'b1;
     if (ld_slice_r == '0) begin
       if (ld_cmd_r.qk) begin
-        start_ok = !score_busy_r[ld_cmd_r.bank] && i_qbuf_ready[ld_cmd_r.qbuf];
+        start_ok = !score_busy_r[ld_cmd_r.bank] && i_qbuf_ready[ld_cmd_r.qbuf] &&
+            !(ld_cmd_r.tile_first && qbuf_spent_r[ld_cmd_r.qbuf]);
       end else begin
         start_ok = i_p_full[ld_cmd_r.bank] && !(ld_cmd_r.tile_first && |(acc_need & acc_busy_r));
       end
@@ -186,32 +195,59 @@ module bmb_mac_ctrl
   assign cp_free_next = !cp_active_r || cp_cycle_r == cp_cycle_last;
   assign advance = ld_done && cp_free_next && start_ok;
 
-  // Tile overlap. The last PV of a tile is set aside at its first slice while its
-  // P buffer is not full, and the next command goes first when it is the next
-  // tile's first QK and every resource of its first slice is free already. Loads
-  // of the PV's first slice are repeated when it comes back.
-  assign head_waits_p = ld_state_r != LD_IDLE && !ld_cmd_r.qk && ld_cmd_r.tile_last &&
-      ld_slice_r == '0 && !i_p_full[ld_cmd_r.bank];
-  assign next_can_start = i_cmd.qk && i_cmd.tile_first && i_slot_ready[i_cmd.slot] &&
-      !score_busy_r[i_cmd.bank] && i_qbuf_ready[i_cmd.qbuf];
-  assign overtake = i_cmd_valid && head_waits_p && next_can_start && !park_valid_r;
-  assign resume_park = park_valid_r && advance && ld_last_slice;
+  // Q buffer hand-over. After a tile's last QK has started, its buffer still reads
+  // ready until smax hands it back, so a tile's first QK may use a buffer only once
+  // qload has loaded it again.
+  assign qbuf_usable = i_qbuf_ready & ~qbuf_spent_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      park_valid_r <= 1'b0;
-      park_cmd_r   <= '0;
-    end else if (overtake) begin
-      park_valid_r <= 1'b1;
-      park_cmd_r   <= ld_cmd_r;
-    end else if (resume_park) begin
-      park_valid_r <= 1'b0;
+      qbuf_ready_prev_r <= '0;
+      qbuf_spent_r <= '0;
+    end else begin
+      qbuf_ready_prev_r <= i_qbuf_ready;
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        if (advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_last &&
+            ld_cmd_r.qbuf == buffer[0]) begin
+          qbuf_spent_r[buffer] <= 1'b1;
+        end else if (i_qbuf_ready[buffer] && !qbuf_ready_prev_r[buffer]) begin
+          qbuf_spent_r[buffer] <= 1'b0;
+        end
+      end
     end
   end
 
-  // A new command starts loading when the shadow register is free for it
-  assign take_cmd = overtake || (!park_valid_r && i_slot_ready[i_cmd.slot] &&
-      (ld_state_r == LD_IDLE || (advance && ld_last_slice)));
+  // Tile overlap. The choice is made before the last PV of a tile loads anything.
+  // If its P buffer is not full, the PV is parked for a cycle, and the command
+  // behind it loads first when it is the next tile's first QK and could start
+  // at once. Otherwise the PV loads as usual.
+  assign ld_free = ld_state_r == LD_IDLE || (advance && ld_last_slice);
+  assign take_ok = ld_free && !park_valid_r && i_cmd_valid && i_slot_ready[i_cmd.slot];
+  assign park_take = take_ok && !i_cmd.qk && i_cmd.tile_last && !i_p_full[i_cmd.bank];
+  assign load_take = take_ok && !park_take;
+  assign park_decide = park_valid_r && !park_behind_r;
+  assign next_can_start = i_cmd_valid && i_cmd.qk && i_cmd.tile_first &&
+      i_slot_ready[i_cmd.slot] && !score_busy_r[i_cmd.bank] && qbuf_usable[i_cmd.qbuf];
+  assign overtake = park_decide && next_can_start;
+  assign park_load = (park_decide && !overtake) || (park_behind_r && advance && ld_last_slice);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_valid_r  <= 1'b0;
+      park_behind_r <= 1'b0;
+      park_cmd_r    <= '0;
+    end else if (park_take) begin
+      park_valid_r <= 1'b1;
+      park_cmd_r   <= i_cmd;
+    end else if (overtake) begin
+      park_behind_r <= 1'b1;
+    end else if (park_load) begin
+      park_valid_r  <= 1'b0;
+      park_behind_r <= 1'b0;
+    end
+  end
+
+  assign take_cmd = load_take || park_take || overtake;
   assign o_cmd_ready = take_cmd;
 
   always_comb begin
@@ -232,12 +268,12 @@ module bmb_mac_ctrl
       ld_state_nxt = LD_IDLE;
     end
 
-    if (i_cmd_valid && take_cmd) begin
+    if (load_take || overtake) begin
       ld_state_nxt = LD_RUN;
       ld_cmd_nxt   = i_cmd;
       ld_slice_nxt = '0;
       ld_beat_nxt  = '0;
-    end else if (resume_park) begin
+    end else if (park_load) begin
       ld_state_nxt = LD_RUN;
       ld_cmd_nxt   = park_cmd_r;
       ld_slice_nxt = '0;
@@ -457,19 +493,29 @@ module bmb_mac_ctrl
 
   a_overtake_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      overtake |-> !ld_cmd_r.qk && ld_cmd_r.tile_last && i_cmd.qk && i_cmd.tile_first)
+      overtake |-> !park_cmd_r.qk && park_cmd_r.tile_last && i_cmd.qk && i_cmd.tile_first)
   else $error("bmb_mac_ctrl: overtake of a command other than a tile's last PV");
+
+  a_park_decides_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_decide |-> ld_state_r == LD_IDLE)
+  else $error("bmb_mac_ctrl: parked PV decided while the load stage is busy");
 
   a_parked_behind_qk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      park_valid_r |-> ld_state_r != LD_IDLE && ld_cmd_r.qk && !park_cmd_r.qk)
+      park_behind_r |-> park_valid_r && ld_state_r != LD_IDLE && ld_cmd_r.qk && !park_cmd_r.qk)
   else $error("bmb_mac_ctrl: parked PV without the QK that overtook it");
 
   a_overtake_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      park_valid_r && ld_slice_r == '0 |-> !score_busy_r[ld_cmd_r.bank] &&
-      i_qbuf_ready[ld_cmd_r.qbuf])
+      park_behind_r && ld_slice_r == '0 |-> !score_busy_r[ld_cmd_r.bank] &&
+      qbuf_usable[ld_cmd_r.qbuf])
   else $error("bmb_mac_ctrl: overtaking QK lost its score bank or Q buffer");
+
+  a_first_qk_fresh_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_first |->
+      qbuf_usable[ld_cmd_r.qbuf])
+  else $error("bmb_mac_ctrl: first QK on Q buffer %0d before it was loaded again", ld_cmd_r.qbuf);
 
   a_residual_after_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

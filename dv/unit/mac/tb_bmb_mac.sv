@@ -704,7 +704,7 @@ module tb_bmb_mac;
       if (u_dut.u_ctrl.overtake) begin
         overtakes++;
       end
-      if (u_dut.u_ctrl.head_waits_p && cmd_valid && cmd.qk && cmd.tile_first &&
+      if (u_dut.u_ctrl.park_decide && cmd_valid && cmd.qk && cmd.tile_first &&
           !slot_ready[cmd.slot] && !u_dut.u_ctrl.score_busy_r[cmd.bank] && qbuf_ready[cmd.qbuf]) begin
         overtakes_refused++;
       end
@@ -981,10 +981,7 @@ module tb_bmb_mac;
     end
     if (overtakes == 0 || overtakes_refused == 0) begin
       fail($sformatf(
-           "coverage hole: %0d overtakes, %0d cycles refused for a slot",
-           overtakes,
-           overtakes_refused
-           ));
+           "coverage hole: %0d overtakes, %0d refused for a slot", overtakes, overtakes_refused));
     end
     foreach (slot_state[s]) begin
       if (slot_state[s] != SLOT_FREE) begin
@@ -997,9 +994,8 @@ module tb_bmb_mac;
 
     $display("tb_bmb_mac: %0d commands, %0d score rows, %0d accumulator words, %0d cycles",
              commands_taken, scores_checked, words_checked, cycle);
-    $display(
-        "tb_bmb_mac: %0d last PVs overtaken, %0d cycles where a slot that was not ready refused it",
-        overtakes, overtakes_refused);
+    $display("tb_bmb_mac: %0d last PVs overtaken, %0d refused because the slot was not ready",
+             overtakes, overtakes_refused);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_bmb_mac: %0d errors", errors);
     end
