@@ -60,14 +60,12 @@ module bmb_mac_score
 
   for (genvar token = 0; token < PAGE_TOKENS; token++) begin : g_token
     logic signed [SCORE_DOT_W-1:0] old_dot;
+    logic signed [SCORE_DOT_W-1:0] lane_sum;
     logic signed [SCORE_DOT_W-1:0] lane_dot;
 
     assign old_dot = wr_first_r ? '0 : old_row[SCORE_DOT_W*token+:SCORE_DOT_W];
-    assign lane_dot = wr_residual_r ? SCORE_DOT_W'($signed(
-        i_lane_sum[token]
-    )) : {(SCORE_DOT_W - QRES_W)'($signed(
-        i_lane_sum[token]
-    )), QRES_W'(0)};
+    assign lane_sum = SCORE_DOT_W'($signed(i_lane_sum[token]));
+    assign lane_dot = wr_residual_r ? lane_sum : lane_sum <<< QRES_W;
     assign new_row[SCORE_DOT_W*token+:SCORE_DOT_W] = old_dot + lane_dot;
   end
 
