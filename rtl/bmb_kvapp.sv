@@ -436,7 +436,7 @@ module bmb_kvapp
   logic [PEND_COUNT_W-1:0] chunk_bursts_nxt;
 
   assign chunk_bursts_nxt = chunk_bursts_r + PEND_COUNT_W'(o_wr_req_valid && i_wr_req_ready) +
-      (wr_drop ? (wr_state_r == WR_ROW_REQ ? ROW_WITHDRAW : SCALE_WITHDRAW) : '0);
+      (wr_drop ? PEND_COUNT_W'(wr_state_r == WR_ROW_REQ ? ROW_WITHDRAW : SCALE_WITHDRAW) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || handoff) begin

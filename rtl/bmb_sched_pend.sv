@@ -137,8 +137,9 @@ module bmb_sched_pend
   logic [WITHDRAW_W:0] taken[PEND_ENTRIES];
   always_comb begin
     for (int i = 0; i < PEND_ENTRIES; i++) begin
-      taken[i] = ((release_valid && release_index == PEND_INDEX_W'(i)) ? 9'd1 : 9'd0) +
-          ((i_withdraw_valid && withdraw_index == PEND_INDEX_W'(i)) ? 9'(i_withdraw_count) : 9'd0);
+      taken[i] = ((release_valid && release_index == PEND_INDEX_W'(i)) ? (WITHDRAW_W + 1)'(1) : '0) +
+          ((i_withdraw_valid && withdraw_index == PEND_INDEX_W'(i)) ?
+          (WITHDRAW_W + 1)'(i_withdraw_count) : '0);
     end
   end
 
@@ -165,7 +166,7 @@ module bmb_sched_pend
 
   a_withdraw_of_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_withdraw_valid |-> 9'(count_r[withdraw_index]) >= taken[withdraw_index])
+      i_withdraw_valid |-> 9'(count_r[withdraw_index]) >= 9'(taken[withdraw_index]))
   else
     $error(
         "bmb_sched_pend: withdraw of %0d from entry %0d holding %0d",
