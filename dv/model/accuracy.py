@@ -148,7 +148,7 @@ def check_case(casedir, tally, quantized_q=None):
 def int8_query_reference(memory, desc, d, row, keys, values, visible):
     """Float64 attention with the query replaced by the quantizer's INT8 row times its absmax / 127."""
     bits = memory.read_u16s(desc["q_ptr"] + row * 2 * d, d)
-    q_int, _ = nm.quantize_row(bits, d, True)
+    q_int, _, _ = nm.quantize_query_row(bits, d)
     absmax = np.abs(bf16_array(memory.read(desc["q_ptr"] + row * 2 * d, 2 * d))).max()
     query = np.array(q_int) * absmax / 127.0
     scores = keys[visible] @ query / math.sqrt(d)

@@ -8,6 +8,8 @@ QCONST_MANT_D64 = 0xBA1E
 QCONST_MANT_D128 = 0x839B
 QCONST_EXP = -25
 
+RESIDUAL_BITS = 4
+DOT_BITS = 26
 SCORE_MAX = 2**23 - 1
 ROWSUM_BITS = 48
 ACC_MAX = 2**31 - 1
@@ -175,31 +177,67 @@ def fp32_to_float(bits):
 
 # Row quantizer
 
-def quantize_row(bf16_bits, d, q_fold):
-    """D BF16 bit patterns -> (INT8 list, BF16 scale bits) or, with q_fold, (INT8 list, (QM, QE))."""
+def _quantize(bf16_bits, d, residual):
+    """Shared absmax quantizer -> (q list, r list or None, absmax fields or None)."""
     fields = [bf16_fields(bits) for bits in bf16_bits[:d]]
     keys = [(ef << 7) | frac for _, ef, frac in fields]
     top = max(range(d), key=lambda i: (keys[i], -i))
     if keys[top] == 0:
-        zeros = [0] * d
-        return (zeros, (0, 0)) if q_fold else (zeros, 0x0000)
+        return [0] * d, [0] * d if residual else None, None
 
     _, ea, fa = fields[top]
-    ma = 128 + fa
     recip = QUANT_RECIP[fa]
+    low = 1 << (RESIDUAL_BITS - 1)
     q_list = []
+    r_list = []
     for sign, ef, frac in fields:
         mx = 0 if ef == 0 else 128 + frac
         k = ea - ef if ef != 0 else 0
-        mag = 0 if 24 + k >= 64 else min(rshr(mx * recip, 24 + k), 127)
+        mag = min(rshr(mx * recip, 24 + k), 127)
         q_list.append(-mag if sign else mag)
+        if residual:
+            fine = rshr(mx * recip, 24 - RESIDUAL_BITS + k)
+            dr = fine - (mag << RESIDUAL_BITS)
+            r_list.append(max(-low, min(low - 1, -dr if sign else dr)))
+    return q_list, r_list if residual else None, (ea, fa)
 
+
+def quantize_query_row(bf16_bits, d):
+    """D BF16 bit patterns of a query row -> (INT8 list, 4-bit residual list, (QM, QE))."""
+    q_list, r_list, peak = _quantize(bf16_bits, d, True)
+    if peak is None:
+        return q_list, r_list, (0, 0)
+    ea, fa = peak
+    kd = QCONST_MANT_D128 if d == 128 else QCONST_MANT_D64
+    qm = rshr((128 + fa) * kd, 8)
+    qe = ea - 134 + QCONST_EXP + 8
+    return q_list, r_list, (qm, qe)
+
+
+def query_fine_row(q_list, r_list):
+    """INT8 and residual rows -> the row in residual units, whose dot with a K row is the combined dot."""
+    return [(q << RESIDUAL_BITS) + r for q, r in zip(q_list, r_list)]
+
+
+def combined_dot(q_list, r_list, k_list):
+    """16 x sum(q k) + sum(r k), exact."""
+    return (sum(q * k for q, k in zip(q_list, k_list)) << RESIDUAL_BITS) + \
+        sum(r * k for r, k in zip(r_list, k_list))
+
+
+def quantize_row(bf16_bits, d, q_fold):
+    """D BF16 bit patterns -> (INT8 list, BF16 scale bits) for K and V rows.
+
+    With q_fold the row is a query row and the result is (row in residual units, (QM, QE)),
+    the list being 16 q + r, so that its plain dot with a K row is the combined dot."""
     if q_fold:
-        kd = QCONST_MANT_D128 if d == 128 else QCONST_MANT_D64
-        qm = rshr(ma * kd, 8)
-        qe = ea - 134 + QCONST_EXP + 8
-        return q_list, (qm, qe)
+        q_list, r_list, scale = quantize_query_row(bf16_bits, d)
+        return query_fine_row(q_list, r_list), scale
 
+    q_list, _, peak = _quantize(bf16_bits, d, False)
+    if peak is None:
+        return q_list, 0x0000
+    ea, fa = peak
     scm, sce = SCALE_TABLE[fa]
     scale_ef = ea - 7 + sce
     scale = 0x0000 if scale_ef <= 0 else (scale_ef << 7) | scm
@@ -209,12 +247,12 @@ def quantize_row(bf16_bits, d, q_fold):
 # Score
 
 def score(dot, qm, qe, kscale_bits):
-    """Exact INT8 dot, Q scale (QM 16-bit, QE int), K scale BF16 bits -> S (log2 units, 10 fraction bits)."""
+    """Combined dot (26-bit), Q scale (QM 16-bit, QE int), K scale BF16 bits -> S (log2 units, 10 fraction bits)."""
     _, ef, frac = bf16_fields(kscale_bits)
     km = 0 if ef == 0 else 128 + frac
     kexp = ef - 134
     prod = abs(dot) * qm * km
-    sh = qe + kexp + 10
+    sh = qe + kexp + 10 - RESIDUAL_BITS
     mag = prod << sh if sh >= 0 else rshr(prod, -sh)
     mag = min(mag, SCORE_MAX)
     return -mag if dot < 0 else mag

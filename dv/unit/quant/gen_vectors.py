@@ -14,7 +14,8 @@ Q_LSB = X_LSB + 16 * MAX_D
 SCALE_LSB = Q_LSB + 8 * MAX_D
 QM_LSB = SCALE_LSB + 16
 QE_LSB = QM_LSB + 16
-HEAD_LSB = QE_LSB + 16
+R_LSB = QE_LSB + 16
+HEAD_LSB = R_LSB + 4 * MAX_D
 RECORD_BITS = HEAD_LSB + 4
 HEAD_VALID = 0x8
 HEAD_D128 = 0x4
@@ -28,6 +29,7 @@ TIMED_TILES = [64, 128]
 
 RANDOM_ROWS = 60
 MAX_EXPONENT = 254
+RESIDUAL_ROWS = 24
 
 
 def bf16(sign, exponent, fraction):
@@ -121,13 +123,69 @@ def rows_for(rng, d, q_fold):
     return rows
 
 
+def residual_of(model, peak, bits):
+    """dr of one element before the sign and the clamp, for choosing stimulus."""
+    ea, fa = (peak >> 7) & 0xFF, peak & 0x7F
+    ef, frac = (bits >> 7) & 0xFF, bits & 0x7F
+    if ef == 0:
+        return 0
+    value = (128 + frac) * model.QUANT_RECIP[fa]
+    mag = min(model.rshr(value, 24 + ea - ef), 127)
+    return model.rshr(value, 20 + ea - ef) - 16 * mag
+
+
+def element_with(rng, model, peak, sign, dr):
+    """Random element below the peak, of the given sign, whose dr before the clamp is dr."""
+    ea = (peak >> 7) & 0xFF
+    while True:
+        ef = ea - min(rng.randint(0, 6), ea - 1)
+        frac = rng.getrandbits(7)
+        bits = bf16(sign, ef, frac)
+        if (bits & 0x7FFF) <= (peak & 0x7FFF) and residual_of(model, peak, bits) == dr:
+            return bits
+
+
+def residual_rows(rng, model, d):
+    rows = []
+
+    # Absmax a power of two, so RQ is exact and dr = 8 ties are common
+    for exponent in (1, 60, 127, 200, 254):
+        rows.append(with_peak(rng, row_below(rng, d, exponent, 0, rng.choice([3, 8, 12])), exponent, 0))
+    rows.append(with_peak(rng, [bf16(rng.getrandbits(1), 127 - rng.randint(0, 4), 0) for _ in range(d)], 127, 0))
+
+    # Residuals at the clamp: dr = 8 on positive elements and -dr = 8 on negative ones,
+    # beside the unclamped ends, dr = -8 positive and dr = 8 negative
+    for _ in range(RESIDUAL_ROWS):
+        exponent = rng.randint(8, MAX_EXPONENT)
+        fraction = rng.choice([0, rng.getrandbits(7)])
+        peak = bf16(0, exponent, fraction)
+        kinds = [(0, 8), (1, -8), (0, -8), (1, 8), (0, 0), (1, -1)]
+        row = [element_with(rng, model, peak, *rng.choice(kinds)) for _ in range(d)]
+        rows.append(with_peak(rng, row, exponent, fraction))
+
+    # All-zero rows and zero elements in a clamped row
+    rows.append([0] * d)
+    rows.append([0x8000 if i % 2 else 0 for i in range(d)])
+    row = rows[-3][:]
+    for spot in rng.sample(range(d), d // 4):
+        row[spot] = rng.choice([0, 0x8000, bf16(0, 0, 5)])
+    rows.append(row)
+    return rows
+
+
 def record(model, row, d, q_fold):
-    q_list, scale = model.quantize_row(row, d, q_fold)
+    if q_fold:
+        q_list, r_list, scale = model.quantize_query_row(row, d)
+    else:
+        q_list, scale = model.quantize_row(row, d, False)
+        r_list = []
     value = 0
     for i, bits in enumerate(row):
         value |= bits << (X_LSB + 16 * i)
     for i, q in enumerate(q_list):
         value |= (q & 0xFF) << (Q_LSB + 8 * i)
+    for i, r in enumerate(r_list):
+        value |= (r & 0xF) << (R_LSB + 4 * i)
     if q_fold:
         qm, qe = scale
         value |= qm << QM_LSB
@@ -163,6 +221,12 @@ def main():
             if q_rows[d]:
                 lines.append(record(model, q_rows[d].pop(), d, True))
 
+    # Residual rows come from their own generator so the rows above stay as they were
+    residual_rng = random.Random(args.seed + 1)
+    for d in (64, 128):
+        for row in residual_rows(residual_rng, model, d):
+            lines.append(record(model, row, d, True))
+
     # K/V rows as (K, V) pairs of one token, directed chunks first
     kv_rows = {d: rows_for(rng, d, False) for d in (64, 128)}
     for d in kv_rows:
@@ -188,6 +252,26 @@ def main():
             seen.add((bool(head & HEAD_D128), bool(head & HEAD_QFOLD), peak & 0x7F))
     if len(seen) != 4 * 128:
         print(f"gen_vectors: only {len(seen)} of 512 absmax mantissa cases present")
+        return 1
+
+    # Every residual value, and both clamps, must reach the Q rows of each D
+    residuals = set()
+    clamps = set()
+    for line in lines:
+        value = int(line, 16)
+        head = value >> HEAD_LSB
+        if not head & HEAD_QFOLD:
+            continue
+        d128 = bool(head & HEAD_D128)
+        xs = [(value >> (X_LSB + 16 * i)) & 0xFFFF for i in range(128 if d128 else 64)]
+        peak = max(x & 0x7FFF if x & 0x7F80 else 0 for x in xs)
+        for i, x in enumerate(xs):
+            r = (value >> (R_LSB + 4 * i)) & 0xF
+            residuals.add((d128, r - 16 if r & 8 else r))
+            if peak and residual_of(model, peak, x) == (-8 if x >> 15 else 8):
+                clamps.add((d128, x >> 15))
+    if len(residuals) != 2 * 16 or len(clamps) != 4:
+        print(f"gen_vectors: {len(residuals)} of 32 residual values and {len(clamps)} of 4 clamp cases present")
         return 1
 
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")

@@ -13,6 +13,8 @@ MAX_ROWS = 16
 SLOTS = 8
 ACC_HALF_WORDS = 32
 LSE_EMPTY = 0xFF800000
+DOT_BITS = nm.DOT_BITS
+FINE = nm.RESIDUAL_BITS
 
 
 # Bit packing, most significant field first as in the SystemVerilog structs
@@ -108,7 +110,7 @@ def random_page(rng, key_pos, rows, d, dot_bits, zero_chance=0.0, k_exp=(116, 12
     kscale = [random_scale(rng, zero_chance, *k_exp) for _ in range(TOKENS)]
     vscale = [random_scale(rng, zero_chance, *v_exp) for _ in range(TOKENS)]
     limit = (1 << dot_bits) - 1
-    dots = [[rng.randint(-limit, limit) for _ in range(TOKENS)] for _ in range(rows)]
+    dots = [[rng.randint(-limit, limit) << FINE for _ in range(TOKENS)] for _ in range(rows)]
     values = [[rng.randint(-127, 127) for _ in range(d)] for _ in range(TOKENS)]
     return Page(key_pos, kscale, vscale, dots, values)
 
@@ -133,7 +135,7 @@ def random_tile(rng, d128=None, max_pages=6, zero_chance=0.0):
     return Tile(rows, group, row_pos, ctx_len, window, causal, d128, qscale, page_list)
 
 
-# Scores equal to the dot product: QM = 2^15, K scale 2^-1 (KM = 128), QE = -24
+# Scores equal to the dot product over 16: QM = 2^15, K scale 2^-1 (KM = 128), QE = -24
 
 EXACT_QSCALE = (1 << 15, -24)
 EXACT_KSCALE = bf16(0, 126, 0)
@@ -143,8 +145,8 @@ def level_page(rng, key_pos, rows, d, level, spread, vscale=None, values=None):
     """Scores around level (log2 units) with the row maximum exactly at level."""
     dots = []
     for _ in range(rows):
-        row = [level * 1024 - rng.randint(0, spread) for _ in range(TOKENS)]
-        row[rng.randrange(TOKENS)] = level * 1024
+        row = [(level * 1024 - rng.randint(0, spread)) << FINE for _ in range(TOKENS)]
+        row[rng.randrange(TOKENS)] = level * 1024 << FINE
         dots.append(row)
     if vscale is None:
         vscale = [bf16(0, 120, rng.randrange(128)) for _ in range(TOKENS)]
@@ -242,7 +244,7 @@ def case_saturation(rng):
         for index in range(3):
             kscale = [bf16(0, rng.randint(100, 200), rng.randrange(128)) for _ in range(TOKENS)]
             vscale = [random_scale(rng) for _ in range(TOKENS)]
-            dots = [[rng.randint(-(1 << 21) + 1, (1 << 21) - 1) for _ in range(TOKENS)] for _ in range(rows)]
+            dots = [[rng.randint(-(1 << 21) + 1, (1 << 21) - 1) << FINE for _ in range(TOKENS)] for _ in range(rows)]
             values = [[rng.randint(-127, 127) for _ in range(64)] for _ in range(TOKENS)]
             pages.append(Page(16 * index, kscale, vscale, dots, values))
         tiles.append(Tile(rows, 1, 100, 48, 0, 0, 0, qscale, pages))
@@ -280,8 +282,8 @@ def case_tile_rate(rng):
 
 
 def case_score_floor(rng):
-    # Near-full products (|dot| x QM x KM >= 2^44) at sh = -44 and -45 still round to a
-    # score of 2 or 1, while sh = -46 rounds to 0. Every score of these rows is that small,
+    # Near-full products (|dot| x QM x KM >= 2^48) at sh = -48 and -49 still round to a
+    # score of 2 or 1, while sh = -50 rounds to 0. Every score of these rows is that small,
     # so P and m depend on the two lowest shift amounts that are not forced to 0.
     tiles = []
     for qexp_list in ([-16], [-15, -16, -17]):
@@ -294,8 +296,8 @@ def case_score_floor(rng):
             vscale = [random_scale(rng) for _ in range(TOKENS)]
             dots = []
             for _ in range(rows):
-                row = [rng.choice([-1, 1]) * rng.randint(2_000_000, 127 * 127 * 128) for _ in range(TOKENS)]
-                row[rng.randrange(TOKENS)] = 127 * 127 * 128
+                row = [rng.choice([-1, 1]) * rng.randint(2_000_000, 127 * 127 * 128) << FINE for _ in range(TOKENS)]
+                row[rng.randrange(TOKENS)] = 127 * 127 * 128 << FINE
                 dots.append(row)
             values = [[rng.randint(-127, 127) for _ in range(128)] for _ in range(TOKENS)]
             pages.append(Page(16 * index, kscale, vscale, dots, values))
@@ -308,8 +310,70 @@ def case_score_floor(rng):
                 for bits, dot in zip(page.kscale, page.dots[row]):
                     ef = (bits >> 7) & 0xFF
                     prod = abs(dot) * qm * (128 + (bits & 0x7F))
-                    floor_hits += prod >= 1 << 44 and -(qe + ef - 124) in (44, 45)
+                    floor_hits += prod >= 1 << 48 and -(qe + ef - 128) in (48, 49)
     assert floor_hits >= 100, floor_hits
+    return tiles, False
+
+
+def query_row(rng, d, exponent_lo, exponent_hi):
+    row = [bf16(rng.randrange(2), rng.randint(exponent_lo, exponent_hi), rng.randrange(128)) for _ in range(d)]
+    for spot in rng.sample(range(d), d // 8):
+        row[spot] = bf16(rng.randrange(2), max(1, exponent_lo - rng.randint(1, 12)), rng.randrange(128))
+    return row
+
+
+def case_combined_dot(rng):
+    # Dots of real quantized query rows, INT8 and residual, with INT8 K rows, so every
+    # low-order residue of the combined dot shows up
+    tiles = []
+    for index in range(10):
+        d128 = index & 1
+        d = 128 if d128 else 64
+        group = rng.choice([1, 2, 4, 8, 16])
+        rows = group * rng.randint(1, 16 // group)
+        q_exp = rng.randint(120, 130)
+        quantized = [nm.quantize_query_row(query_row(rng, d, q_exp - 2, q_exp), d) for _ in range(rows)]
+        ctx_len = rng.randint(17, 64)
+        pages = []
+        for page in range(-(-ctx_len // 16)):
+            k_rows = [[rng.randint(-127, 127) for _ in range(d)] for _ in range(TOKENS)]
+            k_rows[rng.randrange(TOKENS)] = [127 * (1 - 2 * (j & 1)) for j in range(d)]
+            dots = [[nm.combined_dot(q, r, k) for k in k_rows] for q, r, _ in quantized]
+            kscale = [random_scale(rng, 0.05, 116, 124) for _ in range(TOKENS)]
+            vscale = [random_scale(rng) for _ in range(TOKENS)]
+            values = [[rng.randint(-127, 127) for _ in range(d)] for _ in range(TOKENS)]
+            pages.append(Page(16 * page, kscale, vscale, dots, values))
+        qscale = [scale for _, _, scale in quantized]
+        tiles.append(Tile(rows, group, ctx_len - 1, ctx_len, 0, rng.randrange(2), d128, qscale, pages))
+    return tiles, False
+
+
+def case_dot_extremes(rng):
+    # Dots at the ends of the 26-bit range and at every residue mod 16, with sh from -50 to 2
+    # so that the new shift meets saturation, exact left shifts and the rounding floor
+    edges = [(1 << 25) - 1, (1 << 25) - 16, (1 << 24), (1 << 24) + 8, (1 << 24) - 1, 1, 8, 15, 16, 17, 0]
+    targets = [-50, -49, -48, -30, -27, -26, -25, -22, -10, -4, -3, -2, -1, 0, 1, 2]
+    tiles = []
+    for d128 in (0, 1):
+        d = 128 if d128 else 64
+        k_exp = 120
+        qscale = []
+        for row in range(MAX_ROWS):
+            qm, _ = random_qscale(rng, d)
+            qscale.append((qm, targets[row] - (k_exp - 134) - 6))
+        pages = []
+        for index in range(3):
+            kscale = [bf16(0, k_exp, rng.randrange(128)) for _ in range(TOKENS)]
+            vscale = [random_scale(rng) for _ in range(TOKENS)]
+            dots = []
+            for _ in range(MAX_ROWS):
+                row = [rng.choice([-1, 1]) * rng.choice(edges) for _ in range(TOKENS)]
+                row[rng.randrange(TOKENS)] = (rng.randint(0, (1 << 21) - 1) << 4) + rng.randrange(16)
+                row[rng.randrange(TOKENS)] = -rng.randint(1, (1 << 25) - 1)
+                dots.append(row)
+            values = [[rng.randint(-127, 127) for _ in range(d)] for _ in range(TOKENS)]
+            pages.append(Page(16 * index, kscale, vscale, dots, values))
+        tiles.append(Tile(MAX_ROWS, 1, 100, 48, 0, 0, d128, qscale, pages))
     return tiles, False
 
 
@@ -324,6 +388,8 @@ CASES = {
     "rate": case_rate,
     "tile_rate": case_tile_rate,
     "score_floor": case_score_floor,
+    "combined_dot": case_combined_dot,
+    "dot_extremes": case_dot_extremes,
 }
 
 
@@ -394,19 +460,20 @@ def emit(name, tiles, rate, out_dir, rng):
             files["page"].append(hex_line((vline << 256) | kline, 512))
             for row in range(MAX_ROWS):
                 if row >= rows:
-                    files["score"].append(hex_line(0, 352))
+                    files["score"].append(hex_line(0, TOKENS * DOT_BITS))
                     files["pexp"].append(hex_line(0, 143))
                     continue
                 dots = page.dots[row]
-                files["score"].append(hex_line(sum(signed_bits(dot, 22) << (22 * t)
-                                                   for t, dot in enumerate(dots)), 352))
+                assert all(abs(dot) < 1 << (DOT_BITS - 1) for dot in dots), dots
+                files["score"].append(hex_line(sum(signed_bits(dot, DOT_BITS) << (DOT_BITS * t)
+                                                   for t, dot in enumerate(dots)), TOKENS * DOT_BITS))
                 qm, qe = tile.qscale[row]
                 scores = [nm.score(dot, qm, qe, page.kscale[t]) for t, dot in enumerate(dots)]
                 masked = masked_row(tile, row, page.key_pos)
                 p_list, control, states[row] = nm.smax_page(states[row], scores, masked, page.vscale)
                 files["pexp"].append(hex_line(p_row(p_list, control), 143))
                 stats["saturated"] += sum(abs(score) == nm.SCORE_MAX for score in scores)
-                stats["left_shift"] += sum(qe + ((bits >> 7) & 0xFF) - 124 >= 0 and (bits >> 7) & 0xFF
+                stats["left_shift"] += sum(qe + ((bits >> 7) & 0xFF) - 128 >= 0 and (bits >> 7) & 0xFF
                                            and dot != 0 for bits, dot in zip(page.kscale, dots))
                 stats["p255"] += p_list.count(255)
                 if not any(p_list):
