@@ -188,7 +188,7 @@ module tb_bmb_sched;
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_older;
   logic i_withdraw_valid;
   logic [WR_TAG_W-1:0] i_withdraw_tag;
-  logic [7:0] i_withdraw_count;
+  logic [bmb_sched_pkg::WITHDRAW_W-1:0] i_withdraw_count;
   logic o_cancel_valid;
   slot_t o_cancel_slot;
   logic [SLOT_BURSTS_W-1:0] o_cancel_bursts;
@@ -1581,12 +1581,16 @@ module tb_bmb_sched;
         b_later = 1'b0;
         foreach (bresps[i]) if (bresps[i].tag == withdraws[0].tag) b_later = 1'b1;
         if (same_b || !b_later || withdraws[0].patience == 0) begin
+          // kvapp gives back at most two counts a pulse, a row and its scale
+          int part;
+          part = withdraws[0].count > 2 ? 2 : withdraws[0].count;
           i_withdraw_valid <= 1'b1;
           i_withdraw_tag <= WR_TAG_W'(withdraws[0].tag);
-          i_withdraw_count <= 8'(withdraws[0].count);
+          i_withdraw_count <= bmb_sched_pkg::WITHDRAW_W'(part);
           cov_withdraw++;
           if (same_b) cov_withdraw_with_b++;
-          void'(withdraws.pop_front());
+          withdraws[0].count -= part;
+          if (withdraws[0].count == 0) void'(withdraws.pop_front());
         end else begin
           withdraws[0].patience--;
         end
