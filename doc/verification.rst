@@ -78,12 +78,24 @@ settings. Each runs one case.
    * - same_seq_dr1, shared_page_steps
      - Two steps of one sequence on a shared page with slow B responses (DR-1 and the
        livelock case of the second review)
+   * - shared_page_queue
+     - The shared-page steps of R2-1 with slow B responses and three decodes of other
+       sequences queued behind, whose reads a sequencer that runs ahead can issue while
+       the shared page waits
+   * - prefill_chunks_d128
+     - Two causal prefill chunks of one sequence at D = 128, the second appending 32
+       tokens (R2-6)
    * - malformed
      - Malformed descriptors among good ones
    * - long_random
      - A long random mix with light backpressure
    * - throughput_decode
      - The read-port target case, which must reach 90 %
+   * - decode_g16_d64, decode_g16_d128
+     - Decode with 16 rows per tile, four sequences of 4,096 tokens, for the read-port use
+   * - short_decode_mix
+     - Twelve sequences with contexts of one to three pages, one appended token each and
+       slow B responses, for the read-port use
    * - accuracy_ci
      - 200 random heads against float64 attention (``make accuracy`` runs all 2,000)
 
