@@ -6,7 +6,7 @@ SIM_LIST := rtl/bmb_sim.f
 SYN_LIST := rtl/bmb_syn.f
 MACRO_LIST := rtl/bmb_macros.f
 
-.PHONY: lint test elab model mutants formal coverage synth accuracy tables clean
+.PHONY: lint test elab model mutants formal coverage synth sta accuracy tables clean
 
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module bmb_top -f $(SIM_LIST)
@@ -27,18 +27,24 @@ model:
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
 
-# The report runs after failing tests too, then the target returns the tests' status
+# This is also CI's test run, so the summary line comes after the coverage report
 coverage:
-	python3 dv/run_tests.py --coverage --build $(BUILD)/cov --jobs $(NPROC); status=$$?; \
-	python3 dv/coverage/report.py $(BUILD)/cov && exit $$status
+	python3 dv/run_tests.py --coverage --build $(BUILD)/cov --jobs $(NPROC)
 
 formal:
 	bash dv/formal/run_formal.sh $(BUILD)/formal
 
+FLOW := $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
 synth:
 	mkdir -p $(BUILD)/synth
-	$(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk synth
+	$(FLOW) synth
 	python3 syn/area.py $(BUILD)/synth
+	$(MAKE) sta BUILD=$(BUILD)
+
+# Slow-corner setup check of the netlist that make synth left in BUILD
+sta:
+	$(FLOW) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta run
 
 accuracy:
 	python3 dv/run_tests.py --build $(BUILD)/tb --only accuracy_full

@@ -162,7 +162,7 @@ def main():
                         help="RTL folder holding bmb_sim.f (default $RTL, else rtl)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--coverage", action="store_true",
-                        help="build with line and user coverage, each test writes its own coverage.dat")
+                        help="build with line and user coverage, then run the coverage report")
     args = parser.parse_args()
     build_dir = (ROOT / args.build).resolve()
     rtl = (ROOT / args.rtl).resolve()
@@ -200,35 +200,46 @@ def main():
         print(f"{status:10} {name:28} {detail}", flush=True)
 
     top = [test for test in tests if test.kind == "top"]
+    units = [test for test in tests if test.kind == "unit"]
     binary = None
-    if top:
+    problems = {}
+
+    def run(test):
         start = time.time()
-        binary, error = build(build_dir, rtl, args.jobs, args.coverage)
-        if error:
-            for test in top:
-                report(test.name, "ERROR", error)
-            top = []
+        if test.kind == "unit":
+            status, detail = run_unit(test, build_dir, rtl, args.coverage)
+        elif problems[test.case]:
+            status, detail = "ERROR", problems[test.case]
         else:
-            print(f"testbench built in {time.time() - start:.0f} s", flush=True)
+            status, detail = run_top(test, binary, build_dir, args.coverage)
+        if status == "PASS":
+            detail = f"{time.time() - start:.0f} s  {detail}".strip()
+        report(test.name, status, detail)
 
+    # Unit testbenches compile longest, so they start beside the top-level build
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        cases = sorted({test.case for test in top})
-        problems = dict(zip(cases, pool.map(lambda case: generate(case, build_dir), cases)))
-
-        def run(test):
+        futures = [pool.submit(run, test) for test in units]
+        cases = {case: pool.submit(generate, case, build_dir) for case in sorted({test.case for test in top})}
+        if top:
             start = time.time()
-            if test.kind == "unit":
-                status, detail = run_unit(test, build_dir, rtl, args.coverage)
-            elif problems[test.case]:
-                status, detail = "ERROR", problems[test.case]
+            binary, error = build(build_dir, rtl, args.jobs, args.coverage)
+            if error:
+                for test in top:
+                    report(test.name, "ERROR", error)
+                top = []
             else:
-                status, detail = run_top(test, binary, build_dir, args.coverage)
-            if status == "PASS":
-                detail = f"{time.time() - start:.0f} s  {detail}".strip()
-            report(test.name, status, detail)
-
-        for future in [pool.submit(run, test) for test in top + [t for t in tests if t.kind == "unit"]]:
+                print(f"testbench built in {time.time() - start:.0f} s", flush=True)
+        problems.update({case: future.result() for case, future in cases.items()})
+        futures += [pool.submit(run, test) for test in top]
+        for future in futures:
             future.result()
+
+    # The coverage run is also the test run, so the summary line stays last
+    coverage_failed = False
+    if args.coverage:
+        sys.stdout.flush()
+        check = subprocess.run([sys.executable, str(ROOT / "dv/coverage/report.py"), str(build_dir)])
+        coverage_failed = check.returncode != 0
 
     for name, (status, detail) in results.items():
         if status == "ERROR" and not any(test.name == name for test in tests):
@@ -237,8 +248,10 @@ def main():
     failed = len(results) - passed
     unlisted = [name for name, (status, _) in results.items()
                 if status == "ERROR" or (status == "FAIL" and name not in known)]
+    if coverage_failed:
+        print("coverage report failed")
     print(f"{passed} passed, {failed} failed")
-    return 1 if unlisted else 0
+    return 1 if unlisted or coverage_failed else 0
 
 
 if __name__ == "__main__":

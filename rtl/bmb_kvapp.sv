@@ -242,7 +242,10 @@ module bmb_kvapp
             end
           end
         end
+        // Unreachable, the case lists all four states of wr_state_r
+        /* verilator coverage_off */
         default: wr_state_r <= WR_ROW_REQ;
+        /* verilator coverage_on */
       endcase
     end
   end
@@ -286,8 +289,11 @@ module bmb_kvapp
         o_wr_beat.strb  = SCALE_STRB << {wr_slot_r, 1'b0};
         o_wr_beat.last  = 1'b1;
       end
+      // Unreachable, the case lists all four states of wr_state_r
+      /* verilator coverage_off */
       default: begin
       end
+      /* verilator coverage_on */
     endcase
   end
 

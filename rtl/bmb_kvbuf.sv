@@ -165,7 +165,10 @@ module bmb_kvbuf
             cancelled_nxt[s] = 1'b0;
           end
         end
+        // Unreachable, the case lists all four slot states
+        /* verilator coverage_off */
         default: ;
+        /* verilator coverage_on */
       endcase
     end
   end

@@ -167,9 +167,12 @@ module bmb_norm
         NORM_DONE: begin
           state_r <= NORM_IDLE;
         end
+        // Unreachable, state_r only holds the listed states
+        /* verilator coverage_off */
         default: begin
           state_r <= NORM_IDLE;
         end
+        /* verilator coverage_on */
       endcase
     end
   end

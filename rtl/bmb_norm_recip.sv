@@ -33,6 +33,8 @@ module bmb_norm_recip
 
   typedef logic [LOG_STEP_W-1:0] log_step_table_t[LOG_TABLE_SIZE];
 
+  // Constant function, only evaluated at elaboration
+  /* verilator coverage_off */
   function automatic log_step_table_t log_steps();
     log_step_table_t table_out;
     for (int index = 0; index < LOG_TABLE_SIZE; index++) begin
@@ -40,6 +42,7 @@ module bmb_norm_recip
     end
     return table_out;
   endfunction
+  /* verilator coverage_on */
 
   localparam log_step_table_t LOG2_STEP = log_steps();
 

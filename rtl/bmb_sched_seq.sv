@@ -335,7 +335,10 @@ module bmb_sched_seq
               o_kvapp.qid = desc_r.qid;
             end
 
+            // Unreachable, the case lists all four record kinds
+            /* verilator coverage_off */
             default: ;
+            /* verilator coverage_on */
           endcase
         end
       end

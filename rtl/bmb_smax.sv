@@ -197,9 +197,12 @@ module bmb_smax
             setup_state_r <= SETUP_IDLE;
           end
         end
+        // Unreachable, setup_state_r only holds the listed states
+        /* verilator coverage_off */
         default: begin
           setup_state_r <= SETUP_IDLE;
         end
+        /* verilator coverage_on */
       endcase
     end
   end

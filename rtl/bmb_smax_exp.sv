@@ -38,6 +38,8 @@ module bmb_smax_exp
 
   typedef logic [EXP_DIFF_W-1:0] exp_step_table_t[EXP_TABLE_SIZE];
 
+  // Constant function, only evaluated at elaboration
+  /* verilator coverage_off */
   function automatic exp_step_table_t exp_steps();
     exp_step_table_t table_out;
     for (int index = 0; index < EXP_TABLE_SIZE; index++) begin
@@ -45,6 +47,7 @@ module bmb_smax_exp
     end
     return table_out;
   endfunction
+  /* verilator coverage_on */
 
   localparam exp_step_table_t EXP2_STEP = exp_steps();
 

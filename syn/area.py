@@ -16,6 +16,10 @@ ROW = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)$")
 LOCAL_AREA = re.compile(r"^\s+Chip area for module '\\?(.+)': ([0-9.eE+-]+)$")
 TOP_AREA = re.compile(r"^\s+Chip area for top module '\\?(.+)': ([0-9.eE+-]+)$")
 MACRO = re.compile(r"^fake(?:ram7?|regfile)_(\d+)x(\d+)$")
+FLOP = re.compile(r"^(?:ASYNC_)?DFF|^SDF|^DHL|^DLL|^ICG")
+
+# Units as instantiated in the top; a submodule of another unit is counted with that unit
+UNIT_GROUPS = {"bmb_quant": "bmb_qload"}
 
 
 def fail(message):
@@ -143,6 +147,51 @@ def main():
             depth, width = (int(value) for value in MACRO.match(label).groups())
             macro_count += multiple * count
             sram_bits += multiple * count * depth * width
+
+    # Local area of each module split into flops, macros and the rest
+    def split(name):
+        module = modules[name]
+        flops = sum(float(area) for _, area, label in module["cells"] if FLOP.match(label))
+        other_rows = sum(float(area) for _, area, label in module["cells"] if not MACRO.match(label))
+        macros = module["area"] - other_rows if any(MACRO.match(label) for _, _, label in module["cells"]) else 0.0
+        return flops, module["area"] - flops - macros, macros
+
+    # Rows per unit, with the modules below each unit summed by name
+    units = {}
+
+    def add(unit, part, name, multiple):
+        row = units.setdefault(unit, {})
+        row.setdefault(part, [0.0, 0.0, 0.0])
+        for index, value in enumerate(split(name)):
+            row[part][index] += multiple * value
+        for sub, count in modules[name]["subs"].items():
+            base = sub.split("$")[0]
+            if base == MAC_ARRAY:
+                add(MAC_ARRAY, MAC_ARRAY, sub, multiple * count)
+            else:
+                add(unit, base, sub, multiple * count)
+
+    units["top glue"] = {"top glue": list(split(TOP))}
+    for sub, count in modules[TOP]["subs"].items():
+        base = sub.split("$")[0]
+        unit = UNIT_GROUPS.get(base, base)
+        add(unit, unit, sub, count)
+
+    print(f"{'unit':<30}{'flops':>10}{'comb':>10}{'logic':>10}{'macros':>10}   um2")
+    column_totals = [0.0, 0.0, 0.0]
+    for unit in sorted(units, key=lambda name: (name == "top glue", name)):
+        parts = units[unit]
+        total = [sum(values[index] for values in parts.values()) for index in range(3)]
+        column_totals = [a + b for a, b in zip(column_totals, total)]
+        label = f"{unit} (rest)" if unit == "bmb_mac" else unit
+        print(f"{label:<30}{total[0]:10.0f}{total[1]:10.0f}{total[0] + total[1]:10.0f}{total[2]:10.0f}")
+        if len(parts) > 1:
+            for part, values in sorted(parts.items()):
+                print(f"  {part:<28}{values[0]:10.0f}{values[1]:10.0f}{values[0] + values[1]:10.0f}{values[2]:10.0f}")
+    print(f"{'total':<30}{column_totals[0]:10.0f}{column_totals[1]:10.0f}"
+          f"{column_totals[0] + column_totals[1]:10.0f}{column_totals[2]:10.0f}\n")
+    if abs(sum(column_totals) - top_area) > 1.0:
+        fail(f"unit rows sum to {sum(column_totals):.1f} um2, the top module to {top_area:.1f} um2")
 
     expected_count = sum(int(count) for count, _, _ in totals)
     if macro_count != expected_count:

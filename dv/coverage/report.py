@@ -9,7 +9,9 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 TARGET = 90.0
-EXCLUSION_LINE = re.compile(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
+COVERAGE_OFF = re.compile(r"/\*\s*verilator\s+coverage_off\s*\*/")
+COVERAGE_ON = re.compile(r"/\*\s*verilator\s+coverage_on\s*\*/")
+REASON = re.compile(r"^\s*//\s*(\S.*)$")
 
 
 class Measure(Exception):
@@ -47,19 +49,33 @@ def line_set(text):
     return lines
 
 
-def read_exclusions(path):
-    if not path.exists():
-        raise Measure(f"missing exclusions file {path}")
-    ranges = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        if not line.strip() or line.lstrip().startswith("#"):
+def read_exclusions(rtl):
+    """Regions between coverage_off and coverage_on markers, each with the comment line above it."""
+    regions = []
+    if not any(rtl_name(str(path)) for path in rtl.rglob("*.sv")):
+        raise Measure(f"no RTL sources under {rtl}")
+    for path in sorted(rtl.rglob("*.sv")):
+        name = rtl_name(str(path))
+        if name is None:
             continue
-        match = EXCLUSION_LINE.match(line.strip())
-        if not match:
-            raise Measure(f"{path.name}:{number}: expected 'file:line reason' or 'file:start-end reason'")
-        first = int(match.group(2))
-        ranges.append((match.group(1), first, int(match.group(3) or first), number))
-    return ranges
+        lines = path.read_text(errors="replace").splitlines()
+        start = None
+        for number, line in enumerate(lines, 1):
+            if COVERAGE_OFF.search(line):
+                if start is not None:
+                    raise Measure(f"{name}:{number}: coverage_off inside the region opened on line {start[0]}")
+                reason = REASON.match(lines[number - 2]) if number > 1 else None
+                if not reason:
+                    raise Measure(f"{name}:{number}: coverage_off without a reason comment on the line above")
+                start = (number, reason.group(1))
+            elif COVERAGE_ON.search(line):
+                if start is None:
+                    raise Measure(f"{name}:{number}: coverage_on without a coverage_off")
+                regions.append((name, start[0], number, start[1]))
+                start = None
+        if start is not None:
+            raise Measure(f"{name}:{start[0]}: coverage_off never closed")
+    return regions
 
 
 def ranges(numbers):
@@ -79,7 +95,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", help="build folder of run_tests.py --coverage")
-    parser.add_argument("--exclusions", default=str(ROOT / "dv/coverage/exclusions.txt"))
+    parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="RTL folder scanned for coverage_off markers")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
     out = build / "report"
@@ -99,7 +115,6 @@ def main():
     # Instances of one module share their points, so counts are summed by source position
     counts = collections.Counter()
     attached = collections.defaultdict(set)
-    body = collections.defaultdict(set)
     branch_points = collections.defaultdict(set)
     cover_points = collections.Counter()
     rtl_lines = []
@@ -118,7 +133,6 @@ def main():
             branch_points[name].add(point)
         for number in line_set(fields.get("S", "")):
             attached[(name, number)].add(point)
-            body[point].add(number)
         fields["f"] = name
         key = "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
         rtl_lines.append(f"C '{key}' {count}")
@@ -133,32 +147,18 @@ def main():
     if result.returncode != 0:
         raise Measure("verilator_coverage --annotate failed: " + result.stdout.strip()[-300:])
 
-    # Exclusions
-    exclusions = read_exclusions(pathlib.Path(args.exclusions))
-    excluded = set()
-    exclusions_lines = {}
-    for name, first, last, number in exclusions:
-        lines = {(name, n) for n in range(first, last + 1)} & attached.keys()
-        if not lines:
-            print(f"warning: exclusion on line {number} ({name}:{first}-{last}) matches no coverage point")
-        excluded |= lines
-        exclusions_lines[number] = lines
-
-    # A branch goes with the lines of its body, or with its own line when it has none. A line
-    # is hit when every branch and block on it that is not excluded was hit.
-    def is_excluded(point):
-        name, _, line, _, _ = point
-        lines = body[point] - {int(line)} or {int(line)}
-        return all((name, n) in excluded for n in lines)
-
-    dropped = {p for points in branch_points.values() for p in points if is_excluded(p)}
-    for number, lines in exclusions_lines.items():
-        hit = sorted(key[1] for key in lines if all(counts[p] for p in attached[key]))
-        if hit:
-            print(f"warning: exclusion on line {number} takes in lines that were hit: {ranges(hit)}")
+    # Marked regions have no points, so they only need listing
+    exclusions = read_exclusions(pathlib.Path(args.rtl).resolve())
+    marked = collections.Counter()
+    for name, first, last, _ in exclusions:
+        marked[name] += last - first - 1
+    inside = sorted(f"{name}:{number}" for name, number in attached
+                    if any(name == n and first < number < last for n, first, last, _ in exclusions))
+    if inside:
+        raise Measure(f"coverage points inside marked regions, first at {inside[0]}")
 
     def line_hit(key):
-        return all(counts[p] for p in attached[key] if p not in dropped)
+        return all(counts[p] for p in attached[key])
 
     # Per-file table
     files = sorted({name for name, _ in attached})
@@ -166,16 +166,15 @@ def main():
     missed_lines = {}
     print(f"{'file':28} {'lines':>16} {'branches':>16} {'excluded':>9}")
     for name in files:
-        lines = [key for key in attached if key[0] == name and key not in excluded]
+        lines = [key for key in attached if key[0] == name]
         lines_hit = sum(1 for key in lines if line_hit(key))
         missed_lines[name] = [n for (_, n) in lines if not line_hit((name, n))]
-        branches = [p for p in branch_points[name] if not is_excluded(p)]
+        branches = branch_points[name]
         branches_hit = sum(1 for p in branches if counts[p])
-        skipped = sum(1 for key in excluded if key[0] == name)
-        row = [lines_hit, len(lines), branches_hit, len(branches), skipped]
+        row = [lines_hit, len(lines), branches_hit, len(branches), marked[name]]
         totals = [a + b for a, b in zip(totals, row)]
         print(f"{name:28} {lines_hit:5}/{len(lines):<5} {percent(lines_hit, len(lines)):5.1f}% "
-              f"{branches_hit:5}/{len(branches):<5} {percent(branches_hit, len(branches)):5.1f}% {skipped:9}")
+              f"{branches_hit:5}/{len(branches):<5} {percent(branches_hit, len(branches)):5.1f}% {marked[name]:9}")
     print(f"{'total':28} {totals[0]:5}/{totals[1]:<5} {percent(totals[0], totals[1]):5.1f}% "
           f"{totals[2]:5}/{totals[3]:<5} {percent(totals[2], totals[3]):5.1f}% {totals[4]:9}")
 
@@ -183,6 +182,10 @@ def main():
     for name, numbers in missed_lines.items():
         if numbers:
             print(f"  {name:28} {ranges(numbers)}")
+
+    print(f"\nexcluded regions ({len(exclusions)})")
+    for name, first, last, reason in exclusions:
+        print(f"  {name}:{ranges(range(first + 1, last))}".ljust(36) + reason)
 
     # Cover points
     print(f"\ncover points ({len(cover_points)})")

@@ -75,7 +75,9 @@ case $unit in
     run_seeds "$build/obj/Vtb_bmb_sched" "10" +ready=95 +latency=300
     ;;
   rdma_kvbuf)
-    build_tb tb_bmb_rdma_kvbuf "$build/obj" -f "$dir/files.f"
+    # The testbench's clocked loop is one coroutine that Verilator cannot split, and fully
+    # unrolled loops make it a 5 MB C++ function that takes minutes to compile
+    build_tb tb_bmb_rdma_kvbuf "$build/obj" --unroll-count 4 -f "$dir/files.f"
     run_seeds "$build/obj/Vtb_bmb_rdma_kvbuf" "1"
     ;;
   mac)

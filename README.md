@@ -84,17 +84,25 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.042 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 1.08 % and 0.031 % | `make test` (accuracy_ci) |
 | SRAM macros | at most 40 KB | 36.9 KB in 48 macros | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 2.19 (missed): 79,767 um2 of logic, 36,341 um2 of it in the array | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | 2.20 (missed): 79,803 um2 of logic, 36,341 um2 of it in the array | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +632 ps, no failing endpoint | `make synth` (`make sta`) |
 | Unit and top-level tests | all pass | 37 passed, 0 failed | `make test` |
 | Mutants | every row killed, at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
-| Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 100 % of branch points | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % | 99.7 % of line points, 100 % of branch points | `make coverage` |
 | Formal proofs | all proved | 4 proofs pass (3 unbounded, 1 bounded at depth 10), 3 cover runs reach every cover | `make formal` |
 | Protocol models | no error | both pass (852 and 11 states) | `make model` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
-quarter of the RTL's source lines. The 4 missed lines stop the descriptor fetch after a
-read error, which no test injects yet.
+quarter of the RTL's source lines. Of the 8 missed lines, 4 stop the descriptor fetch
+after a read error, which no test injects yet, and 4 read and write ABORT_SEQ and
+ABORT_CTRL, which no test touches until abort is built.
+
+Code that no test can reach, such as the default arm of a case that lists every state, is
+left out of coverage in the RTL itself. It is placed between `/* verilator coverage_off */`
+and `/* verilator coverage_on */`, with the reason in a comment on the line above, and the
+coverage report lists every such region with its reason. A marker without a reason fails
+the report.
 
 The read-port use is R-channel beats over cycles, counted from the first read of a KV
 page to the last beat of a KV page read. The accuracy is the error of each output element
@@ -128,12 +136,14 @@ the largest dequantized V magnitude of the row's visible keys.
   about 10 rows do not gain from their smaller size.
 - The combined proof of the read master and the slot pool is bounded at depth 10. Its
   two halves are proved unbounded on their own.
-- The logic area outside the macros is 2.19 times the MAC array's, above the 2.0 target.
-  Without the array itself the rest of the logic is 1.19 times the array. The largest
-  blocks outside the array are the softmax (13,000 um2 with its lanes), the normalizer
-  (9,600 um2), the accumulator read-modify-write and the quantizer.
-- Only synthesis has been run. There is no timing analysis of the full design yet, and
-  the gate-level check of the netlist and place and route have not been run.
+- The logic area outside the macros is 2.20 times the MAC array's, above the 2.0 target.
+  Without the array itself the rest of the logic is 1.20 times the array. The largest
+  blocks outside the array are the softmax (12,100 um2 with its lanes), the normalizer
+  (9,600 um2), the accumulator read-modify-write and the quantizer. `make synth` prints
+  the area of every unit with flops and other cells apart.
+- Timing has only been checked on the synthesized netlist, before placement, so wires add
+  no delay yet. The gate-level check of the netlist and place and route have not been
+  run.
 
 ## Tools
 
@@ -151,14 +161,16 @@ found through `FLOW_HOME`.
 | `make elab` | Yosys elaboration check for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Applies each enabled mutant of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make formal` | SymbiYosys proofs of the reorder buffer and the append hazard |
-| `make coverage` | Line coverage of the RTL over the whole test suite |
+| `make coverage` | Builds the testbenches with coverage, runs the whole suite as `make test` does, then the coverage report, and ends with `N passed, N failed` |
 | `make model` | The two rumur models of the read reorder and append hazards (not in CI) |
-| `make synth` | OpenROAD synthesis on ASAP7 with the hierarchy kept, then the area report (not in CI) |
+| `make synth` | OpenROAD synthesis on ASAP7 with the hierarchy kept, then the area report and `make sta` (not in CI) |
+| `make sta` | Setup timing of the synthesized netlist at the slow corner, failing on negative slack (not in CI) |
 | `make accuracy` | The full 2,000-head accuracy run (not in CI) |
 | `make tables` | Regenerates `rtl/bmb_tables_pkg.sv` from `rtl/gen_tables.py` |
 
 Every target takes `BUILD=dir` for its outputs (default `build`). CI runs `.ci/run`,
-which calls lint, elab, formal, coverage, mutants and test.
+which calls lint, elab, formal, mutants and coverage. The coverage run is also CI's test
+run, so the suite runs once.
 
 ## Layout
 
@@ -171,5 +183,5 @@ which calls lint, elab, formal, coverage, mutants and test.
 | `dv/protocol` | Murphi models |
 | `dv/formal` | SymbiYosys harnesses |
 | `dv/mutants` | Mutant table and scripts |
-| `syn` | Elaboration script, OpenROAD configuration, constraints and area report |
+| `syn` | Elaboration script, OpenROAD configuration, constraints, area report and timing check |
 | `doc` | Interface, Numerics, Design and Design review |
