@@ -42,9 +42,9 @@ module bmb_quant
   localparam int EF_W = 8;
   localparam int FRAC_W = 7;
   localparam int MANT_W = 8;
-  localparam int RECIP_W = 24;
+  localparam int RECIP_W = 21;
   localparam int PROD_W = MANT_W + RECIP_W;
-  localparam int FINE_LSB = 19;
+  localparam int FINE_LSB = 16;
   localparam int FINE_W = PROD_W - FINE_LSB;
   localparam int SHIFT_W = 4;
   localparam int INT8_W = 8;
@@ -337,7 +337,7 @@ module bmb_quant
     end
   end
 
-  // Stage 4: 8x24 multiply and the exponent gap shift. What is kept is the
+  // Stage 4: 8x21 multiply and the exponent gap shift. What is kept is the
   // element in 1/32 units, truncated, from which both roundings follow.
   logic [PROD_W-1:0] product     [ELEMS];
   logic [FINE_W-1:0] fine        [ELEMS];
