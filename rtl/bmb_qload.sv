@@ -4,8 +4,8 @@
 // We wait for the buffer to come back from smax, then hand the rows to the shared
 // quantizer one at a time and write the INT8 beats and per-row Q scales beside
 // that buffer, with the residual beats in their own store. The quantizer is granted
-// per row, round-robin between our own rows and the append path, and a tag
-// travelling with each row tells the beats apart.
+// per row, round-robin between our own rows and the append path. Our beats come
+// back with a tag that names their buffer and row.
 module bmb_qload
   import bmb_pkg::*;
 (
@@ -50,18 +50,18 @@ module bmb_qload
 );
 
   localparam int QBUFS = 2;
-  localparam int TAG_W = 8;
   localparam int BEAT_INDEX_W = 2;
   localparam row_t D128_LAST_SLOT0_ROW = 4'd7;
 
-  // Quantizer tag: client, last row of the command, buffer, row, head size
+  // Quantizer tag: last row of the command, buffer, row, head size
   typedef struct packed {
-    logic app;
     logic last_row;
     logic qbuf;
     row_t row;
     logic d128;
   } load_tag_t;
+
+  localparam int TAG_W = $bits(load_tag_t);
 
   // Command and row counter
   qload_cmd_t             cmd_r;
@@ -97,7 +97,6 @@ module bmb_qload
   assign load_req.q_fold = 1'b1;
   assign load_req.release_slot = row_release;
 
-  assign load_tag.app = 1'b0;
   assign load_tag.last_row = row_last;
   assign load_tag.qbuf = cmd_r.qbuf;
   assign load_tag.row = row_r;
@@ -127,12 +126,10 @@ module bmb_qload
   logic       quant_req_valid;
   logic       quant_req_ready;
   quant_req_t quant_req;
-  load_tag_t  quant_req_tag;
 
   assign grant_app = i_app_req_valid && (!load_req_valid || !last_grant_app_r);
   assign quant_req_valid = load_req_valid || i_app_req_valid;
   assign quant_req = grant_app ? i_app_req : load_req;
-  assign quant_req_tag = grant_app ? '{app: 1'b1, default: '0} : load_tag;
   assign o_app_req_ready = quant_req_ready && grant_app;
   assign load_fire = quant_req_ready && load_req_valid && !grant_app;
 
@@ -146,40 +143,41 @@ module bmb_qload
 
   // Shared quantizer
   logic        quant_beat_valid;
-  logic        quant_beat_ready;
+  // The BF16 scale field of a query beat is always zero
+  /* verilator lint_off UNUSEDSIGNAL */
   quant_beat_t quant_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
   load_tag_t   quant_beat_tag;
 
   bmb_quant #(
       .TAG_W(TAG_W)
   ) u_quant (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_req_valid    (quant_req_valid),
-      .o_req_ready    (quant_req_ready),
-      .i_req          (quant_req),
-      .i_req_tag      (quant_req_tag),
-      .o_rd_valid     (o_quant_rd_valid),
-      .o_rd_slot      (o_quant_rd_slot),
-      .o_rd_word      (o_quant_rd_word),
-      .i_rd_data      (i_quant_rd_data),
-      .o_release_valid(o_quant_release_valid),
-      .o_release_slot (o_quant_release_slot),
-      .o_beat_valid   (quant_beat_valid),
-      .i_beat_ready   (quant_beat_ready),
-      .o_beat         (quant_beat),
-      .o_beat_tag     (quant_beat_tag)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_req_valid     (quant_req_valid),
+      .o_req_ready     (quant_req_ready),
+      .i_req           (quant_req),
+      .i_req_tag       (load_tag),
+      .o_rd_valid      (o_quant_rd_valid),
+      .o_rd_slot       (o_quant_rd_slot),
+      .o_rd_word       (o_quant_rd_word),
+      .i_rd_data       (i_quant_rd_data),
+      .o_release_valid (o_quant_release_valid),
+      .o_release_slot  (o_quant_release_slot),
+      .o_q_beat_valid  (quant_beat_valid),
+      .o_q_beat        (quant_beat),
+      .o_q_beat_tag    (quant_beat_tag),
+      .o_app_beat_valid(o_app_beat_valid),
+      .i_app_beat_ready(i_app_beat_ready),
+      .o_app_beat      (o_app_beat)
   );
 
-  // Beats back to their client. Our own beats are always taken.
+  // Our beats, written as they come
   logic                          load_beat;
   logic       [BEAT_INDEX_W-1:0] beat_index_r;
   word_addr_t                    write_word;
 
-  assign o_app_beat_valid = quant_beat_valid && quant_beat_tag.app;
-  assign o_app_beat = quant_beat;
-  assign quant_beat_ready = quant_beat_tag.app ? i_app_beat_ready : 1'b1;
-  assign load_beat = quant_beat_valid && !quant_beat_tag.app;
+  assign load_beat = quant_beat_valid;
 
   assign write_word = quant_beat_tag.d128 ? {quant_beat_tag.row, beat_index_r}
                                           : {1'b0, quant_beat_tag.row, beat_index_r[0]};

@@ -4,9 +4,10 @@
 // first pass finds the largest magnitude, and the second pass multiplies every value
 // by QUANT_RECIP of that mantissa. It starts right behind the first pass, because the
 // absmax is registered before the first word of the second pass reaches stage 3. A
-// row starts its second pass only when the output FIFO has room for all of its beats,
-// which keeps a slow client from stalling the pipeline. Query rows also get a 4-bit
-// residual per element, taken from four more bits of the same product.
+// query row goes straight to the Q loader, which always takes it. A K or V row goes
+// through a small FIFO to the append path and starts its second pass only when the
+// FIFO has room for all of its beats, so a slow client never stalls the pipeline.
+// Query rows also get a 4-bit residual per element from four more bits of the product.
 module bmb_quant
   import bmb_pkg::*;
   import bmb_tables_pkg::*;
@@ -29,10 +30,13 @@ module bmb_quant
     output logic  o_release_valid,
     output slot_t o_release_slot,
 
-    output logic                    o_beat_valid,
-    input  logic                    i_beat_ready,
-    output quant_beat_t             o_beat,
-    output logic        [TAG_W-1:0] o_beat_tag
+    output logic                    o_q_beat_valid,
+    output quant_beat_t             o_q_beat,
+    output logic        [TAG_W-1:0] o_q_beat_tag,
+
+    output logic        o_app_beat_valid,
+    input  logic        i_app_beat_ready,
+    output quant_beat_t o_app_beat
 );
 
   localparam int ELEMS = AXI_DATA_W / BF16_W;
@@ -112,7 +116,7 @@ module bmb_quant
   assign seq_word_last = seq_req_r.d128 ? LAST_WORD_D128 : LAST_WORD_D64;
   assign seq_row_beats = seq_req_r.d128 ? BEATS_D128 : BEATS_D64;
   assign seq_at_last = seq_word_r == seq_word_last;
-  assign credit_ok = credit_r >= seq_row_beats;
+  assign credit_ok = seq_req_r.q_fold || credit_r >= seq_row_beats;
   assign rd_fire = seq_active_r && (!seq_pass2_r || seq_word_r != '0 || credit_ok);
   assign row_done = rd_fire && seq_pass2_r && seq_at_last;
   assign o_req_ready = !seq_active_r || row_done;
@@ -143,10 +147,10 @@ module bmb_quant
     end
   end
 
-  // FIFO credits, taken for the whole row as its second pass starts
+  // FIFO credits, taken for a whole K or V row as its second pass starts
   logic credit_take;
 
-  assign credit_take = rd_fire && seq_pass2_r && seq_word_r == '0;
+  assign credit_take = rd_fire && seq_pass2_r && seq_word_r == '0 && !seq_req_r.q_fold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,7 +164,7 @@ module bmb_quant
   assign o_rd_slot  = seq_req_r.slot;
   assign o_rd_word  = seq_req_r.word + WORD_ADDR_W'(seq_word_r);
 
-  // Stage 1: slot data arrives
+  // Stage 1: slot read
   logic      rd_valid_r;
   word_ctl_t rd_ctl_r;
   logic      rd_release_r;
@@ -199,27 +203,7 @@ module bmb_quant
   assign o_release_valid = release_r;
   assign o_release_slot  = release_slot_r;
 
-  logic                       s2_valid_r;
-  word_ctl_t                  s2_ctl_r;
-  logic      [AXI_DATA_W-1:0] s2_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-      s2_ctl_r   <= '0;
-    end else begin
-      s2_valid_r <= rd_valid_r;
-      s2_ctl_r   <= rd_ctl_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_valid_r) begin
-      s2_data_r <= i_rd_data;
-    end
-  end
-
-  // Stage 2: magnitude tree down to four groups
+  // Stage 2: magnitude tree down to four groups, straight off the slot data
   logic                       s3_valid_r;
   word_ctl_t                  s3_ctl_r;
   logic      [AXI_DATA_W-1:0] s3_data_r;
@@ -230,10 +214,10 @@ module bmb_quant
     for (int g = 0; g < GROUPS; g++) begin
       group_max[g] = mag_max(
         mag_max(
-          s2_data_r[(4*g+0)*BF16_W+:MAG_W], s2_data_r[(4*g+1)*BF16_W+:MAG_W]
+          i_rd_data[(4*g+0)*BF16_W+:MAG_W], i_rd_data[(4*g+1)*BF16_W+:MAG_W]
         ),
         mag_max(
-          s2_data_r[(4*g+2)*BF16_W+:MAG_W], s2_data_r[(4*g+3)*BF16_W+:MAG_W])
+          i_rd_data[(4*g+2)*BF16_W+:MAG_W], i_rd_data[(4*g+3)*BF16_W+:MAG_W])
       );
     end
   end
@@ -243,17 +227,17 @@ module bmb_quant
       s3_valid_r <= 1'b0;
       s3_ctl_r   <= '0;
     end else begin
-      s3_valid_r <= s2_valid_r;
-      s3_ctl_r   <= s2_ctl_r;
+      s3_valid_r <= rd_valid_r;
+      s3_ctl_r   <= rd_ctl_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_valid_r && !s2_ctl_r.pass2) begin
+    if (rd_valid_r && !rd_ctl_r.pass2) begin
       s3_group_max_r <= group_max;
     end
-    if (s2_valid_r && s2_ctl_r.pass2) begin
-      s3_data_r <= s2_data_r;
+    if (rd_valid_r && rd_ctl_r.pass2) begin
+      s3_data_r <= i_rd_data;
     end
   end
 
@@ -437,9 +421,7 @@ module bmb_quant
       // Distance of the 1/16 value from 16 mag, above it when bit 4 is clear
       half_step[i] = HALF_STEP_W'(s5_fine_r[i][QRES_W-1:0]) + 1'b1;
       step[i] = s5_fine_r[i][QRES_W] ? RES_STEP - half_step[i][1+:QRES_W] : half_step[i][1+:QRES_W];
-      if (!s5_q_fold_r) begin
-        residual[i] = '0;
-      end else if (s5_fine_r[i][QRES_W] == s5_sign_r[i]) begin
+      if (s5_fine_r[i][QRES_W] == s5_sign_r[i]) begin
         residual[i] = (step[i] > RES_MAX) ? RES_MAX : step[i];
       end else begin
         residual[i] = -step[i];
@@ -448,38 +430,47 @@ module bmb_quant
     end
   end
 
-  // Output FIFO. The even word fills the low half of the tail entry and the
-  // odd word the high half, which completes the beat.
-  logic        [  AXI_DATA_W-1:0] fifo_data_r  [FIFO_DEPTH];
-  logic        [ QRES_BEAT_W-1:0] fifo_res_r   [FIFO_DEPTH];
-  logic                           fifo_last_r  [FIFO_DEPTH];
-  logic        [      BF16_W-1:0] fifo_scale_r [FIFO_DEPTH];
-  logic                           fifo_q_row_r [FIFO_DEPTH];
-  logic signed [      QEXP_W-1:0] fifo_q_exp_r [FIFO_DEPTH];
-  logic        [       TAG_W-1:0] fifo_tag_r   [FIFO_DEPTH];
-  logic        [  FIFO_PTR_W-1:0] fifo_head_r;
-  logic        [  FIFO_PTR_W-1:0] fifo_tail_r;
-  logic        [FIFO_COUNT_W-1:0] fifo_count_r;
-  logic                           beat_push;
+  // The even word waits here for the odd word that completes its beat
+  logic [    HALF_W-1:0] even_data_r;
+  logic [RES_HALF_W-1:0] even_res_r;
+  logic                  beat_done;
 
-  assign beat_push = s5_valid_r && s5_odd_r;
-  assign beat_pop  = o_beat_valid && i_beat_ready;
+  assign beat_done = s5_valid_r && s5_odd_r;
 
   always_ff @(posedge i_clk) begin
     if (s5_valid_r && !s5_odd_r) begin
-      fifo_data_r[fifo_tail_r][0+:HALF_W] <= half_out;
-      fifo_res_r[fifo_tail_r][0+:RES_HALF_W] <= res_half_out;
+      even_data_r <= half_out;
+      even_res_r  <= res_half_out;
     end
-    if (s5_valid_r && s5_odd_r) begin
-      fifo_data_r[fifo_tail_r][HALF_W+:HALF_W] <= half_out;
-      fifo_res_r[fifo_tail_r][RES_HALF_W+:RES_HALF_W] <= res_half_out;
-    end
+  end
+
+  // Query beats
+  assign o_q_beat_valid = beat_done && s5_q_fold_r;
+  assign o_q_beat.data = {half_out, even_data_r};
+  assign o_q_beat.residual = {res_half_out, even_res_r};
+  assign o_q_beat.last = s5_last_r;
+  assign o_q_beat.scale = '0;
+  assign o_q_beat.q_mant = row_scale_r;
+  assign o_q_beat.q_exp = expo_t'(row_q_exp_r);
+  assign o_q_beat_tag = s5_tag_r;
+
+  // Append FIFO
+  logic [  AXI_DATA_W-1:0] fifo_data_r  [FIFO_DEPTH];
+  logic                    fifo_last_r  [FIFO_DEPTH];
+  logic [      BF16_W-1:0] fifo_scale_r [FIFO_DEPTH];
+  logic [  FIFO_PTR_W-1:0] fifo_head_r;
+  logic [  FIFO_PTR_W-1:0] fifo_tail_r;
+  logic [FIFO_COUNT_W-1:0] fifo_count_r;
+  logic                    beat_push;
+
+  assign beat_push = beat_done && !s5_q_fold_r;
+  assign beat_pop  = o_app_beat_valid && i_app_beat_ready;
+
+  always_ff @(posedge i_clk) begin
     if (beat_push) begin
+      fifo_data_r[fifo_tail_r]  <= {half_out, even_data_r};
       fifo_last_r[fifo_tail_r]  <= s5_last_r;
       fifo_scale_r[fifo_tail_r] <= row_scale_r;
-      fifo_q_row_r[fifo_tail_r] <= s5_q_fold_r;
-      fifo_q_exp_r[fifo_tail_r] <= row_q_exp_r;
-      fifo_tag_r[fifo_tail_r]   <= s5_tag_r;
     end
   end
 
@@ -499,14 +490,13 @@ module bmb_quant
     end
   end
 
-  assign o_beat_valid = fifo_count_r != '0;
-  assign o_beat.data = fifo_data_r[fifo_head_r];
-  assign o_beat.residual = fifo_res_r[fifo_head_r];
-  assign o_beat.last = fifo_last_r[fifo_head_r];
-  assign o_beat.scale = fifo_q_row_r[fifo_head_r] ? '0 : fifo_scale_r[fifo_head_r];
-  assign o_beat.q_mant = fifo_q_row_r[fifo_head_r] ? fifo_scale_r[fifo_head_r] : '0;
-  assign o_beat.q_exp = expo_t'(fifo_q_exp_r[fifo_head_r]);
-  assign o_beat_tag = fifo_tag_r[fifo_head_r];
+  assign o_app_beat_valid = fifo_count_r != '0;
+  assign o_app_beat.data = fifo_data_r[fifo_head_r];
+  assign o_app_beat.residual = '0;
+  assign o_app_beat.last = fifo_last_r[fifo_head_r];
+  assign o_app_beat.scale = fifo_scale_r[fifo_head_r];
+  assign o_app_beat.q_mant = '0;
+  assign o_app_beat.q_exp = '0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -523,12 +513,25 @@ module bmb_quant
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
-      o_beat
-  ) && $stable(
-      o_beat_tag
+      o_app_beat_valid && !i_app_beat_ready |=> o_app_beat_valid && $stable(
+      o_app_beat
   ))
-  else $error("bmb_quant: beat changed while stalled");
+  else $error("bmb_quant: append beat changed while stalled");
+
+  logic half_waiting_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_waiting_r <= 1'b0;
+    end else if (s5_valid_r) begin
+      half_waiting_r <= !s5_odd_r;
+    end
+  end
+
+  a_beat_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s5_valid_r |-> s5_odd_r == half_waiting_r)
+  else $error("bmb_quant: even and odd words of a beat out of turn");
 
   a_word_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -710,17 +710,17 @@ module tb_bmb_quant;
   // Unused scale fields of the quantizer beats are zero: the BF16 scale on query rows,
   // and QM and QE on K and V rows
   always @(negedge clk) begin
-    if (rst_n && u_qload.quant_beat_valid && u_qload.quant_beat_ready && u_qload.quant_beat.last) begin
-      if (!u_qload.quant_beat_tag.app && u_qload.quant_beat.scale != '0) begin
-        fail($sformatf(
-             "query row %0d beat carries BF16 scale %04h",
-             u_qload.quant_beat_tag.row,
-             u_qload.quant_beat.scale
-             ));
-      end
-      if (u_qload.quant_beat_tag.app && (u_qload.quant_beat.q_mant != '0 || u_qload.quant_beat.q_exp != '0)) begin
-        fail("K or V row beat carries a query scale");
-      end
+    if (rst_n && u_qload.quant_beat_valid && u_qload.quant_beat.last
+        && u_qload.quant_beat.scale != '0) begin
+      fail($sformatf(
+           "query row %0d beat carries BF16 scale %04h",
+           u_qload.quant_beat_tag.row,
+           u_qload.quant_beat.scale
+           ));
+    end
+    if (rst_n && app_beat_valid && app_beat_ready && app_beat.last
+        && (app_beat.q_mant != '0 || app_beat.q_exp != '0)) begin
+      fail("K or V row beat carries a query scale");
     end
     if (rst_n && app_beat_valid && app_beat.residual != '0) begin
       fail("K or V row beat carries a residual");
