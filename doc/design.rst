@@ -828,9 +828,11 @@ norm (8R or 16R above the array time), and tiles of two pages or more are not.
 Protocol models
 ---------------
 
-The read reorder and the append hazards were model-checked with rumur before the RTL
-was written. ``make model`` compiles both models and runs each with a five-minute limit.
-Each must report no error.
+The read reorder, the append hazards and the abort path are model-checked with rumur.
+``make model`` builds both models and runs each with a five-minute limit, and each must
+report no error. It then builds variants that each drop one rule, and every variant must
+fail with the error the rule prevents, so a model that has stopped checking something
+shows up as a failing variant.
 
 .. code-block:: text
 
@@ -838,39 +840,127 @@ Each must report no error.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 41 41
+   :widths: 18 50 32
 
    * - Model
      - What it checks
      - Size
    * - bmb_messages
-     - Message level. Slots, read IDs, out-of-order read return, memory that serves
-       reads and writes in any order, the pending-append count per page, the
-       write-after-read rule, and read errors that abort a descriptor with cancelled
-       slots. It asserts that no consumed page read returns stale or early data, that a
-       slot has one owner, that everything is free at the end, and that every item
-       completes.
-     - Two descriptors of one sequence, two pages, five items, two slots, two IDs.
-       852 states in the last run.
+     - Message level. Steps fire in program order, allocate the lowest free slot and
+       make pending-append entries per descriptor. Every burst, memory access, read
+       response, write landing and B response is a separate event, in any order. Page
+       segments may issue in any order, which covers the park queue, and the first
+       burst of a page read waits for the entries of its page from its own and earlier
+       descriptors. Any read or B response may carry an error, the host may abort the
+       sequence at any time, and the abort reaches the later descriptor as a separate
+       event. An aborted descriptor skips what it has not started, closes a started
+       tile with a slot that expects no burst, cancels its slots with the bursts issued
+       and withdraws the appends it will not write. kvapp takes the rows of an aborted
+       chunk without waiting for the write-after-read rule.
+     - A appends to page 1 and reads pages 0 and 1, B of the same sequence appends to
+       page 0 and reads page 1. Five items, three slots, two read IDs, two bursts per
+       page read and two writes per chunk.
    * - bmb_issue_pipeline
-     - Cycle level. The sched issue path as a two-stage pipeline, with appends entering
-       the table in the allocate stage while an earlier read waits in the issue stage.
-       It checks the same data and completion properties.
-     - Two descriptors appending to and reading one page, four items, two slots, two
-       IDs. 11 states in the last run.
+     - Cycle level, with every decision taken on the registers of the cycle before.
+       The sequencer fires one step a cycle, a blocked page read parks and its step
+       fires all the same, and the park head looks the table up every cycle. Between
+       segments the burst stage takes the oldest parked segment of an aborted
+       descriptor first, then an unblocked park head, then the segment FIFO, and it
+       checks the abort flag before every burst, so a parked segment leaves through the
+       burst stage and its single cancel port. R returns one burst a cycle and B one response a cycle, and a withdraw
+       and a B response can meet on one entry. An abort reaches the later descriptors
+       of its sequence one cycle after it is set.
+     - A and B of one sequence both append to page 1 and read it, and C of another
+       sequence between them reads page 0. Five items, four slots, two read IDs, a
+       park queue of 2 and a segment FIFO of 2.
 
-The pipeline model found that a pipelined issue path livelocks with one shared count
-per page. A appends position 16 and reads page 1, B appends position 17, and B's entry
-is made while A's read still waits in the issue stage. A's read then waits for B's
-append, which waits for A's read. With entries kept per descriptor, and a read waiting
-only for its own and earlier descriptors, the model passes. The RTL avoids the problem
-the other way round. Its sequencer is not pipelined in this sense, because a chunk's
-entry is made in the chunk's own step, which cannot fire before the earlier read step.
-It keeps one shared entry per page, which is the scheme of the message model. The
-message model also fixed that an append whose descriptor is aborted withdraws its entry,
-which belongs to the abort work that is not built yet.
+Both models assert the same properties:
 
-Both models leave out burst splitting and scale lines (one read per item), the D = 128
-split into K and V slots, translations and the walker, the QK and PV interleave of the
-array, the shared quantizer, and retirement. They check one sequence only, since
-different sequences never share a page.
+- A slot has one owner, and an item that holds a slot is its owner (message model),
+  and slots and IDs are all accounted for (pipeline model).
+- No burst lands in a slot that its item no longer owns, or beyond the count the slot
+  expects.
+- When a descriptor retires, none of its pending-append entries is left, and if it is
+  not aborted, none of its page reads saw stale or early data. A read is good when the
+  page holds exactly the appends of its own and earlier descriptors, at every point
+  between the read's issue and its return.
+- At the end every slot, read ID and entry is free.
+- Every descriptor retires.
+
+The last property is a rumur liveness property, which holds when every descriptor can
+still retire from every reachable state. An abort always lets a run finish, so with an
+abort possible in every state the check would pass even over a hang. Each model
+therefore has a rule that turns further errors and host aborts off, and the check must
+hold after it too.
+
+The last run gave these results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 26 14 14
+
+   * - Run
+     - Result
+     - States
+     - Time
+   * - bmb_messages
+     - No error
+     - 285,608
+     - 15 s
+   * - bmb_issue_pipeline
+     - No error
+     - 4,374
+     - 26 s
+   * - Pipeline, one shared entry per page
+     - Livelock
+     - 3,424
+     - 22 s
+   * - Pipeline, write-after-read rule ignores parked reads
+     - Stale or early data
+     - 847
+     - 1 s
+   * - Messages, a read waits for its own entries only
+     - Stale or early data
+     - 142,839
+     - 3 s
+   * - Messages, no write-after-read rule
+     - Stale or early data
+     - 55,216
+     - 1 s
+   * - Messages, cancel with the bursts done instead of issued
+     - Burst in a slot its item no longer owns
+     - 1,570
+     - 0 s
+   * - Messages, dropped segment not cancelled
+     - Hang
+     - 155,106
+     - 11 s
+   * - Messages, no withdraw
+     - Append entry left behind
+     - 1,777
+     - 0 s
+
+The variants stop at their first error, so their state counts vary a little between
+runs.
+
+The pipeline model found that run-ahead reads livelock with one shared entry per page.
+A appends position 16 and its read of page 1 parks. B's chunk then adds to the same
+entry, A's writes complete, and A's read waits for B's writes, which wait for A's read
+under the write-after-read rule. Entries per descriptor, with a read blocked only by its
+own and earlier descriptors, remove the livelock. The same model showed that a parked
+read must count for the write-after-read rule from its step. If it counts only once it
+reaches the burst stage, B's writes to page 1 can land while A's read is parked, and A
+then reads B's token. The message model showed that a cancelled slot must expect the
+bursts that rdma accepted, because with the count of bursts done a late beat lands in
+the slot's next owner.
+
+The models leave out burst splitting (a page read is two bursts, a chunk source read one
+and a chunk two writes), the D = 128 split into K and V slots with the second lookup of
+the V half, Q rows and their slots, translations and the walker, the QK and PV
+interleave and the hand-over of Q buffers, score banks and accumulators, the shared
+quantizer, the two users of a page slot, the table's capacity of 16 entries and its
+count limit, a second chunk of one descriptor on the same page (so an add never meets a
+B response or a withdraw on one entry), the aborted set, fetch and ring errors, and completion records. Aborts
+are modeled as flags with the later-descriptor rule, without statuses. A chunk touches
+one page. Skipping the rest of an aborted tile has no effect on the message model's
+properties, because the compute hand-over it protects is left out.
