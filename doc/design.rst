@@ -780,9 +780,9 @@ score bank full and every scale read granted at once.
      - max(4R, 39)
      - Measured
    * - smax, first score read to P buffer full
-     - 4R + 35
-     - 4R + 35
-     - Measured
+     - 4R + 34
+     - 4R + 34
+     - Measured as 4R + 35, less the score stage removed since
    * - norm cycles per tile (8 lanes, one word in 4 cycles)
      - 8R
      - 16R
