@@ -126,6 +126,7 @@ module bmb_sched_seq
   logic xlat_load;
   logic xlat_drop;
   logic xlat_take;
+  logic alloc_wait;
 
   // Append chunk
   page_t phys0_r;
@@ -191,8 +192,9 @@ module bmb_sched_seq
   assign rec_tile = rec_tile_t'(i_rec.payload[REC_TILE_W-1:0]);
 
   // Translation stage. Translations of aborted entries are dropped on the way in and
-  // while staged. A bad page number is kept but never reaches an address or the table.
-  assign xlat_drop = xlat_valid_r && o_aborted[xlat_qid_r];
+  // while staged, except one held by a step whose slot request is up. A bad page number
+  // is kept but never reaches an address or the table.
+  assign xlat_drop = xlat_valid_r && o_aborted[xlat_qid_r] && !(o_alloc_valid && consume_xlat);
   assign o_xlat_ready = !xlat_valid_r || xlat_take || xlat_drop;
   assign xlat_load = i_xlat_valid && !o_aborted[i_xlat.qid];
   assign xlat_bad = xlat_range_r || xlat_skip_r;
@@ -527,6 +529,7 @@ module bmb_sched_seq
       (!want_smax || i_smax_ready) && (!want_norm || i_norm_ready) &&
       (!want_kvapp || i_kvapp_ready);
   assign o_alloc_valid = need_alloc && step_ready;
+  assign alloc_wait = o_alloc_valid && !i_alloc_ready;
   assign fire = step_ready && (!need_alloc || i_alloc_ready);
   assign o_alloc_bursts = zero_bursts ? '0 :
       segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale);
@@ -562,6 +565,8 @@ module bmb_sched_seq
   end
 
   // Abort flags. The step view is registered, and a bad translation counts at once.
+  // The view is held while a slot request waits, so the request keeps the bursts it
+  // asked for and the burst stage cancels the slot when the abort shows there.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       local_abort_r <= '0;
@@ -576,7 +581,7 @@ module bmb_sched_seq
       end
       if (fire && state_r == S_FIRST && i_rec.kind == REC_DESC) begin
         desc_abort_r <= o_aborted[rec_desc.qid];
-      end else begin
+      end else if (!alloc_wait) begin
         desc_abort_r <= o_aborted[desc_r.qid] || xlat_abort;
       end
     end
@@ -654,14 +659,27 @@ module bmb_sched_seq
 `ifndef SYNTHESIS
   a_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc_valid && !i_alloc_ready ##1 $stable(
-      desc_abort_r
-  ) |-> o_alloc_valid && $stable(
-      o_alloc_users
-  ) && $stable(
-      o_alloc_bursts
+      alloc_wait |=> o_alloc_valid && $stable(
+      {state_r, desc_abort_r, o_alloc_users, o_alloc_bursts}
   ))
   else $error("bmb_sched_seq: slot request changed while waiting");
+
+  a_alloc_xlat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_wait && consume_xlat |=> xlat_valid_r && $stable(
+      {xlat_qid_r, xlat_page_r}
+  ))
+  else $error("bmb_sched_seq: translation dropped under a waiting slot request");
+
+  a_seg_with_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fire && need_alloc |-> o_seg_valid == (o_alloc_bursts != '0))
+  else $error("bmb_sched_seq: segment push does not match the slot's bursts");
+
+  a_kvapp_abort_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kvapp_valid && !o_kvapp.desc_end |-> o_kvapp.aborted == (o_alloc_bursts == '0))
+  else $error("bmb_sched_seq: kvapp aborted bit does not match the slot");
 
   a_read_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
