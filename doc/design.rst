@@ -637,7 +637,9 @@ empty and an entry is free, and each fetch is a 2-beat read written beat by beat
 the descriptor store. Entries are allocated, land, are handed to sched and retire in
 ring order, so five counters describe the queue. RING_HEAD follows the oldest entry whose
 fetch has not returned. A fetch error discards that entry and every later one, stops
-fetching and sets FETCH_STOPPED.
+fetching and sets FETCH_STOPPED. A discarded entry can still have its fetch in flight or
+already returned, so an entry counts as queued only from the cycle it lands, and it is
+allocated again only after its last fetch has returned.
 
 The head entry retires when norm and kvapp have both reported its desc_end and neither
 rdma nor wdma has a transfer of that entry outstanding (DR-6). Its completion record is

@@ -216,13 +216,15 @@ module bmb_cmdq
   // Fetch
   // An error discards its entry and every later one, so the entries that reach bmb_sched
   // stay a gap-free run of the ring. Errors on entries already discarded are ignored.
+  // A discarded entry may still have its fetch in flight, so an entry is allocated only
+  // once its last fetch has returned and no late beat can land in it.
   assign ring_pending = i_enable && !fetch_stopped_r && fetch_ring_r != i_ring_tail;
   assign error_offset = i_desc_done_qid - land_ptr;
   assign fetch_error = i_desc_done_valid && i_desc_done_error &&
       COUNT_PTR_W'(error_offset) < entries_unlanded;
   assign fetch_done_ok = i_desc_done_valid && !i_desc_done_error;
   assign fetch_load = ring_pending && !enable_rise && !queue_full && !fetch_error &&
-      (!rd_req_valid_r || i_rd_req_ready);
+      !fetch_busy_r[alloc_ptr] && (!rd_req_valid_r || i_rd_req_ready);
 
   always_comb begin
     alloc_cnt_nxt  = alloc_cnt_r;
@@ -472,9 +474,13 @@ module bmb_cmdq
       if (i_desc_done_valid) begin
         fetch_busy_r[i_desc_done_qid] <= 1'b0;
       end
+      // An entry counts as queued from landing, because a fetch error can still
+      // discard an entry whose own fetch has returned
       if (fetch_done_ok) begin
         fetched_r[i_desc_done_qid] <= 1'b1;
-        queue_valid_r[i_desc_done_qid] <= 1'b1;
+      end
+      if (land_advance) begin
+        queue_valid_r[land_ptr] <= 1'b1;
       end
       if (record_done) begin
         queue_valid_r[head_ptr] <= 1'b0;
@@ -599,6 +605,10 @@ module bmb_cmdq
   a_alloc_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fetch_load |-> !fetch_busy_r[alloc_ptr] && !queue_valid_r[alloc_ptr]);
+
+  a_queued_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[alloc_ptr] |-> queue_full)
+  else $error("bmb_cmdq: entry %0d queued outside the allocated run", alloc_ptr);
 
   a_beat_for_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
