@@ -659,8 +659,11 @@ module tb_bmb_sched;
             em.c.tile_last = i == npages - 1;
             em.c.release_slot = d.flags[0];
             exp_mac.push_back(em);
-            // The cmdq model raises this abort after the step, holding slots until it is seen
-            if (k == 0 && i == 1 && descs[di].abort_mode == ABORT_AT_K1) aborted = 1'b1;
+            // The cmdq model raises this abort while the next slot request waits, and a
+            // waiting request keeps its bursts, so the slot step after that one sees it
+            if (k == 0 && i == 2 && dim == 64 && descs[di].abort_mode == ABORT_AT_K1) begin
+              aborted = 1'b1;
+            end
           end
           if (i >= 1) begin
             int j, it;
@@ -680,6 +683,7 @@ module tb_bmb_sched;
                   k,
                   j
               );
+              if (k == 0 && i == 1 && descs[di].abort_mode == ABORT_AT_K1) aborted = 1'b1;
             end else begin
               it = k_items[j];
             end
@@ -1449,6 +1453,12 @@ module tb_bmb_sched;
           if (slot_done[s] == slot_bursts[s]) item_complete(it, s);
         end
       end
+      // The K1 abort goes up after two of its bursts, once the next slot request waits
+      if (abort_item >= 0 && item_issued[abort_item] == 2 && o_alloc_valid) begin
+        abort_r[descs[items[abort_item].desc].qid] = 1'b1;
+        grant_hold = 3;
+        abort_item = -1;
+      end
       if (o_alloc_valid && i_alloc_ready) begin
         int s, it;
         s  = int'(i_alloc_slot);
@@ -1512,12 +1522,6 @@ module tb_bmb_sched;
       if (o_rd_req_valid && i_rd_req_ready) begin
         rd_flight_t f;
         check_sched_request(o_rd_req);
-        if (slot_item[o_rd_req.dest_index[SLOT_W-1:0]] == abort_item &&
-            item_issued[abort_item] == 2) begin
-          abort_r[o_rd_req.qid] = 1'b1;
-          grant_hold = 3;
-          abort_item = -1;
-        end
         f = '{
             1'b0,
             o_rd_req,
@@ -1732,7 +1736,8 @@ module tb_bmb_sched;
       end
 
       // Ready of every stream
-      i_rd_req_ready <= chance(ready_percent) && flights.size() < 24;
+      i_rd_req_ready <= chance(ready_percent) && flights.size() < 24 &&
+          !(abort_item >= 0 && item_issued[abort_item] == 2);
       walk_rd_ready <= chance(ready_percent);
       i_qload_cmd_ready <= qload_use.size() < 2 && chance(ready_percent);
       i_mac_cmd_ready <= mac_use.size() < 3 && chance(ready_percent);
