@@ -2,9 +2,12 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements
-and the plan. A second reading of the plan added the cases R2-1 to R2-6. Each row gives
-the failing case as it held for the plan, how the design answers it, and the test or run
-that covers it. A row whose test has not been written says so.
+and the plan. A second reading of the plan added the cases R2-1 to R2-6. The later
+changes to the architecture (sequence abort, run-ahead reads with per-descriptor
+pending-append entries, tile overlap and the residual query row) were reviewed the same
+way before their RTL, by a reviewer who had only the requirements and the changed
+specification, which added RV-1 to RV-16. Each row gives the failing case as it held for
+the reviewed text, how the design answers it, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -57,17 +60,20 @@ that covers it. A row whose test has not been written says so.
      - Abort while a slot has 2 of its 4 bursts issued. The slot never fills and its
        consumer hangs, and a slot freed at abort can be reused and then discarded.
      - High
-     - A cancelled slot expects only the bursts issued and is freed by its own
-       consumer. The slot pool has the cancel port. Abort itself is not built yet.
-     - Not built yet
+     - A cancelled slot expects only the bursts rdma accepted and is freed by its own
+       consumers in order. The burst stage is the only source of cancels.
+     - tb_bmb_rdma_kvbuf (cancels with reads in flight and with all 24 IDs busy, then
+       every slot and ID free), err_page_beat, abort_clear and the err_random tests, and
+       the slot-pool proof with cancel (make formal)
    * - DR-6
      - Abort on an out-of-range page while a block-table read is in flight. The queue
        entry is reused and the late beat fills the new descriptor's translation line.
      - High
      - A descriptor keeps its queue entry and translation lines until every read has
        returned and every write has its B response.
-     - Retirement waits for the queue entry's read and write busy flags (bmb_cmdq). The
-       abort that makes the case reachable is not built, so no test exercises it yet
+     - Retirement waits for the entry's segments in sched, bursts in rdma, block-table
+       reads in bwalk and writes in wdma. err_bt_beat, err_range_read and the err_random
+       tests abort with block-table reads outstanding
    * - DR-7
      - Short-context prefill at D = 64 with 16 rows. With one accumulator set, PV of
        each tile waits about 96 cycles for bmb_norm.
@@ -111,9 +117,10 @@ that covers it. A row whose test has not been written says so.
      - After an abort of one step, a later step of the same sequence reads a page whose
        append never happened and completes with good status.
      - High
-     - Not built yet. The rule is in the specification: an abort covers every later
-       descriptor of that sequence until the host clears it.
-     - Not built yet
+     - An abort covers every later descriptor of the sequence, queued or fetched
+       afterwards, until the host clears it (Interface, Errors and abort).
+     - err_write_append and err_app_source, where a later step that reads the appended
+       page completes ABORTED
    * - R2-4
      - The accumulator reference 8 units above the maximum rounds away pages 13 log2
        units below the maximum, and ignores the V scale.
@@ -125,15 +132,115 @@ that covers it. A row whose test has not been written says so.
      - INT8 rounding of the query alone can exceed the 1.5 % error limit at 40-nat
        score spreads.
      - High
-     - Open. The fix (a residual query row broadcast after each INT8 row, with wider
-       score banks) changes the Q buffers, the array schedule and the SRAM budget.
-     - accuracy_full (make accuracy) measures a worst error of 3.17 %, above the limit,
-       so the case holds and is listed in the README
+     - A 4-bit residual row is broadcast after each INT8 query row and the score banks
+       hold a 26-bit combined dot (Numerics, Row quantizer and Scores).
+     - accuracy_full (make accuracy) and accuracy_ci, with the README's figures
    * - R2-6
      - With QK of the next tile before the last PV, slot order and array order differ at
        a tile boundary, and a pool full of the next descriptor's append rows hangs.
      - High
-     - The array does not overlap tiles, so slots are allocated in the exact order the
-       array uses them.
-     - Every prefill test with several tiles (prefill_causal, short_prefill,
-       mixed_dims) and long_random
+     - Every slot of a tile is allocated before the next tile's items, and the next
+       tile's first QK overtakes the last PV only when its slot is READY and it can start
+       at once, so the array never waits on a later item while holding an earlier one.
+     - prefill_chunks_d128, prefill_causal, short_prefill, mixed_dims, long_random, and
+       the overlap cases of tb_bmb_mac (with a slot that is not READY)
+   * - RV-1
+     - A dropped or cancelled segment of an aborted descriptor never reaches its last
+       beat, so the write-after-read count stays up and kvapp waits forever on a later
+       chunk.
+     - High
+     - The count covers a segment from its step until its bursts are accepted, and a
+       drop or cancel takes it off. kvapp takes an aborted chunk's rows without the
+       wait.
+     - abort_clear, err_write_append and the err_random tests; the message model's
+       dropped-segment variant
+   * - RV-2
+     - Abort between the two Q steps of a D = 128 tile of more than 8 rows leaves a
+       slot without a consumer or the Q buffer never ready.
+     - High
+     - An item that has started finishes all its steps, with zero-burst slots when
+       aborted.
+     - tb_bmb_sched (mid-tile aborts at D = 128), err_q_row
+   * - RV-3
+     - PAGE_RANGE on the second page of an append chunk after the first page's entry
+       was counted leaves the entry behind.
+     - High
+     - A started chunk always pushes its kvapp command with the aborted bit, and kvapp
+       withdraws every count.
+     - tb_bmb_sched (PAGE_RANGE on a chunk's second page), err_range_append
+   * - RV-4
+     - An entry retires while a block-table request of it waits for rdma, and the late
+       beats land in a reused walker line.
+     - High
+     - Retirement also waits for bwalk's and sched's per-entry busy flags.
+     - err_bt_beat, err_range_read, the err_random tests
+   * - RV-5
+     - The aborted set is full of host aborts whose descriptors sit behind an errored
+       one, and no CLEAR is allowed.
+     - Medium
+     - The host may CLEAR at any time, and descriptors already aborted stay aborted.
+     - abort_set_full, tb_bmb_cmdq_abort
+   * - RV-6
+     - A host ABORT and an error insertion enter the set in one cycle and overfill it
+       or enter one sequence twice.
+     - Medium
+     - One insertion per cycle, host first, with a presence check that sees both.
+     - tb_bmb_cmdq_abort
+   * - RV-7
+     - A host ABORT after the record write is issued changes the status of a record
+       already in flight.
+     - Medium
+     - The status is frozen when the record write is issued.
+     - tb_bmb_cmdq_abort, abort_after_records
+   * - RV-8
+     - Descriptor fetches return out of order, so a mask made at beat arrival misses an
+       older entry of the sequence.
+     - Medium
+     - The older mask and the landing checks use an in-order landing pointer.
+     - tb_bmb_cmdq_abort, four_sequences with its interleaved sequences
+   * - RV-9
+     - An ABORT in the cycle a descriptor of its sequence lands misses it.
+     - Medium
+     - ABORT bypasses into the landing check, and Interface defines the cut-off cycle.
+     - tb_bmb_cmdq_abort
+   * - RV-10
+     - The protocol models described one shared entry per page and no park queue,
+       cancel or withdraw.
+     - Medium
+     - Both models were rewritten with run-ahead reads, per-descriptor entries, cancel,
+       withdraw and aborts, and rule-removal variants must fail.
+     - make model
+   * - RV-11
+     - The residual clamp at 7 doubles the query error of some elements.
+     - Low
+     - Accepted and stated in Numerics, Error budget.
+     - accuracy_full
+   * - RV-12
+     - The look-ahead QK can read a Q buffer that still holds the tile before.
+     - High
+     - A per-buffer flag, set by the last QK of a tile and cleared when qload refills
+       the buffer, gates every first QK.
+     - tb_bmb_mac overlap cases, one_page_b2b
+   * - RV-13
+     - Several cancels are needed in one cycle on one cancel port.
+     - Medium
+     - Every cancel comes from the burst stage, one per cycle, at most once per slot.
+     - tb_bmb_sched (abort of parked segments), kvbuf assertions
+   * - RV-14
+     - "No further read or write" had no time bound for requests already queued in the
+       masters.
+     - Medium
+     - Interface says that requests already taken by the read or write master still go
+       out.
+     - The testbench accepts them for aborted descriptors only
+   * - RV-15
+     - The normalizer limit in Throughput was stale after the residual change.
+     - Low
+     - Corrected.
+     - None needed
+   * - RV-16
+     - Draining skip translations of a long aborted prefill holds up other sequences.
+     - Low
+     - bwalk emits nothing more for an aborted entry, and sched drops translations by
+       queue entry.
+     - tb_bmb_sched, err_random tests
