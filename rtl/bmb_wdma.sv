@@ -68,6 +68,8 @@ module bmb_wdma
   localparam int BUF_DEPTH = 64;
   localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
   localparam int BUF_COUNT_W = BUF_ADDR_W + 1;
+  localparam int BUF_TILE_W = 64;
+  localparam int BUF_WORD_W = (AXI_DATA_W + AXI_STRB_W + BUF_TILE_W - 1) / BUF_TILE_W * BUF_TILE_W;
   localparam int BEAT_COUNT_W = BURST_LEN_W + 1;
   localparam int TABLE_DEPTH = 8;
   localparam int TABLE_PTR_W = $clog2(TABLE_DEPTH);
@@ -107,7 +109,6 @@ module bmb_wdma
   wr_beat_t                       beat_in;
   logic       [   BUF_ADDR_W-1:0] wr_addr_r;
   logic       [  BUF_COUNT_W-1:0] used_r;
-  logic       [   AXI_STRB_W-1:0] strb_r          [  BUF_DEPTH];
 
   // Burst table, entries from w_cnt_r (oldest) through aw_cnt_r to tail_cnt_r
   addr_t                          table_addr_r    [TABLE_DEPTH];
@@ -129,9 +130,12 @@ module bmb_wdma
   logic       [  BURST_LEN_W-1:0] rd_beat_r;
   logic                           rd_last;
   logic                           w_valid_r;
-  logic       [   AXI_STRB_W-1:0] w_strb_r;
   logic                           w_last_r;
-  logic       [   AXI_DATA_W-1:0] buf_rdata;
+  logic       [   BUF_WORD_W-1:0] buf_wdata;
+  // The padding up to whole RAM tiles is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [   BUF_WORD_W-1:0] buf_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // B responses
   resp_info_t                     resp_info_r     [ RESP_DEPTH];
@@ -244,15 +248,14 @@ module bmb_wdma
       table_info_r[tail_ptr].qid <= pick_req.qid;
       table_info_r[tail_ptr].tag <= pick_req.tag;
     end
-    if (beat_take) begin
-      strb_r[wr_addr_r] <= beat_in.strb;
-    end
   end
 
-  // Buffer
+  // Buffer, a beat's data and strobes in one word
+  assign buf_wdata = BUF_WORD_W'({beat_in.strb, beat_in.data});
+
   bmb_ram_1r1w #(
       .DEPTH(BUF_DEPTH),
-      .WIDTH(AXI_DATA_W)
+      .WIDTH(BUF_WORD_W)
   ) u_buffer (
       .i_clk  (i_clk),
       .i_re   (w_read),
@@ -260,7 +263,7 @@ module bmb_wdma
       .o_rdata(buf_rdata),
       .i_we   (beat_take),
       .i_waddr(wr_addr_r),
-      .i_wdata(beat_in.data)
+      .i_wdata(buf_wdata)
   );
 
   // Room is reserved for the whole burst on admission and returned beat by beat
@@ -324,15 +327,9 @@ module bmb_wdma
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (w_read) begin
-      w_strb_r <= strb_r[rd_addr_r];
-    end
-  end
-
   assign o_wvalid = w_valid_r;
-  assign o_wdata  = buf_rdata;
-  assign o_wstrb  = w_strb_r;
+  assign o_wdata  = buf_rdata[AXI_DATA_W-1:0];
+  assign o_wstrb  = buf_rdata[AXI_DATA_W+:AXI_STRB_W];
   assign o_wlast  = w_last_r;
 
   // Write response
