@@ -2,6 +2,10 @@
 // seed table and two Newton steps (each multiply split over two stages), and the
 // log-sum-exp is interpolated from the log2 table and rounded to FP32. One row can
 // enter every cycle.
+// Each Newton step is done as Y + ((Y x d) >>> 31) with d = 2^31 - X x Y, which is the
+// same number as (Y x (2^32 - X x Y)) >> 31. Over every X of the seed table d fits in
+// 26 signed bits after the seed and in 20 unsigned bits after the first step, and Y1
+// fits in 16 bits, so the multipliers are that much narrower.
 module bmb_norm_recip
   import bmb_pkg::*;
   import bmb_tables_pkg::*;
@@ -30,6 +34,9 @@ module bmb_norm_recip
   localparam int SCALE_BIAS = 16;
   localparam int FP32_BIAS = 127;
   localparam int LOG_TABLE_SIZE = 1 << LOG_INDEX_W;
+  localparam int DELTA_0_W = 26;
+  localparam int DELTA_1_W = 20;
+  localparam int NEWTON_SHIFT = 31;
 
   typedef logic [LOG_STEP_W-1:0] log_step_table_t[LOG_TABLE_SIZE];
 
@@ -132,54 +139,65 @@ module bmb_norm_recip
     lse_int_4_r <= lse_int_3_r;
   end
 
-  // Stage 5: e0 = 2^32 - t0, fixed-point LSE
-  logic [NEWTON_W-1:0] err_0_r;
+  // Stage 5: d0 = 2^31 - t0, fixed-point LSE
+  logic [NEWTON_W-1:0] err_0;
+  logic signed [DELTA_0_W-1:0] delta_0_r;
   logic [HALF_W-1:0] seed_5_r;
   logic signed [LSE_FIX_W:0] lse_fix_r;
 
+  assign err_0 = {1'b1, 32'd0} - prod_x0_r;
+
   always_ff @(posedge i_clk) begin
-    err_0_r   <= {1'b1, 32'd0} - prod_x0_r;
+    delta_0_r <= DELTA_0_W'(err_0);
     seed_5_r  <= seed_4_r;
     lse_fix_r <= ((LSE_FIX_W + 1)'(lse_int_4_r) <<< 16) + (LSE_FIX_W + 1)'(log_r);
   end
 
-  // Stage 6: Y0 * e0 in two halves, |F|
+  // Stage 6: Y0 * d0 in two halves, |F|
+  localparam int DELTA_0_HIGH_W = DELTA_0_W - HALF_W;
+  localparam int NEWTON_0_HIGH_W = HALF_W + DELTA_0_HIGH_W + 1;
+
   logic [HALF_W+HALF_W-1:0] newton_0_low_r;
-  logic [HALF_W+NEWTON_W-HALF_W-1:0] newton_0_high_r;
+  logic signed [NEWTON_0_HIGH_W-1:0] newton_0_high_r;
+  logic [HALF_W-1:0] seed_6_r;
   logic lse_negative_r[6:10];
   logic [LSE_FIX_W-1:0] lse_mag_6_r;
 
   always_ff @(posedge i_clk) begin
-    newton_0_low_r    <= (2 * HALF_W)'(seed_5_r) * (2 * HALF_W)'(err_0_r[HALF_W-1:0]);
-    newton_0_high_r   <= (NEWTON_W)'(seed_5_r) * (NEWTON_W)'(err_0_r[NEWTON_W-1:HALF_W]);
+    newton_0_low_r    <= (2 * HALF_W)'(seed_5_r) * (2 * HALF_W)'(delta_0_r[HALF_W-1:0]);
+    newton_0_high_r   <= $signed({1'b0, seed_5_r}) * $signed(delta_0_r[DELTA_0_W-1:HALF_W]);
+    seed_6_r          <= seed_5_r;
     lse_negative_r[6] <= lse_fix_r[LSE_FIX_W];
     lse_mag_6_r       <= lse_fix_r[LSE_FIX_W] ? LSE_FIX_W'(-lse_fix_r) : LSE_FIX_W'(lse_fix_r);
   end
 
-  // Stage 7: Y1, leading one of |F|
-  logic [NEWTON_W+HALF_W-1:0] newton_0_sum;
-  logic [RECIP_W-1:0] recip_1_r;
+  // Stage 7: Y1 = Y0 + (Y0 * d0 >>> 31), leading one of |F|
+  localparam int NEWTON_0_W = NEWTON_SHIFT + HALF_W + 2;
+
+  logic signed [NEWTON_0_W-1:0] newton_0_sum;
+  logic [HALF_W-1:0] recip_1_r;
   logic [LSE_FIX_W-1:0] lse_mag_7_r;
   logic [5:0] lse_lead_7_r;
 
-  assign newton_0_sum = ((NEWTON_W + HALF_W)'(newton_0_high_r) << HALF_W) + (NEWTON_W + HALF_W)'(newton_0_low_r);
+  assign newton_0_sum = ($signed(NEWTON_0_W'(seed_6_r)) <<< NEWTON_SHIFT) +
+      (NEWTON_0_W'(newton_0_high_r) <<< HALF_W) + $signed(NEWTON_0_W'(newton_0_low_r));
 
   always_ff @(posedge i_clk) begin
-    recip_1_r         <= RECIP_W'(newton_0_sum >> 31);
+    recip_1_r         <= HALF_W'(newton_0_sum >>> NEWTON_SHIFT);
     lse_negative_r[7] <= lse_negative_r[6];
     lse_mag_7_r       <= lse_mag_6_r;
     lse_lead_7_r      <= leading_one(64'(lse_mag_6_r));
   end
 
   // Stage 8: t1 = X * Y1, normalize |F|
-  logic [NEWTON_W+1:0] prod_x1_r;
-  logic [RECIP_W-1:0] recip_1_8_r;
+  logic [NEWTON_W-1:0] prod_x1_r;
+  logic [HALF_W-1:0] recip_1_8_r;
   logic [LSE_FIX_W-1:0] lse_aligned_r;
   logic [5:0] lse_lead_8_r;
   logic lse_zero_8_r;
 
   always_ff @(posedge i_clk) begin
-    prod_x1_r         <= (NEWTON_W + 2)'(lead_r[7]) * (NEWTON_W + 2)'(recip_1_r);
+    prod_x1_r         <= NEWTON_W'(lead_r[7]) * NEWTON_W'(recip_1_r);
     recip_1_8_r       <= recip_1_r;
     lse_aligned_r     <= lse_mag_7_r << (6'(LSE_FIX_W - 1) - lse_lead_7_r);
     lse_lead_8_r      <= lse_lead_7_r;
@@ -187,9 +205,10 @@ module bmb_norm_recip
     lse_negative_r[8] <= lse_negative_r[7];
   end
 
-  // Stage 9: e1 = 2^32 - t1, round |F| to 24 bits
-  logic [NEWTON_W-1:0] err_1_r;
-  logic [RECIP_W-1:0] recip_1_9_r;
+  // Stage 9: d1 = 2^31 - t1, round |F| to 24 bits
+  logic [NEWTON_W-1:0] err_1;
+  logic [DELTA_1_W-1:0] delta_1_r;
+  logic [HALF_W-1:0] recip_1_9_r;
   logic [LSE_MANT_W:0] lse_mant_r;
   logic [7:0] lse_exp_r;
   logic lse_zero_9_r;
@@ -198,8 +217,10 @@ module bmb_norm_recip
   assign lse_round = lse_aligned_r[LSE_FIX_W-LSE_MANT_W-1] &&
       (lse_aligned_r[LSE_FIX_W-LSE_MANT_W-2:0] != '0 || lse_aligned_r[LSE_FIX_W-LSE_MANT_W]);
 
+  assign err_1 = {1'b1, 32'd0} - prod_x1_r;
+
   always_ff @(posedge i_clk) begin
-    err_1_r           <= NEWTON_W'({1'b1, 32'd0} - prod_x1_r);
+    delta_1_r         <= DELTA_1_W'(err_1);
     recip_1_9_r       <= recip_1_8_r;
     lse_mant_r        <= (LSE_MANT_W + 1)'(lse_aligned_r[LSE_FIX_W-1-:LSE_MANT_W]) + lse_round;
     lse_exp_r         <= 8'(lse_lead_8_r) - 8'(16) + 8'(FP32_BIAS);
@@ -207,15 +228,19 @@ module bmb_norm_recip
     lse_negative_r[9] <= lse_negative_r[8];
   end
 
-  // Stage 10: Y1 * e1 in two halves, FP32 packing
-  logic [RECIP_W+HALF_W-1:0] newton_1_low_r;
-  logic [RECIP_W+NEWTON_W-HALF_W-1:0] newton_1_high_r;
+  // Stage 10: Y1 * d1 in two halves, FP32 packing
+  localparam int DELTA_1_HIGH_W = DELTA_1_W - HALF_W;
+
+  logic [HALF_W+HALF_W-1:0] newton_1_low_r;
+  logic [HALF_W+DELTA_1_HIGH_W-1:0] newton_1_high_r;
+  logic [HALF_W-1:0] recip_1_10_r;
   logic [FP32_W-1:0] lse_r;
 
   always_ff @(posedge i_clk) begin
-    newton_1_low_r  <= (RECIP_W + HALF_W)'(recip_1_9_r) * (RECIP_W + HALF_W)'(err_1_r[HALF_W-1:0]);
-    newton_1_high_r <= (RECIP_W + NEWTON_W - HALF_W)'(recip_1_9_r) *
-        (RECIP_W + NEWTON_W - HALF_W)'(err_1_r[NEWTON_W-1:HALF_W]);
+    newton_1_low_r  <= (2 * HALF_W)'(recip_1_9_r) * (2 * HALF_W)'(delta_1_r[HALF_W-1:0]);
+    newton_1_high_r <= (HALF_W + DELTA_1_HIGH_W)'(recip_1_9_r) *
+        (HALF_W + DELTA_1_HIGH_W)'(delta_1_r[DELTA_1_W-1:HALF_W]);
+    recip_1_10_r    <= recip_1_9_r;
     if (empty_r[8]) begin
       lse_r <= LSE_EMPTY;
     end else if (lse_zero_9_r) begin
@@ -227,15 +252,18 @@ module bmb_norm_recip
     end
   end
 
-  // Stage 11: Y2
-  logic [RECIP_W+NEWTON_W-1:0] newton_1_sum;
+  // Stage 11: Y2 = Y1 + (Y1 * d1 >> 31)
+  localparam int NEWTON_1_W = NEWTON_SHIFT + HALF_W + 1;
+
+  logic [NEWTON_1_W-1:0] newton_1_sum;
   logic [RECIP_W-1:0] recip_2_r;
   logic [FP32_W-1:0] lse_11_r;
 
-  assign newton_1_sum = ((RECIP_W + NEWTON_W)'(newton_1_high_r) << HALF_W) + (RECIP_W + NEWTON_W)'(newton_1_low_r);
+  assign newton_1_sum = (NEWTON_1_W'(recip_1_10_r) << NEWTON_SHIFT) +
+      (NEWTON_1_W'(newton_1_high_r) << HALF_W) + NEWTON_1_W'(newton_1_low_r);
 
   always_ff @(posedge i_clk) begin
-    recip_2_r <= RECIP_W'(newton_1_sum >> 31);
+    recip_2_r <= RECIP_W'(newton_1_sum >> NEWTON_SHIFT);
     lse_11_r  <= lse_r;
   end
 
@@ -262,9 +290,20 @@ module bmb_norm_recip
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_state.empty |-> i_state.row_sum != '0)
   else $error("bmb_norm_recip: row %0d has a zero sum but is not empty", i_row);
 
-  a_newton_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[7] && !empty_r[7] |-> !prod_x1_r[NEWTON_W+1])
-  else $error("bmb_norm_recip: second Newton product above 2^33");
+  // The widths of d0, d1 and Y1 hold for every X, so these only guard the tables
+  logic [NEWTON_W-1:0] delta_0_full;
+
+  assign delta_0_full = err_0 - NEWTON_W'(1 << NEWTON_SHIFT);
+
+  a_delta_0_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[3] && !empty_r[3] |-> delta_0_full == NEWTON_W'($signed(delta_0_full[DELTA_0_W-1:0])))
+  else $error("bmb_norm_recip: first Newton correction beyond %0d bits", DELTA_0_W);
+
+  a_delta_1_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[7] && !empty_r[7] |-> err_1 - NEWTON_W'(1 << NEWTON_SHIFT) < NEWTON_W'(1 << DELTA_1_W))
+  else $error("bmb_norm_recip: second Newton correction beyond %0d bits", DELTA_1_W);
 `endif
 
 endmodule
