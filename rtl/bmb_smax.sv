@@ -436,6 +436,7 @@ module bmb_smax
       .o_ctl_clear     (ctl_clear),
       .o_ctl_old_shift (ctl_old_shift),
       .o_ctl_part_shift(ctl_part_shift),
+      .i_state_read    (stream_load && !stream_empty_r),
       .i_state_row     (stream_row_r),
       .o_state         (state_row)
   );

@@ -26,6 +26,7 @@ module bmb_smax_row
     output logic                                      o_ctl_clear,
     output logic              [ OLD_SHIFT_W-1:0]      o_ctl_old_shift,
     output logic signed       [PART_SHIFT_W-1:0]      o_ctl_part_shift,
+    input  logic                                      i_state_read,
     input  row_t                                      i_state_row,
     output row_state_t                                o_state
 );
@@ -39,7 +40,8 @@ module bmb_smax_row
   localparam int BIG_SHIFT = 32;
   localparam int WIDE_BOUND_W = BOUND_W + 1;
 
-  // Row state
+  // Row state. The read-out for norm comes at the end of a tile, when no row is in
+  // the pipeline, so it shares the read ports of the pipeline stages.
   logic                started_m_r [MAX_ROWS];
   expo_t               row_max_r   [MAX_ROWS];
   logic [ROWSUM_W-1:0] row_sum_r   [MAX_ROWS];
@@ -135,8 +137,16 @@ module bmb_smax_row
   expo_t      ref_old_max;
   wide_expo_t ref_growth;
 
-  assign ref_started = !ceil_first_r && started_m_r[ceil_row_r];
-  assign ref_old_max = ceil_first_r ? '0 : row_max_r[ceil_row_r];
+  row_t  max_port_row;
+  logic  max_port_started;
+  expo_t max_port_max;
+
+  assign max_port_row     = ceil_valid_r ? ceil_row_r : i_state_row;
+  assign max_port_started = started_m_r[max_port_row];
+  assign max_port_max     = row_max_r[max_port_row];
+
+  assign ref_started = !ceil_first_r && max_port_started;
+  assign ref_old_max = ceil_first_r ? '0 : max_port_max;
   assign ref_growth  = wide_expo_t'(ceil_max_r) - wide_expo_t'(ref_old_max);
 
   always_ff @(posedge i_clk) begin
@@ -195,7 +205,12 @@ module bmb_smax_row
   logic [ROWSUM_W-1:0] sum_rescaled;
   logic [ROWSUM_W-1:0] sum_extended;
 
-  assign sum_rescaled = ref_sum_zero_r ? '0 : row_sum_r[ref_row_r] >> ref_sum_shift_r;
+  row_t                sum_port_row;
+  logic [ROWSUM_W-1:0] sum_port;
+
+  assign sum_port_row = ref_valid_r ? ref_row_r : i_state_row;
+  assign sum_port     = row_sum_r[sum_port_row];
+  assign sum_rescaled = ref_sum_zero_r ? '0 : sum_port >> ref_sum_shift_r;
   assign sum_extended = row_sum_r[i_rowsum_row] + ROWSUM_W'(i_rowsum);
 
   always_ff @(posedge i_clk) begin
@@ -219,7 +234,7 @@ module bmb_smax_row
   logic [     BOUND_W-1:0]     acc_1_sum_r;
   row_t                        acc_row;
 
-  assign acc_row = i_acc_grp.row;
+  assign acc_row = i_acc_valid ? i_acc_grp.row : i_state_row;
 
   always_ff @(posedge i_clk) begin
     acc_1_grp_r     <= i_acc_grp;
@@ -437,11 +452,11 @@ module bmb_smax_row
   assign o_ctl_part_shift = ctl_part_shift_r;
 
   // Read-out for bmb_norm
-  assign o_state.row_sum = row_sum_r[i_state_row];
-  assign o_state.row_max = row_max_r[i_state_row];
-  assign o_state.acc_exp = acc_exp_r[i_state_row];
-  assign o_state.empty   = !started_m_r[i_state_row];
-  assign o_state.started = started_a_r[i_state_row];
+  assign o_state.row_sum = sum_port;
+  assign o_state.row_max = max_port_max;
+  assign o_state.acc_exp = acc_exp_r[acc_row];
+  assign o_state.empty   = !max_port_started;
+  assign o_state.started = started_a_r[acc_row];
 
   // Assertions
 `ifndef SYNTHESIS
@@ -449,6 +464,11 @@ module bmb_smax_row
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ref_valid_r && i_rowsum_valid |-> ref_row_r != i_rowsum_row)
   else $error("bmb_smax_row: row sum rescale and extension hit row %0d together", ref_row_r);
+
+  a_state_ports_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_state_read |-> !ceil_valid_r && !ref_valid_r && !i_acc_valid)
+  else $error("bmb_smax_row: row state read for norm while row %0d is in the pipeline", i_state_row);
 
   a_bound_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
