@@ -111,15 +111,24 @@ map to ASAP7 fake macros in the synthesis build.
      - mac
      - Two 1R1W banks of 16 x 416 bits (16 tokens of 26 bits)
      - 20 x fakeregfile_32x46
+   * - P buffers
+     - smax
+     - 1R1W 32 x 143 bits, word 16b + r for row r of buffer b (128 bits of P and
+       15 bits of accumulator control)
+     - 4 x fakeregfile_32x46
    * - Write data
      - wdma
-     - 1R1W 64 x 256 bits
-     - 4 x fakeregfile_64x64
+     - 1R1W 64 x 320 bits, the 256 data bits and 32 strobes of a beat (the last 32
+       bits are unused)
+     - 5 x fakeregfile_64x64
 
-That is 37.6 KB of macros. The descriptor store and the scale lines share one macro,
+That is 38.8 KB of macros. The descriptor store and the scale lines share one macro,
 because each used only part of it, and the 2 KB that frees pays for the residual store
-of the query rows. The P buffers, the Q scales, the block-table lines and the
-smax row state are flops.
+of the query rows. The Q scales, the block-table lines and the smax row state are flops.
+
+smax writes a P row into its RAM in one piece when the row's accumulator control comes
+out of the row stage, seven cycles after the row's last weights. Rows issue at most one
+every four cycles, so a stage of three rows holds the weights until then.
 
 Program order
 -------------
