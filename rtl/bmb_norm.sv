@@ -46,7 +46,7 @@ module bmb_norm
   localparam int BEAT_COUNT_W = 8;
   localparam int QUARTERS = ACC_WORD_W / (NORM_LANES * ACC_W);
   localparam int QUARTER_W = $clog2(QUARTERS);
-  localparam int LANDING = 2;
+  localparam int QUARTER_ACC_W = NORM_LANES * ACC_W;
   localparam int BEAT_ADDR_LSB = 5;
   localparam int PAGE_BEATS_W = 7;
   localparam int LSE_SLOTS = AXI_DATA_W / FP32_W;
@@ -66,8 +66,16 @@ module bmb_norm
   norm_cmd_t   cmd_r;
   logic        cmd_take;
 
+  typedef struct packed {
+    logic zero;
+    logic [RECIP_W-1:0] recip;
+    norm_expo_t scale_exp;
+  } lane_factors_t;
+
   // Row factors of the tile
-  norm_row_t   factors_r   [MAX_ROWS];
+  lane_factors_t factors_r [MAX_ROWS];
+  logic [FP32_W-1:0] lse_r [MAX_ROWS];
+  row_t        lse_slot;
   logic [ROW_W:0] rows_taken_r;
   logic [ROW_W:0] rows_ready_r;
   logic [ROW_W:0] row_count;
@@ -79,19 +87,21 @@ module bmb_norm
   logic [3:0]              tiles_done_r;
   logic                    tile_start;
   logic [WORD_COUNT_W-1:0] word_total;
-  logic [WORD_COUNT_W-1:0] words_issued_r;
-  logic [WORD_COUNT_W-1:0] words_returned_r;
-  logic [1:0]              words_reserved_r;
+  logic [WORD_COUNT_W-1:0] words_landed_r;
   word_addr_t              word_base_r;
   logic                    word_issue;
   logic                    word_virtual;
-  logic                    word_land;
+  logic                    word_read_land;
   logic                    word_consume;
+  logic                    read_pending_r;
   logic                    release_r;
-  logic [ACC_WORD_W-1:0]   landing_r   [LANDING];
-  logic [LANDING-1:0]      landing_valid_r;
-  logic                    landing_write_r;
-  logic                    landing_read_r;
+  logic [ACC_WORD_W-1:0]   landing_r;
+  logic                    landing_valid_r;
+  logic                    landing_free;
+  logic                    tail_free;
+  logic [QUARTER_ACC_W-1:0] tail_r;
+  logic                    tail_valid_r;
+  logic                    lane_take;
 
   // Lanes
   logic                    advance;
@@ -103,7 +113,6 @@ module bmb_norm
   logic                    out_valid;
   logic [NORM_LANES-1:0][BF16_W-1:0] out_bf16;
   logic                    half_full_r;
-  logic [HALF_BEAT_W-1:0]  half_r;
 
   // Write bursts and beats
   logic                    req_valid_r;
@@ -230,9 +239,19 @@ module bmb_norm
       .o_factors(recip_factors)
   );
 
+  // The LSE of row r is kept at dword r + lse_addr[4:2] of the LSE burst, modulo 16.
+  // Beat k then takes its eight dwords from one half of the store, and the rows past
+  // 16 fall on dwords that the first beat leaves unused.
+  assign lse_slot = recip_row + row_t'(cmd_r.lse_addr[BEAT_ADDR_LSB-1:2]);
+
   always_ff @(posedge i_clk) begin
     if (recip_valid) begin
-      factors_r[recip_row] <= recip_factors;
+      factors_r[recip_row] <= '{
+          zero: recip_factors.zero,
+          recip: recip_factors.recip,
+          scale_exp: recip_factors.scale_exp
+      };
+      lse_r[lse_slot] <= recip_factors.lse;
     end
   end
 
@@ -245,49 +264,48 @@ module bmb_norm
     end
   end
 
-  // Word reads. Two landing registers, so at most two words are asked for and
-  // not yet converted. A tile without pages lands its words without a read.
-  assign word_issue   = state_r == NORM_OUTPUT && !cmd_r.no_pages && words_issued_r != word_total &&
-      words_reserved_r != 2'(LANDING);
-  assign word_virtual = state_r == NORM_OUTPUT && cmd_r.no_pages && words_issued_r != word_total &&
-      words_reserved_r != 2'(LANDING);
-  assign word_land    = i_acc_rd_data_valid || word_virtual;
+  // Word reads into one landing register and a one-quarter tail. The next word is
+  // asked for once the lanes are on the second quarter of the current one. With mac's
+  // one-cycle read it returns while the third quarter goes, the last quarter moves to
+  // the tail and the new word takes the register, so the lanes never wait. If the
+  // lanes were held and more than one quarter is still to go, the word is dropped and
+  // read again, which is harmless because reads leave the accumulators as they are. A
+  // tile without pages lands its words without a read.
+  assign landing_free   = !landing_valid_r || word_consume;
+  assign tail_free      = landing_valid_r && !tail_valid_r &&
+      (quarter_r == QUARTER_W'(QUARTERS - 1) ? !lane_take : quarter_r == QUARTER_W'(QUARTERS - 2) && lane_take);
+  assign word_issue     = state_r == NORM_OUTPUT && !cmd_r.no_pages && words_landed_r != word_total &&
+      !read_pending_r && (!landing_valid_r || (!tail_valid_r && quarter_r != '0));
+  assign word_virtual   = state_r == NORM_OUTPUT && cmd_r.no_pages && words_landed_r != word_total &&
+      landing_free;
+  assign word_read_land = i_acc_rd_data_valid && (landing_free || tail_free);
 
   assign o_acc_rd_valid = word_issue;
-  assign o_acc_rd_word  = word_base_r + word_addr_t'(words_issued_r);
+  assign o_acc_rd_word  = word_base_r + word_addr_t'(words_landed_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      words_issued_r   <= '0;
-      words_returned_r <= '0;
-      words_reserved_r <= '0;
-      landing_valid_r  <= '0;
-      landing_write_r  <= 1'b0;
-      landing_read_r   <= 1'b0;
-      release_r        <= 1'b0;
+      words_landed_r  <= '0;
+      read_pending_r  <= 1'b0;
+      landing_valid_r <= 1'b0;
+      release_r       <= 1'b0;
     end else begin
       if (tile_start) begin
-        words_issued_r   <= '0;
-        words_returned_r <= '0;
-      end else begin
-        if ((word_issue && i_acc_rd_ready) || word_virtual) begin
-          words_issued_r <= words_issued_r + 1'b1;
-        end
-        if (word_land) begin
-          words_returned_r <= words_returned_r + 1'b1;
-        end
+        words_landed_r <= '0;
+      end else if (word_read_land || word_virtual) begin
+        words_landed_r <= words_landed_r + 1'b1;
       end
-      words_reserved_r <= words_reserved_r + 2'((word_issue && i_acc_rd_ready) || word_virtual) -
-          2'(word_consume);
-      if (word_land) begin
-        landing_valid_r[landing_write_r] <= 1'b1;
-        landing_write_r <= !landing_write_r;
+      if (word_issue && i_acc_rd_ready) begin
+        read_pending_r <= 1'b1;
+      end else if (i_acc_rd_data_valid) begin
+        read_pending_r <= 1'b0;
       end
-      if (word_consume) begin
-        landing_valid_r[landing_read_r] <= 1'b0;
-        landing_read_r <= !landing_read_r;
+      if (word_read_land || word_virtual) begin
+        landing_valid_r <= 1'b1;
+      end else if (word_consume) begin
+        landing_valid_r <= 1'b0;
       end
-      release_r <= i_acc_rd_data_valid && words_returned_r == word_total - 1'b1;
+      release_r <= word_read_land && words_landed_r == word_total - 1'b1;
     end
   end
 
@@ -295,8 +313,21 @@ module bmb_norm
     if (tile_start) begin
       word_base_r <= cmd_r.acc_full ? '0 : word_addr_t'({cmd_r.acc_half, 5'd0});
     end
-    if (i_acc_rd_data_valid) begin
-      landing_r[landing_write_r] <= i_acc_rd_data;
+    if (word_read_land) begin
+      landing_r <= i_acc_rd_data;
+    end
+    if (word_read_land && !landing_free) begin
+      tail_r <= landing_r[QUARTER_ACC_W*(QUARTERS-1)+:QUARTER_ACC_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_valid_r <= 1'b0;
+    end else if (word_read_land && !landing_free) begin
+      tail_valid_r <= 1'b1;
+    end else if (lane_take) begin
+      tail_valid_r <= 1'b0;
     end
   end
 
@@ -305,16 +336,17 @@ module bmb_norm
   assign o_acc_release_full  = cmd_r.acc_full;
 
   // Lanes take eight accumulators a cycle, a word in four cycles
-  assign lane_valid   = landing_valid_r[landing_read_r];
-  assign lane_acc     = landing_r[landing_read_r][NORM_LANES*ACC_W*quarter_r+:NORM_LANES*ACC_W];
-  assign word_consume = lane_valid && advance && quarter_r == QUARTER_W'(QUARTERS - 1);
+  assign lane_valid   = landing_valid_r;
+  assign lane_acc     = tail_valid_r ? tail_r : landing_r[QUARTER_ACC_W*quarter_r+:QUARTER_ACC_W];
+  assign lane_take    = lane_valid && advance;
+  assign word_consume = lane_take && !tail_valid_r && quarter_r == QUARTER_W'(QUARTERS - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || tile_start) begin
       quarter_r    <= '0;
       lane_row_r   <= '0;
       lane_block_r <= '0;
-    end else if (lane_valid && advance) begin
+    end else if (lane_take) begin
       quarter_r <= quarter_r + 1'b1;
       if (quarter_r == QUARTER_W'(QUARTERS - 1)) begin
         if (lane_block_r == (cmd_r.d128 ? 2'd3 : 2'd1)) begin
@@ -351,11 +383,6 @@ module bmb_norm
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (advance && out_valid && !half_full_r) begin
-      half_r <= out_bf16;
-    end
-  end
 
   // Bursts: up to 16 beats, never across a 4 KB page
   assign page_room   = (PAGE_BEATS_W + 1)'(1 << PAGE_BEATS_W) - (PAGE_BEATS_W + 1)'(burst_addr_r[11:BEAT_ADDR_LSB]);
@@ -363,8 +390,10 @@ module bmb_norm
       beats_left_r : ((BEAT_COUNT_W'(page_room) < BEAT_COUNT_W'(MAX_BURST_BEATS)) ?
       BEAT_COUNT_W'(page_room) : BEAT_COUNT_W'(MAX_BURST_BEATS));
   assign req_fire    = req_valid_r && i_wr_req_ready;
+  // The next burst is asked for as the last beat of the current one goes, so the
+  // lanes lose only one cycle per burst
   assign req_make    = (state_r == NORM_OUTPUT || state_r == NORM_LSE) && !abort_r && !req_valid_r &&
-      burst_left_r == '0 && beats_left_r != '0;
+      (burst_left_r == '0 || (burst_left_r == BEAT_COUNT_W'(1) && beat_fire)) && beats_left_r != '0;
 
   // LSE beats cover lse_addr .. lse_addr + 4R - 1
   assign lse_span  = (BEAT_ADDR_LSB + 2)'(cmd_r.lse_addr[BEAT_ADDR_LSB-1:0]) + (BEAT_ADDR_LSB + 2)'({row_count, 2'b00}) - 1'b1;
@@ -444,7 +473,7 @@ module bmb_norm
       logic [ROW_W+2:0] lse_index;
       lse_index = (ROW_W + 3)'({lse_beat_r, 3'(slot)}) - (ROW_W + 3)'(cmd_r.lse_addr[BEAT_ADDR_LSB-1:2]);
       if (!lse_index[ROW_W+2] && lse_index[ROW_W+1:0] < (ROW_W + 2)'(row_count)) begin
-        lse_data[FP32_W*slot+:FP32_W] = factors_r[lse_index[ROW_W-1:0]].lse;
+        lse_data[FP32_W*slot+:FP32_W] = lse_r[{lse_beat_r[0], 3'(slot)}];
         lse_strb[4*slot+:4] = '1;
       end else begin
         lse_data[FP32_W*slot+:FP32_W] = '0;
@@ -480,9 +509,13 @@ module bmb_norm
     end
   end
 
+  // The first half of a beat goes straight into the beat register, because the lanes
+  // only move once the beat before has gone
   always_ff @(posedge i_clk) begin
-    if (beat_load) begin
-      beat_data_r <= {out_bf16, half_r};
+    if (advance && out_valid && !half_full_r) begin
+      beat_data_r[HALF_BEAT_W-1:0] <= out_bf16;
+    end else if (beat_load) begin
+      beat_data_r[AXI_DATA_W-1:HALF_BEAT_W] <= out_bf16;
       beat_strb_r <= '1;
     end else if (lse_load) begin
       beat_data_r <= lse_data;
@@ -523,10 +556,15 @@ module bmb_norm
       {1'b0, o_wr_req.addr[11:BEAT_ADDR_LSB]} + 8'(o_wr_req.len) < 8'd128)
   else $error("bmb_norm: burst at %h crosses a 4 KB page", o_wr_req.addr);
 
-  a_landing_room :
+  a_tail_is_last_quarter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_acc_rd_data_valid |-> !landing_valid_r[landing_write_r])
-  else $error("bmb_norm: accumulator word returned with both landing registers full");
+      tail_valid_r |-> landing_valid_r && quarter_r == QUARTER_W'(QUARTERS - 1))
+  else $error("bmb_norm: tail quarter out of place");
+
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_acc_rd_data_valid |-> read_pending_r) and (o_acc_rd_valid |-> !read_pending_r))
+  else $error("bmb_norm: accumulator read out of step");
 
   a_rows_in_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -545,7 +583,7 @@ module bmb_norm
 
   a_half_word_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_acc_rd_valid && !cmd_r.acc_full |-> words_issued_r < WORD_COUNT_W'(HALF_WORDS))
+      o_acc_rd_valid && !cmd_r.acc_full |-> words_landed_r < WORD_COUNT_W'(HALF_WORDS))
   else $error("bmb_norm: half-file tile reads beyond its half");
 `endif
 

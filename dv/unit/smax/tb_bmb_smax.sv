@@ -648,7 +648,8 @@ module tb_bmb_smax;
       total_bytes += $countones(mask);
     end
     $fclose(handle);
-    acc_latency = rate_mode ? 2 : 1 + $urandom_range(3);
+    // The rate cases use mac's timing, a word the cycle after the grant
+    acc_latency = rate_mode ? 1 : 1 + $urandom_range(3);
   endtask
 
   // Checks at the end of a case
