@@ -26,10 +26,11 @@ module bmb_norm_lanes
   localparam int EXP_ALL_ONES = 255;
   localparam int MAG_LEAD_W = 5;
   localparam int RECIP_BIAS = 15;
+  localparam int EXP_LANE_W = MAG_LEAD_W + 1;
 
   logic [STAGES-1:0] valid_r;
   logic              zero_r      [STAGES];
-  norm_expo_t        scale_exp_r [STAGES];
+  norm_expo_t        exp_base_r  [STAGES];
   logic [RECIP_W-1:0] recip_r     [2];
 
   always_ff @(posedge i_clk) begin
@@ -43,12 +44,12 @@ module bmb_norm_lanes
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
       zero_r[0]      <= i_zero;
-      scale_exp_r[0] <= i_scale_exp;
+      exp_base_r[0]  <= i_scale_exp + norm_expo_t'(RECIP_BIAS + BF16_BIAS);
       recip_r[0]     <= i_recip;
       recip_r[1]     <= recip_r[0];
       for (int stage = 1; stage < STAGES; stage++) begin
         zero_r[stage]      <= zero_r[stage-1];
-        scale_exp_r[stage] <= scale_exp_r[stage-1];
+        exp_base_r[stage]  <= exp_base_r[stage-1];
       end
     end
   end
@@ -114,14 +115,15 @@ module bmb_norm_lanes
       end
     end
 
-    // Stage 4: keep 8 bits, the round bit and a sticky bit
+    // Stage 4: keep 8 bits, the round bit and a sticky bit. Only the lane's own part of
+    // the exponent, lead + top, rides along; the row's part is added at the end.
     logic top;
     logic [NORM_PROD_W-1:0] aligned;
     logic [MANT_W-1:0] mant_r;
     logic round_r;
     logic sticky_r;
     logic nonzero_4_r;
-    norm_expo_t exp_4_r;
+    logic [EXP_LANE_W-1:0] exp_4_r;
 
     assign top = product_r[NORM_PROD_W-1];
     assign aligned = top ? product_r : product_r << 1;
@@ -132,15 +134,14 @@ module bmb_norm_lanes
         round_r     <= aligned[NORM_PROD_W-1-MANT_W];
         sticky_r    <= aligned[NORM_PROD_W-2-MANT_W:0] != '0;
         nonzero_4_r <= nonzero_r[3];
-        exp_4_r     <= norm_expo_t'(lead_r[3]) + norm_expo_t'(RECIP_BIAS) + norm_expo_t'(top) +
-            scale_exp_r[3] + norm_expo_t'(BF16_BIAS);
+        exp_4_r     <= EXP_LANE_W'(lead_r[3]) + EXP_LANE_W'(top);
       end
     end
 
     // Stage 5: round to nearest even
     logic [MANT_W:0] rounded;
     logic [MANT_W-2:0] mant_5_r;
-    norm_expo_t exp_5_r;
+    logic [EXP_LANE_W-1:0] exp_5_r;
     logic nonzero_5_r;
 
     assign rounded = {1'b0, mant_r} + (round_r && (sticky_r || mant_r[0]));
@@ -159,16 +160,19 @@ module bmb_norm_lanes
     end
 
     // Stage 6: pack, flush or overflow
+    norm_expo_t exp_6;
     logic [BF16_W-1:0] bf16_r;
+
+    assign exp_6 = exp_base_r[5] + norm_expo_t'(exp_5_r);
 
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
-        if (zero_r[5] || !nonzero_5_r || exp_5_r <= 0) begin
+        if (zero_r[5] || !nonzero_5_r || exp_6 <= 0) begin
           bf16_r <= '0;
-        end else if (exp_5_r >= norm_expo_t'(EXP_ALL_ONES)) begin
+        end else if (exp_6 >= norm_expo_t'(EXP_ALL_ONES)) begin
           bf16_r <= {negative_r[5], 8'hff, 7'd0};
         end else begin
-          bf16_r <= {negative_r[5], exp_5_r[7:0], mant_5_r};
+          bf16_r <= {negative_r[5], exp_6[7:0], mant_5_r};
         end
       end
     end
