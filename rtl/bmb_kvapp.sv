@@ -9,8 +9,10 @@
 // burst it has not yet requested is dropped and its count withdrawn on its tag.
 module bmb_kvapp
   import bmb_pkg::*;
-  import bmb_sched_pkg::PEND_COUNT_W;
-(
+#(
+    // Width of a count in the pending-append table
+    parameter int WITHDRAW_W = 8
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -38,9 +40,9 @@ module bmb_kvapp
     input  logic     i_wr_beat_ready,
     output wr_beat_t o_wr_beat,
 
-    output logic                    o_withdraw_valid,
-    output logic [    WR_TAG_W-1:0] o_withdraw_tag,
-    output logic [PEND_COUNT_W-1:0] o_withdraw_count,
+    output logic                o_withdraw_valid,
+    output logic [WR_TAG_W-1:0] o_withdraw_tag,
+    output logic [ WITHDRAW_W-1:0] o_withdraw_count,
 
     output logic o_done_valid,
     output qid_t o_done_qid
@@ -60,8 +62,8 @@ module bmb_kvapp
   localparam logic [TOKEN_INDEX_W-1:0] LAST_BEAT_D64 = 3'd1;
   localparam logic [TOKEN_INDEX_W-1:0] LAST_BEAT_D128 = 3'd3;
 
-  localparam logic [PEND_COUNT_W-1:0] ROW_WITHDRAW = PEND_COUNT_W'(2);
-  localparam logic [PEND_COUNT_W-1:0] SCALE_WITHDRAW = PEND_COUNT_W'(1);
+  localparam logic [WITHDRAW_W-1:0] ROW_WITHDRAW = WITHDRAW_W'(2);
+  localparam logic [WITHDRAW_W-1:0] SCALE_WITHDRAW = WITHDRAW_W'(1);
 
   typedef enum logic [2:0] {
     WR_ROW_REQ,
@@ -431,10 +433,10 @@ module bmb_kvapp
   else $error("bmb_kvapp: beat carries a Q scale, so it belongs to the Q loader");
 
   // Every burst of a chunk is either requested or withdrawn, four per token
-  logic [PEND_COUNT_W-1:0] chunk_bursts_r;
-  logic [PEND_COUNT_W-1:0] chunk_bursts_nxt;
+  logic [WITHDRAW_W-1:0] chunk_bursts_r;
+  logic [WITHDRAW_W-1:0] chunk_bursts_nxt;
 
-  assign chunk_bursts_nxt = chunk_bursts_r + PEND_COUNT_W'(o_wr_req_valid && i_wr_req_ready) +
+  assign chunk_bursts_nxt = chunk_bursts_r + WITHDRAW_W'(o_wr_req_valid && i_wr_req_ready) +
       (wr_drop ? (wr_state_r == WR_ROW_REQ ? ROW_WITHDRAW : SCALE_WITHDRAW) : '0);
 
   always_ff @(posedge i_clk) begin
@@ -447,7 +449,7 @@ module bmb_kvapp
 
   a_chunk_accounted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_finish |-> chunk_bursts_nxt == PEND_COUNT_W'({wr_tokens_m1_r, 2'b00}) + PEND_COUNT_W'(4))
+      wr_finish |-> chunk_bursts_nxt == WITHDRAW_W'({wr_tokens_m1_r, 2'b00}) + WITHDRAW_W'(4))
   else $error("bmb_kvapp: chunk issued and withdrew %0d bursts", chunk_bursts_nxt);
 
   a_no_write_when_aborted :

@@ -644,7 +644,9 @@ module bmb_top
       .o_done_qid           (norm_done_qid)
   );
 
-  bmb_kvapp u_kvapp (
+  bmb_kvapp #(
+      .WITHDRAW_W(bmb_sched_pkg::PEND_COUNT_W)
+  ) u_kvapp (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cmd_valid     (kvapp_cmd_valid),
