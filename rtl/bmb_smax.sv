@@ -67,7 +67,11 @@ module bmb_smax
 
   // Command stage
   setup_e                         setup_state_r;
+  // The positions become gaps as the command is taken, so their bits are not kept
+  /* verilator lint_off UNUSEDSIGNAL */
   smax_cmd_t                      setup_cmd_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           setup_window_on_r;
   gap_t                           setup_causal_gap_r;
   gap_t                           setup_window_gap_r;
   gap_t                           setup_ctx_gap_r;
@@ -212,14 +216,11 @@ module bmb_smax
 
   always_ff @(posedge i_clk) begin
     if (o_cmd_ready && i_cmd_valid) begin
-      setup_cmd_r <= i_cmd;
-    end
-    if (setup_state_r == SETUP_WAIT) begin
-      setup_causal_gap_r <= gap_t'(setup_cmd_r.row_pos) - gap_t'(setup_cmd_r.key_pos);
-      setup_ctx_gap_r    <= gap_t'(setup_cmd_r.ctx_len) - gap_t'(setup_cmd_r.key_pos);
-    end
-    if (setup_state_r == SETUP_KEYS) begin
-      setup_window_gap_r <= setup_causal_gap_r - gap_t'(setup_cmd_r.window);
+      setup_cmd_r        <= i_cmd;
+      setup_window_on_r  <= i_cmd.window != '0;
+      setup_causal_gap_r <= gap_t'(i_cmd.row_pos) - gap_t'(i_cmd.key_pos);
+      setup_ctx_gap_r    <= gap_t'(i_cmd.ctx_len) - gap_t'(i_cmd.key_pos);
+      setup_window_gap_r <= gap_t'(i_cmd.row_pos) - gap_t'(i_cmd.key_pos) - gap_t'(i_cmd.window);
     end
   end
 
@@ -254,7 +255,7 @@ module bmb_smax
   assign setup_page.rows_m1    = setup_cmd_r.rows_m1;
   assign setup_page.group      = setup_cmd_r.group;
   assign setup_page.causal     = setup_cmd_r.causal;
-  assign setup_page.window_on  = setup_cmd_r.window != '0;
+  assign setup_page.window_on  = setup_window_on_r;
   assign setup_page.tile_first = setup_cmd_r.tile_first;
   assign setup_page.tile_last  = setup_cmd_r.tile_last;
   assign setup_page.causal_gap = setup_causal_gap_r;
