@@ -18,7 +18,7 @@ module bmb_norm_lanes
     output logic       [NORM_LANES-1:0][BF16_W-1:0] o_bf16
 );
 
-  localparam int STAGES = 7;
+  localparam int STAGES = 6;
   localparam int HALF_W = 16;
   localparam int PART_W = HALF_W + RECIP_W;
   localparam int MANT_W = 8;
@@ -159,25 +159,21 @@ module bmb_norm_lanes
       end
     end
 
-    // Stage 6: pack, flush or overflow
+    // Pack, flush or overflow. norm's beat register holds the result, so this last
+    // step has no register of its own.
     norm_expo_t exp_6;
-    logic [BF16_W-1:0] bf16_r;
 
     assign exp_6 = exp_base_r[5] + norm_expo_t'(exp_5_r);
 
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        if (zero_r[5] || !nonzero_5_r || exp_6 <= 0) begin
-          bf16_r <= '0;
-        end else if (exp_6 >= norm_expo_t'(EXP_ALL_ONES)) begin
-          bf16_r <= {negative_r[5], 8'hff, 7'd0};
-        end else begin
-          bf16_r <= {negative_r[5], exp_6[7:0], mant_5_r};
-        end
+    always_comb begin
+      if (zero_r[5] || !nonzero_5_r || exp_6 <= 0) begin
+        o_bf16[lane] = '0;
+      end else if (exp_6 >= norm_expo_t'(EXP_ALL_ONES)) begin
+        o_bf16[lane] = {negative_r[5], 8'hff, 7'd0};
+      end else begin
+        o_bf16[lane] = {negative_r[5], exp_6[7:0], mant_5_r};
       end
     end
-
-    assign o_bf16[lane] = bf16_r;
   end
 
   assign o_valid = valid_r[STAGES-1];
