@@ -8,6 +8,14 @@ byte, log-sum-exp value, appended byte and completion record bit for bit. The te
 compares the engine's writes with it, so a test passes only if every byte the engine
 writes is expected and every expected byte is written.
 
+When a case injects errors or the host aborts a sequence, the model also decides every
+completion status from the rules of Errors and abort. Where the rules leave the outcome to
+timing, it gives the set of allowed statuses. A host abort written while a descriptor of the
+sequence may already have completed allows OK and ABORTED, and a later descriptor that reads
+the failing beat itself allows READ_ERROR and ABORTED. The testbench then checks that the
+record's status is in the set and, when it is OK, that every output of that descriptor is
+bit-exact.
+
 Top-level testbench
 -------------------
 
@@ -26,25 +34,47 @@ model and writes the initial memory, the expected bytes and the expected page re
    * - AXI memory
      - Read latency uniform over a range (150 to 300 cycles by default), return out of
        order across IDs with interleaved beats, random RVALID gaps, backpressure on AR, AW
-       and W, random B delay, and SLVERR at chosen addresses
+       and W, and random B delay. A case can make one beat answer SLVERR or DECERR,
+       on every read of it or on the first n. The beat is named by address, so the error
+       lands at its index inside whatever burst covers it. A write whose burst covers a
+       chosen beat gets an error B and does not land in memory
    * - APB driver and host
-     - Programs the rings, raises RING_TAIL at once or in steps, services the interrupt,
-       checks record order and status, and ends when every record is in and IDLE is set
+     - Programs the rings, raises RING_TAIL at once, in steps or at scripted points, services
+       the interrupt and checks every completion record (seq_id, ring index, status in the
+       allowed set, zero flags and reserved bytes). It runs the case's host actions (ABORT,
+       CLEAR, both bits, checks of ABORT_CTRL, a reset) when a record count, a cycle or idle
+       is reached. It restarts the rings after a ring error as Ring errors describes and
+       checks ERR_STATUS, ERR_INDEX, INT_STATUS and STATUS.FETCH_STOPPED on the way. The
+       run ends when every record is in and IDLE is set
    * - Scoreboard
-     - Checks every strobed byte of every W beat against the expected bytes and, at the
-       end, that every expected byte was written
+     - Checks every strobed byte of every W beat. Bytes of descriptors that complete OK for
+       certain are checked as they are written. Bytes of a descriptor whose status is open
+       are checked at the end, only if its record says OK. Output rows, log-sum-exp values
+       and appended slots of an aborted descriptor may take any value or stay unwritten, and
+       every other byte must be exactly as expected
    * - Monitors
      - At most 24 reads outstanding, every R beat for an open ID, every KV-pool beat read
-       exactly as often as the tiles need and none other, no block-table beat past the last
-       page, no read of a beat with an append write still waiting for its B (DR-1), no
-       write to a beat with a read outstanding, completion records in ring order and only
-       after the B of every write of their descriptor, AXI burst rules, RREADY and BREADY
-       high out of reset, nothing accepted or driven during reset
+       exactly as often as the tiles of the descriptors that complete OK need and at most
+       once per tile for an aborted one, none other, no read or write of a page whose
+       block-table entry is out of range, no block-table beat past the last page, no read of
+       a beat with an append write still waiting for its B (DR-1), no write to a beat with a
+       read outstanding, completion records in ring order and only after the B of every
+       write of their descriptor, AXI burst rules, RREADY and BREADY high out of reset,
+       nothing accepted or driven during reset
+   * - Sequence rules
+     - Once a record of a sequence carries PAGE_RANGE, READ_ERROR, WRITE_ERROR or ABORTED, no
+       later descriptor of it completes OK until the host clears it. A descriptor whose fetch
+       returned after the host's ABORT of its sequence must not complete OK
    * - Reset
-     - ``+reset_at`` resets the block in mid-traffic, checks the ports during reset and an
-       APB access in the first cycle after it, then runs the whole case again
+     - ``+reset_at`` or a host action resets the block in mid-traffic, checks the ports during
+       reset and an APB access in the first cycle after it, then runs the whole case again
    * - Watchdog
      - A run fails after a set number of cycles without any AXI handshake
+
+A case directory holds the initial memory, the exact bytes (``expect.hex``), the bytes whose
+check depends on a status (``cond.hex``), the appended bytes the host restores before a CLEAR
+(``rewrite.hex``), the allowed reads, the faults and the host actions, all written by
+``dv/model/gen_case.py`` from the JSON case.
 
 Tests
 -----
@@ -98,6 +128,20 @@ settings. Each runs one case.
        slow B responses, for the read-port use
    * - accuracy_ci
      - 200 random heads against float64 attention (``make accuracy`` runs all 2,000)
+   * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
+     - Read errors on a page beat, a scale line, a Q row, an append source row and a
+       block-table beat (below)
+   * - err_write_out, err_write_append
+     - Write errors on an output row and on an appended row
+   * - err_range_read, err_range_append
+     - Out-of-range block-table entries
+   * - abort_clear, abort_after_records, abort_idle_clear, abort_set_full, abort_reset,
+       abort_reset_early
+     - Host aborts, CLEAR, the full aborted set and reset during an abort
+   * - ring_fetch_error, ring_cpl_error
+     - Ring errors and the host's restart
+   * - err_random_1, err_random_2, err_random_3
+     - Random mixes with errors, out-of-range entries and a host abort
 
 Unit testbenches cover the hardest units in more detail: the read master with the slot
 pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel), the
@@ -113,8 +157,11 @@ Cover points
 The testbench counts these at the ports, and ``make coverage`` reports any that stayed
 at zero: all 24 read IDs outstanding, a read returned out of order, interleaved R beats,
 an R beat taken with every ID busy, an empty-row log-sum-exp write, an append that opens
-a page, a page read right after its append's B, back-to-back one-page descriptors, and a
-reset in mid-traffic.
+a page, a page read right after its append's B, back-to-back one-page descriptors, a
+reset in mid-traffic, an abort (host or error response) while reads of the sequence are
+in flight, an abort while a page of the sequence has only part of its bursts issued (a
+cancelled slot), and a completion after an append source read failed with none of its
+appended rows written (a withdrawn append).
 
 Formal and mutants
 ------------------
@@ -125,13 +172,73 @@ same properties run as concurrent assertions in Verilator. Thirty one-line fault
 across the units are kept in ``dv/mutants/mutants.tsv``, each with the test that should
 catch it.
 
-Planned error tests
--------------------
+Error tests
+-----------
 
-Sequence abort is not built, so these cases are in the plan but not in the test list:
-a CSR abort and SLVERR injected in the middle of a page with all 24 IDs busy, followed by
-a check that every slot and ID returns to free (DR-5); an out-of-range page while a
-block-table read is outstanding, with the next descriptor in the same queue entry (DR-6);
-a failed append followed by a later step of the same sequence, which must complete with
-a non-OK status (second review, case 3); and an append whose own source read fails, whose
-pending-append entry must be withdrawn.
+Every error test checks each completion status against the model's set and every byte of
+the other sequences bit for bit. The tests run on fixed seeds, some with backpressure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and expected outcome
+   * - err_page_beat, err_page_beat_bp
+     - SLVERR on beat 37 of a D = 128 page of one sequence while three other sequences are
+       in flight. The first descriptor that reads the page completes READ_ERROR, the later
+       ones of its sequence READ_ERROR or ABORTED, the rest OK
+   * - err_scale_line
+     - SLVERR on the V half of a scale line, read by every step of the sequence
+   * - err_q_row
+     - SLVERR on a beat of Q row 5 of one descriptor. The next step of the sequence is
+       aborted
+   * - err_app_source
+     - SLVERR on an append source row, with slow B responses. The append must be
+       withdrawn and the next step aborted
+   * - err_bt_beat
+     - DECERR on the block-table beat that holds the entry of logical page 9
+   * - err_write_out
+     - SLVERR on the B of an output row, with slow B responses. Later descriptors of the
+       sequence read the page the failing one appended to and must complete ABORTED
+       (R2-3 of the Design review)
+   * - err_write_append
+     - SLVERR on the B of an appended V row, with the same later descriptors behind it
+   * - err_range_read
+     - A block-table entry equal to pool_pages on a page read. Nothing is read or written
+       for it, no page stands in for it, and the pool is unchanged outside the allowed bytes
+   * - err_range_append
+     - The same on an append that opens a new page
+   * - abort_clear
+     - A host ABORT in mid-traffic, a write with both bits set for another sequence, CLEAR
+       once the sequence's records are in, then new descriptors of it that must run OK and
+       bit-exact. ABORT_CTRL is checked before and after the CLEAR
+   * - abort_after_records
+     - ABORT after two records, then a descriptor posted after it, which must be ABORTED
+   * - abort_idle_clear
+     - ABORT of a sequence with nothing in flight, a step of it posted afterwards (ABORTED,
+       nothing read or written), CLEAR, then later steps that read the positions the
+       aborted step would have appended and must run OK and bit-exact
+   * - abort_set_full
+     - Sixteen sequences aborted by the host, a seventeenth ABORT refused with PSLVERR, a
+       CLEAR, then the seventeenth accepted. Descriptors posted afterwards complete ABORTED
+       for sequences in the set and OK for the cleared one
+   * - abort_reset, abort_reset_early
+     - Reset about ten (abort_reset) or six (abort_reset_early) cycles after an ABORT with
+       pages in flight. The first APB access after reset reads ABORT_CTRL (empty set), then
+       the case runs again without the abort
+   * - ring_fetch_error
+     - SLVERR on the second beat of descriptor 3's fetch. The host waits for IDLE, checks
+       FETCH_ERROR, RING_HEAD and FETCH_STOPPED, and restarts the rings at descriptor 3
+   * - ring_cpl_error
+     - DECERR on the completion-record write of descriptor 2 of 24. The descriptors
+       already fetched complete, and the host restarts the rings at the first one not
+       fetched
+   * - err_random_1 to err_random_3
+     - 60 random descriptors over 8 sequences (the long_random mix) with 5 random faults
+       (a read or write beat, SLVERR or DECERR, or an out-of-range entry) and one host
+       abort at a random cycle, with backpressure
+
+Tests of this list that fail on the current engine are kept in
+``dv/tests/known_failures.txt`` with the reason. The other top-level tests use the same
+testbench and model.

@@ -12,7 +12,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TEST_DIR = ROOT / "dv" / "tests"
 TB_FILES = ["dv/tb/bmb_axi_if.sv", "dv/tb/bmb_apb_if.sv", "dv/tb/bmb_tb_pkg.sv", "dv/tb/tb_top.sv"]
-CASE_FILES = ["cfg.txt", "mem.hex", "expect.hex", "reads.txt"]
+CASE_FILES = ["cfg.txt", "mem.hex", "expect.hex", "cond.hex", "rewrite.hex", "reads.txt", "faults.txt", "host.txt"]
 DEFAULT_TIMEOUT = 900
 LIST_FORMATS = """
 tests.txt lines are `name case.json args...`. Arguments that start with + go to the simulator.

@@ -18,6 +18,15 @@ CHUNK = 4096
 ST_OK = 0
 ST_MALFORMED = 1
 ST_PAGE_RANGE = 2
+ST_READ_ERROR = 3
+ST_WRITE_ERROR = 4
+ST_ABORTED = 5
+ERR_FETCH = 8
+ERR_CPL = 9
+STATUS_NAMES = ["OK", "MALFORMED", "PAGE_RANGE", "READ_ERROR", "WRITE_ERROR", "ABORTED"]
+
+RESP_SLVERR = 2
+RESP_DECERR = 3
 
 FLAG_D128 = 0x01
 FLAG_CAUSAL = 0x02
@@ -191,15 +200,227 @@ class TileRecord:
 
 
 @dataclass
+class Footprint:
+    """What one descriptor reads and writes if nothing stops it, at beat granularity."""
+    index: int
+    seq: int
+    malformed: bool
+    reads_sure: set = field(default_factory=set)
+    reads_maybe: set = field(default_factory=set)
+    writes: set = field(default_factory=set)
+    kv: Counter = field(default_factory=Counter)
+    bt_extent: int = 0
+    range_sure: bool = False
+    forbid: list = field(default_factory=list)
+    regions: list = field(default_factory=list)
+    slots: list = field(default_factory=list)
+    app_source: tuple = (0, 0)
+    pages: set = field(default_factory=set)
+
+
+@dataclass
+class Faults:
+    """Injected error responses, keyed by beat address: (resp, count), count 0 for every access."""
+    reads: dict = field(default_factory=dict)
+    writes: dict = field(default_factory=dict)
+    fetch_index: int = -1
+    cpl_index: int = -1
+
+    def read_hit(self, beats):
+        return any(b in self.reads for b in beats)
+
+    def write_hit(self, beats):
+        return any(b in self.writes for b in beats)
+
+
+@dataclass
+class HostAction:
+    """One host step: the records known in when it runs and the RING_TAIL in force."""
+    kind: str
+    arg: int
+    records: int
+    tail: int
+    refused: bool = False
+    once: bool = False
+
+
+@dataclass
+class HostPlan:
+    actions: list = field(default_factory=list)
+    first_tail: int = 0
+    posted_records: list = field(default_factory=list)
+
+    def aborts(self, seq):
+        return [a for a in self.actions if a.kind == "abort" and a.arg == seq and not a.refused]
+
+    def clears(self, seq):
+        return [a for a in self.actions if a.kind == "clear" and a.arg == seq]
+
+    def window_start(self, seq, index):
+        """First ring index whose descriptors of SEQ share a clear window with INDEX."""
+        starts = [c.tail for c in self.clears(seq) if c.tail <= index]
+        return max(starts, default=0)
+
+
+@dataclass
 class ModelResult:
     writes: WriteLog = field(default_factory=WriteLog)
     status: list = field(default_factory=list)
+    status_sets: list = field(default_factory=list)
+    reach: list = field(default_factory=list)
     descriptors: list = field(default_factory=list)
+    footprints: list = field(default_factory=list)
+    desc_writes: list = field(default_factory=list)
     tiles: list = field(default_factory=list)
     page_reads: Counter = field(default_factory=Counter)
     scale_reads: Counter = field(default_factory=Counter)
     bt_extent: dict = field(default_factory=dict)
+    errors: list = field(default_factory=list)
+    error_certain: bool = False
     trace: list = field(default_factory=list)
+
+
+# How far an abort from outside the descriptor reaches it
+REACH_NONE = 0
+REACH_MAYBE = 1
+REACH_QUEUED = 2
+REACH_FETCHED = 3
+
+
+def beats_of(addr, size):
+    first = addr & ~(BEAT - 1)
+    return set(range(first, addr + size, BEAT)) if size > 0 else set()
+
+
+def footprint(mem, index, desc):
+    """Reads and writes of one descriptor from its fields and the block table, without the arithmetic."""
+    fp = Footprint(index, desc["seq_id"], is_malformed(desc))
+    if fp.malformed:
+        return fp
+    d = 128 if desc["flags"] & FLAG_D128 else 64
+    ctx_pages = -(-desc["ctx_len"] // PAGE_TOKENS)
+    fp.bt_extent = 4 * ctx_pages
+
+    def entry(logical):
+        return mem.read_u32(desc["bt_ptr"] + 4 * logical)
+
+    def bad(logical):
+        return entry(logical) >= desc["pool_pages"]
+
+    def page_addr(page):
+        return (desc["kv_base"] + 32 * d * page) % (1 << 40), (desc["scale_base"] + 64 * page) % (1 << 40)
+
+    needed = set()
+
+    # appends
+    app_pos = desc["ctx_len"] - desc["app_count"]
+    fp.app_source = (desc["app_ptr"], 4 * d * desc["app_count"])
+    fp.reads_sure |= beats_of(*fp.app_source)
+    for i in range(desc["app_count"]):
+        pos = app_pos + i
+        needed.add(pos >> 4)
+        if bad(pos >> 4):
+            continue
+        base, scales = page_addr(entry(pos >> 4))
+        slot = pos & 15
+        fp.writes |= beats_of(base + slot * d, d) | beats_of(base + 16 * d + slot * d, d)
+        fp.writes |= beats_of(scales + 2 * slot, 2) | beats_of(scales + 32 + 2 * slot, 2)
+        fp.slots += [(base + slot * d, d), (base + 16 * d + slot * d, d), (scales + 2 * slot, 2),
+                     (scales + 32 + 2 * slot, 2)]
+        fp.regions += fp.slots[-4:]
+        fp.pages.add(base)
+
+    # tiles
+    per_tile = MAX_ROWS // desc["group"]
+    token = 0
+    while token < desc["q_count"]:
+        last = min(desc["q_count"], token + per_tile) - 1
+        rows = desc["group"] * (last - token + 1)
+        row0 = desc["group"] * token
+        fp.reads_sure |= beats_of(desc["q_ptr"] + 2 * d * row0, 2 * d * rows)
+        for logical in tile_page_range(desc, token, last):
+            needed.add(logical)
+            if bad(logical):
+                continue
+            base, scales = page_addr(entry(logical))
+            fp.kv[(base, 32 * d)] += 1
+            fp.kv[(scales, 64)] += 1
+            fp.reads_sure |= beats_of(base, 32 * d) | beats_of(scales, 64)
+            fp.pages.add(base)
+        fp.writes |= beats_of(desc["out_ptr"] + 2 * d * row0, 2 * d * rows)
+        fp.writes |= beats_of(desc["lse_ptr"] + 4 * row0, 4 * rows)
+        fp.regions += [(desc["out_ptr"] + 2 * d * row0, 2 * d * rows), (desc["lse_ptr"] + 4 * row0, 4 * rows)]
+        token = last + 1
+
+    # Block table: beats of needed entries are read and the rest of the context may be. Only the
+    # entries of pages the descriptor reads or appends to are range-checked.
+    for logical in range(ctx_pages):
+        beat = (desc["bt_ptr"] + 4 * logical) & ~(BEAT - 1)
+        (fp.reads_sure if logical in needed else fp.reads_maybe).add(beat)
+        if bad(logical):
+            fp.range_sure |= logical in needed
+            base, scales = page_addr(entry(logical))
+            fp.forbid += [(base, 32 * d), (scales, 64)]
+    fp.reads_maybe -= fp.reads_sure
+    return fp
+
+
+def decide(footprints, faults, plan):
+    """Status sets of every descriptor in ring order, and the error events ERR_STATUS may record."""
+    sets = []
+    reaches = []
+    errors = []
+    certain = False
+    for k, fp in enumerate(footprints):
+        if fp.malformed:
+            sets.append({ST_MALFORMED})
+            reaches.append(REACH_NONE)
+            continue
+
+        events = []
+        if fp.range_sure:
+            events.append((ST_PAGE_RANGE, True))
+        if faults.read_hit(fp.reads_sure):
+            events.append((ST_READ_ERROR, True))
+        elif faults.read_hit(fp.reads_maybe):
+            events.append((ST_READ_ERROR, False))
+        if faults.write_hit(fp.writes):
+            events.append((ST_WRITE_ERROR, True))
+
+        reach = REACH_NONE
+        for action in plan.aborts(fp.seq):
+            later = plan.actions[plan.actions.index(action) + 1:]
+            cleared = any(c.kind == "clear" and c.arg == fp.seq and c.tail <= k for c in later)
+            if cleared or k < action.records:
+                continue
+            reach = max(reach, REACH_FETCHED if k >= action.tail else REACH_MAYBE)
+        posted = plan.posted_records[k] if k < len(plan.posted_records) else 0
+        for j in range(plan.window_start(fp.seq, k), k):
+            other = footprints[j]
+            if other.seq != fp.seq or other.malformed:
+                continue
+            if ST_OK not in sets[j]:
+                reach = max(reach, REACH_FETCHED if j < posted else REACH_QUEUED)
+            elif len(sets[j]) > 1:
+                reach = max(reach, REACH_MAYBE)
+
+        own = {status for status, _ in events}
+        if not any(sure for _, sure in events):
+            own.add(ST_OK)
+        if reach == REACH_FETCHED:
+            status = {ST_ABORTED}
+        elif reach == REACH_QUEUED:
+            status = (own - {ST_OK}) | {ST_ABORTED}
+        elif reach == REACH_MAYBE:
+            status = own | {ST_ABORTED}
+        else:
+            status = own
+            certain |= any(sure for _, sure in events)
+        if reach != REACH_FETCHED:
+            errors += [(code, fp.seq, k) for code, _ in events]
+        sets.append(status)
+        reaches.append(reach)
+    return sets, reaches, errors, certain
 
 
 class Engine:
@@ -209,18 +430,45 @@ class Engine:
         self.mem = memory
         self.result = ModelResult()
         self.keep_trace = trace
+        self.log = None
 
     def write(self, addr, data):
         self.mem.write(addr, data)
         self.result.writes.write(addr, data)
+        if self.log is not None:
+            self.log.write(addr, data)
 
-    def run_ring(self, ring_base, ndesc, cpl_base, ring_size=None, cpl_size=None):
+    def run_ring(self, ring_base, ndesc, cpl_base, ring_size=None, cpl_size=None, faults=None, plan=None):
         ring_mask = (ring_size or 1 << 16) - 1
         cpl_mask = (cpl_size or 1 << 16) - 1
-        for index in range(ndesc):
-            raw = self.mem.read(ring_base + DESC_BYTES * (index & ring_mask), DESC_BYTES)
-            desc = decode_descriptor(raw)
-            status = self.run_descriptor(index, desc)
+        faults = faults or Faults()
+        plan = plan or HostPlan(first_tail=ndesc)
+        raws = [self.mem.read(ring_base + DESC_BYTES * (index & ring_mask), DESC_BYTES) for index in range(ndesc)]
+        descs = [decode_descriptor(raw) for raw in raws]
+        fps = [footprint(self.mem, index, desc) for index, desc in enumerate(descs)]
+        sets, reaches, errors, certain = decide(fps, faults, plan)
+        self.result.footprints = fps
+        self.result.status_sets = sets
+        self.result.reach = reaches
+        self.result.errors = errors
+        if faults.fetch_index >= 0:
+            self.result.errors.append((ERR_FETCH, 0, faults.fetch_index))
+            certain = True
+        if faults.cpl_index >= 0:
+            self.result.errors.append((ERR_CPL, descs[faults.cpl_index]["seq_id"], faults.cpl_index))
+            certain = True
+        self.result.error_certain = certain
+
+        for index, desc in enumerate(descs):
+            status = min(sets[index])
+            self.log = WriteLog()
+            if reaches[index] != REACH_FETCHED:
+                self.run_descriptor(index, desc, numerics=ST_OK in sets[index])
+            else:
+                self.result.descriptors.append(desc)
+            self.result.desc_writes.append(self.log)
+            self.log = None
+            self.result.status.append(status)
             record = bytearray(CPL_BYTES)
             record[0:2] = desc["seq_id"].to_bytes(2, "little")
             record[2] = status
@@ -228,13 +476,15 @@ class Engine:
             self.write(cpl_base + CPL_BYTES * (index & cpl_mask), bytes(record))
         return self.result
 
-    def run_descriptor(self, index, desc):
+    def run_descriptor(self, index, desc, numerics=True):
+        """Appends every token with a valid page, then runs the tiles when the descriptor can complete OK."""
         self.result.descriptors.append(desc)
         if is_malformed(desc):
-            self.result.status.append(ST_MALFORMED)
             return ST_MALFORMED
         desc = dict(desc, d=128 if desc["flags"] & FLAG_D128 else 64)
         self.append(desc)
+        if not numerics:
+            return ST_ABORTED
         token = 0
         tile = 0
         per_tile = MAX_ROWS // desc["group"]
@@ -243,7 +493,6 @@ class Engine:
             self.run_tile(index, tile, desc, token, last)
             token = last + 1
             tile += 1
-        self.result.status.append(ST_OK)
         return ST_OK
 
     # Block table and pages
@@ -270,6 +519,8 @@ class Engine:
         app_pos = desc["ctx_len"] - desc["app_count"]
         for i in range(desc["app_count"]):
             pos = app_pos + i
+            if self.mem.read_u32(desc["bt_ptr"] + 4 * (pos >> 4)) >= desc["pool_pages"]:
+                continue
             page = self.translate(desc, pos >> 4)
             slot = pos & 15
             src = desc["app_ptr"] + i * 4 * d
@@ -344,7 +595,7 @@ class Engine:
             self.write(desc["lse_ptr"] + 4 * row, lse.to_bytes(4, "little"))
 
 
-def run(memory, ring_base, ndesc, cpl_base, ring_size=None, cpl_size=None, trace=False):
+def run(memory, ring_base, ndesc, cpl_base, ring_size=None, cpl_size=None, trace=False, faults=None, plan=None):
     """Runs NDESC descriptors from the ring on memory (modified in place) and returns a ModelResult."""
     engine = Engine(memory, trace)
-    return engine.run_ring(ring_base, ndesc, cpl_base, ring_size, cpl_size)
+    return engine.run_ring(ring_base, ndesc, cpl_base, ring_size, cpl_size, faults, plan)

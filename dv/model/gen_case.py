@@ -27,6 +27,8 @@ RANDOM_DEFAULTS = {
     "q_beyond": 0.05,
     "spread": None,
 }
+RANDOM_ERROR_KINDS = ["page", "scale", "q", "app", "bt", "out", "lse", "app_k", "app_scale", "range"]
+RESP_CODES = {"SLVERR": ref.RESP_SLVERR, "DECERR": ref.RESP_DECERR}
 
 
 # BF16 and host-side quantization
@@ -164,6 +166,10 @@ class CaseBuilder:
             self.descs = [normalize(e) for e in case["descriptors"]]
         self.seqs = {}
         self.pools = []
+        self.fields = []
+        self.faults = ref.Faults()
+        self.fault_lines = []
+        self.actions = list(case.get("host", []))
 
     def build(self):
         self.plan_sequences()
@@ -171,6 +177,13 @@ class CaseBuilder:
         self.fill_pages()
         self.place_ring()
         self.place_descriptors()
+        for entry in self.case.get("bad_entries", []):
+            self.bad_entry(entry["seq"], entry["logical"], entry.get("value"))
+        for fault in self.case.get("faults", []):
+            self.add_fault(fault)
+        if "random" in self.case:
+            self.random_errors(self.case["random"].get("errors", {}))
+        self.plan = self.host_plan()
         return self.mem
 
     def plan_sequences(self):
@@ -265,6 +278,7 @@ class CaseBuilder:
             if misalign:
                 fields[misalign] += 32 if misalign in ("kv_base", "scale_base") else 16
             fields.update(desc.get("override", {}))
+            self.fields.append(fields)
             malformed = ref.is_malformed(fields)
 
             if not malformed:
@@ -315,6 +329,147 @@ class CaseBuilder:
                     queries[r] *= spread / width
         self.mem.write(fields["q_ptr"], to_bf16(queries).astype("<u2").tobytes())
 
+    # Errors and host actions
+
+    def bad_entry(self, seq_id, logical, value=None):
+        seq = self.seqs[seq_id]
+        value = seq.pool.pool_pages if value is None else value
+        self.mem.write(seq.bt_ptr + 4 * logical, int(value).to_bytes(4, "little"))
+
+    def fault_address(self, fault):
+        """Byte address of the beat a fault names, from the descriptor it belongs to."""
+        kind = fault.get("read") or fault.get("write")
+        beat = 32 * fault.get("beat", 0)
+        if kind == "desc":
+            return self.ring_base + 64 * fault["index"] + beat
+        if kind == "cpl":
+            return self.cpl_base + 32 * fault["index"]
+        fields = self.fields[fault["desc"]]
+        seq = self.seqs[fields["seq_id"]]
+        d = seq.d
+        if kind in ("page", "scale"):
+            page = seq.pages[fault["logical"]]
+            if kind == "page":
+                return seq.pool.kv_base + 32 * d * page + beat
+            return seq.pool.scale_base + 64 * page + beat
+        if kind == "bt":
+            return (seq.bt_ptr + 4 * fault["logical"]) & ~31
+        if kind == "q":
+            return fields["q_ptr"] + 2 * d * fault["row"] + beat
+        if kind == "app":
+            return fields["app_ptr"] + 4 * d * fault["token"] + beat
+        if kind == "out":
+            return fields["out_ptr"] + 2 * d * fault["row"] + beat
+        if kind == "lse":
+            return (fields["lse_ptr"] + 4 * fault["row"]) & ~31
+        pos = fields["ctx_len"] - fields["app_count"] + fault["token"]
+        page = seq.pages[pos >> 4]
+        base = seq.pool.kv_base + 32 * d * page
+        if kind == "app_k":
+            return base + d * (pos & 15) + beat
+        if kind == "app_v":
+            return base + 16 * d + d * (pos & 15) + beat
+        if kind == "app_scale":
+            return (seq.pool.scale_base + 64 * page + 32 * fault.get("which", 0) + 2 * (pos & 15)) & ~31
+        raise ValueError(f"unknown fault target {kind}")
+
+    def add_fault(self, fault):
+        addr = self.fault_address(fault) & ~31
+        resp = RESP_CODES[fault.get("resp", "SLVERR")]
+        ring = fault.get("read") == "desc" or fault.get("write") == "cpl"
+        count = fault.get("count", 1 if ring else 0)
+        if fault.get("read"):
+            self.faults.reads[addr] = (resp, count)
+            if fault["read"] == "desc":
+                self.faults.fetch_index = fault["index"]
+            self.fault_lines.append(f"READ {addr:010x} {resp:x} {count:x}")
+        else:
+            self.faults.writes[addr] = (resp, count)
+            if fault["write"] == "cpl":
+                self.faults.cpl_index = fault["index"]
+            self.fault_lines.append(f"WRITE {addr:010x} {resp:x} {count:x}")
+
+    def random_errors(self, spec):
+        """Faults, out-of-range entries and host aborts spread over a random mix."""
+        kinds = spec.get("kinds", RANDOM_ERROR_KINDS)
+        good = [k for k, f in enumerate(self.fields) if not ref.is_malformed(f)]
+        placed = 0
+        tries = 0
+        while placed < spec.get("count", 0) and tries < 1000:
+            tries += 1
+            k = int(self.rng.choice(good))
+            desc = self.descs[k]
+            seq = self.seqs[desc["seq"]]
+            kind = str(self.rng.choice(kinds))
+            resp = "DECERR" if self.rng.random() < 0.25 else "SLVERR"
+            rows = desc["q_count"] * desc["group"]
+            ctx_pages = -(-desc["ctx_len"] // 16)
+            beats_per_row = 2 * seq.d // 32
+            if kind in ("page", "scale", "range", "bt"):
+                logical = int(self.rng.integers(0, ctx_pages))
+                if kind == "range":
+                    pool_pages = seq.pool.pool_pages
+                    self.bad_entry(desc["seq"], logical, int(self.rng.choice([pool_pages, pool_pages + 1, 0xFFFFFFFF])))
+                else:
+                    beats = 32 * seq.d // 32 if kind == "page" else 2
+                    self.add_fault({"read": kind, "desc": k, "logical": logical, "resp": resp,
+                                    "beat": int(self.rng.integers(0, beats))})
+            elif kind in ("q", "out", "lse"):
+                if rows == 0:
+                    continue
+                target = {"q": "read", "out": "write", "lse": "write"}[kind]
+                self.add_fault({target: kind, "desc": k, "row": int(self.rng.integers(0, rows)), "resp": resp,
+                                "beat": int(self.rng.integers(0, beats_per_row)) if kind != "lse" else 0})
+            else:
+                if desc["app_count"] == 0:
+                    continue
+                token = int(self.rng.integers(0, desc["app_count"]))
+                if kind == "app":
+                    self.add_fault({"read": "app", "desc": k, "token": token, "resp": resp,
+                                    "beat": int(self.rng.integers(0, 2 * beats_per_row))})
+                else:
+                    self.add_fault({"write": kind, "desc": k, "token": token, "resp": resp,
+                                    "beat": int(self.rng.integers(0, beats_per_row // 2)) if kind == "app_k" else 0,
+                                    "which": int(self.rng.integers(0, 2))})
+            placed += 1
+        for _ in range(spec.get("aborts", 0)):
+            lo, hi = spec.get("abort_cycles", [2000, 40000])
+            self.actions.append({"cycle": int(self.rng.integers(lo, hi + 1)),
+                                 "abort": int(self.rng.choice(sorted(self.seqs)))})
+        self.actions.sort(key=lambda a: a.get("cycle", 0))
+
+    def host_plan(self):
+        """Records known in and RING_TAIL in force at each host action, in list order."""
+        ndesc = len(self.descs)
+        tail = self.case.get("first_tail", ndesc)
+        records = 0
+        plan = ref.HostPlan(first_tail=tail, posted_records=[0] * ndesc)
+        self.host_lines = []
+        for item in self.actions:
+            trigger = next(key for key in ("records", "cycle", "after", "idle", "now") if key in item)
+            value = int(item[trigger]) if trigger != "idle" else 0
+            if trigger == "records":
+                records = max(records, value)
+            if trigger == "idle":
+                records = max(records, tail)
+            kind = next(key for key in ("tail", "abort", "clear", "both", "check_set", "reset") if key in item)
+            arg = int(item[kind])
+            if kind == "tail":
+                for k in range(tail, min(arg, ndesc)):
+                    plan.posted_records[k] = records
+                tail = max(tail, arg)
+            if kind == "clear":
+                late = [k for k in range(tail) if self.descs[k]["seq"] == arg and k >= records]
+                if late:
+                    raise ValueError(f"CLEAR of sequence {arg} before the record of descriptor {late[0]}")
+            action = ref.HostAction(kind, arg, records, tail, bool(item.get("refused")), bool(item.get("once")))
+            plan.actions.append(action)
+            flags = ",".join(name for name in ("refused", "once") if item.get(name)) or "-"
+            self.host_lines.append(f"{trigger} {value:x} {kind} {arg:x} {flags}")
+        if tail < ndesc:
+            raise ValueError(f"the host posts only {tail} of {ndesc} descriptors")
+        return plan
+
 
 # Case files
 
@@ -322,27 +477,121 @@ def hex_beat(data):
     return f"{int.from_bytes(data, 'little'):064x}"
 
 
+def byte_classes(builder, result):
+    """Per beat: exact bytes, bytes exact only when their descriptor completes OK, and bytes any value may take."""
+    exact = {}
+    cond = {}
+    may = {}
+    lanes = {}
+    for k, log in enumerate(result.desc_writes):
+        status = result.status_sets[k]
+        if ref.ST_MALFORMED in status or result.reach[k] == ref.REACH_FETCHED:
+            continue
+        if ref.ST_OK not in status:
+            for addr, size in result.footprints[k].regions:
+                for a in range(addr, addr + size):
+                    merge(lanes, a, ("M", 0, k))
+            continue
+        kind = "E" if len(status) == 1 else "C"
+        for beat, (data, mask) in log.beats.items():
+            for lane in range(ref.BEAT):
+                if mask >> lane & 1:
+                    merge(lanes, beat + lane, (kind, data[lane], k))
+    for addr, (kind, value, k) in lanes.items():
+        beat = addr & ~31
+        lane = addr - beat
+        if kind == "M":
+            may[beat] = may.get(beat, 0) | 1 << lane
+            continue
+        table = exact if kind == "E" else cond.setdefault(k, {})
+        entry = table.setdefault(beat, [bytearray(32), 0])
+        entry[0][lane] = value
+        entry[1] |= 1 << lane
+
+    # completion records, checked by the host
+    cpl_end = builder.cpl_base + 32 * builder.cpl_size
+    for beat, (data, mask) in result.writes.beats.items():
+        if builder.cpl_base <= beat < cpl_end:
+            exact[beat] = [bytearray(data), mask]
+    return exact, cond, may
+
+
+def merge(lanes, addr, new):
+    old = lanes.get(addr)
+    if old is None or old == new:
+        lanes[addr] = new
+    elif "M" in (old[0], new[0]):
+        lanes[addr] = ("M", 0, new[2])
+    elif old[0] == "E" and new[0] == "E" and old[1] == new[1]:
+        lanes[addr] = new
+    else:
+        raise ValueError(f"byte {addr:010x} written by descriptors {old[2]} and {new[2]} with no fixed final value")
+
+
 def write_case(builder, result, outdir):
     outdir.mkdir(parents=True, exist_ok=True)
+    exact, cond, may = byte_classes(builder, result)
     with open(outdir / "mem.hex", "w") as out:
         for addr, data in builder.initial.beats():
             out.write(f"{addr:010x} {hex_beat(data)}\n")
 
     with open(outdir / "expect.hex", "w") as out:
-        for addr in sorted(result.writes.beats):
-            data, mask = result.writes.beats[addr]
+        for addr in sorted(exact):
+            data, mask = exact[addr]
             out.write(f"{addr:010x} {hex_beat(data)} {mask:08x}\n")
+
+    with open(outdir / "cond.hex", "w") as out:
+        for k in sorted(cond):
+            for addr in sorted(cond[k]):
+                data, mask = cond[k][addr]
+                out.write(f"{k:x} {addr:010x} {hex_beat(data)} {mask:08x}\n")
+        for addr in sorted(may):
+            out.write(f"M {addr:010x} {may[addr]:08x}\n")
+
+    # appended bytes the host restores before it clears a sequence
+    with open(outdir / "rewrite.hex", "w") as out:
+        for k, log in enumerate(result.desc_writes):
+            if result.status_sets[k] == {ref.ST_OK} or ref.ST_MALFORMED in result.status_sets[k]:
+                continue
+            slots = set()
+            for addr, size in result.footprints[k].slots:
+                slots |= set(range(addr, addr + size))
+            for beat, (data, mask) in sorted(log.beats.items()):
+                keep = 0
+                for lane in range(32):
+                    if mask >> lane & 1 and beat + lane in slots:
+                        keep |= 1 << lane
+                if keep:
+                    out.write(f"{k:x} {beat:010x} {hex_beat(data)} {keep:08x}\n")
 
     with open(outdir / "reads.txt", "w") as out:
         for pool in builder.pools:
             out.write(f"POOL {pool.kv_base:010x} {pool.pool_pages * 32 * pool.d:x}\n")
             out.write(f"POOL {pool.scale_base:010x} {pool.pool_pages * 64:x}\n")
-        for (addr, size), count in sorted(result.page_reads.items()):
-            out.write(f"KV {addr:010x} {size:x} {count:x}\n")
-        for (addr, size), count in sorted(result.scale_reads.items()):
-            out.write(f"KV {addr:010x} {size:x} {count:x}\n")
-        for addr, extent in sorted(result.bt_extent.items()):
-            out.write(f"BT {addr:010x} {-(-extent // 32) * 32:x}\n")
+        extent = {}
+        for k, fp in enumerate(result.footprints):
+            if fp.malformed or result.reach[k] == ref.REACH_FETCHED:
+                continue
+            for (addr, size), count in sorted(fp.kv.items()):
+                out.write(f"KV {addr:010x} {size:x} {count:x} {k:x}\n")
+            for addr, size in fp.forbid:
+                out.write(f"FORBID {addr:010x} {size:x}\n")
+            for page in sorted(fp.pages):
+                out.write(f"PAGE {fp.seq:x} {page:010x} {32 * (128 if builder.fields[k]['flags'] & 1 else 64):x}\n")
+            if fp.app_source[1]:
+                out.write(f"APPSRC {k:x} {fp.app_source[0]:010x} {fp.app_source[1]:x}\n")
+            bt = builder.fields[k]["bt_ptr"]
+            extent[bt] = max(extent.get(bt, 0), fp.bt_extent)
+        for addr, size in sorted(extent.items()):
+            out.write(f"BT {addr:010x} {-(-size // 32) * 32:x}\n")
+
+    with open(outdir / "faults.txt", "w") as out:
+        for line in builder.fault_lines:
+            out.write(line + "\n")
+
+    with open(outdir / "host.txt", "w") as out:
+        for line in builder.host_lines:
+            out.write(line + "\n")
 
     with open(outdir / "cfg.txt", "w") as out:
         out.write(f"RING_BASE {builder.ring_base:010x}\n")
@@ -350,8 +599,17 @@ def write_case(builder, result, outdir):
         out.write(f"CPL_BASE {builder.cpl_base:010x}\n")
         out.write(f"CPL_SIZE {builder.cpl_size:x}\n")
         out.write(f"NDESC {len(builder.descs):x}\n")
-        for index, status in enumerate(result.status):
-            out.write(f"EXPECT_STATUS_{index} {status:x}\n")
+        out.write(f"FIRST_TAIL {builder.plan.first_tail:x}\n")
+        for index, status in enumerate(result.status_sets):
+            mask = sum(1 << s for s in status)
+            out.write(f"STATUS_SET_{index} {mask:x}\n")
+        for code, seq, index in result.errors:
+            out.write(f"ERROR {code:x} {seq:x} {index:x}\n")
+        out.write(f"ERROR_CERTAIN {int(result.error_certain):x}\n")
+        out.write(f"RING_FAULT {int(builder.faults.fetch_index >= 0 or builder.faults.cpl_index >= 0):x}\n")
+        stops = {ref.ST_PAGE_RANGE, ref.ST_READ_ERROR, ref.ST_WRITE_ERROR, ref.ST_ABORTED}
+        error_case = bool(builder.fault_lines or builder.host_lines or any(s & stops for s in result.status_sets))
+        out.write(f"ERROR_CASE {int(error_case):x}\n")
 
 
 def generate(case_path, outdir, trace=False):
@@ -360,7 +618,7 @@ def generate(case_path, outdir, trace=False):
     memory = builder.build()
     builder.initial = memory.copy()
     result = ref.run(memory, builder.ring_base, len(builder.descs), builder.cpl_base,
-                     builder.ring_size, builder.cpl_size, trace)
+                     builder.ring_size, builder.cpl_size, trace, builder.faults, builder.plan)
     if result.writes.conflicts:
         raise ValueError(f"case writes {len(result.writes.conflicts)} bytes twice with different values")
     write_case(builder, result, pathlib.Path(outdir))
@@ -376,8 +634,9 @@ def main():
     builder, result = generate(args.case, args.outdir)
     rows = sum(t.rows for t in result.tiles)
     pages = sum(len(t.physical_pages) for t in result.tiles)
-    bad = sum(1 for s in result.status if s != ref.ST_OK)
-    print(f"{pathlib.Path(args.case).stem}: {len(builder.descs)} descriptors ({bad} not OK), "
+    bad = sum(1 for s in result.status_sets if ref.ST_OK not in s)
+    open_sets = sum(1 for s in result.status_sets if len(s) > 1)
+    print(f"{pathlib.Path(args.case).stem}: {len(builder.descs)} descriptors ({bad} not OK, {open_sets} timing-dependent), "
           f"{len(result.tiles)} tiles, {rows} rows, {pages} page reads, {time.time() - start:.1f} s")
 
 

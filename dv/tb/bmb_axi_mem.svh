@@ -40,6 +40,13 @@ class bmb_axi_mem;
   axi_addr_t wr_err_base = '0;
   axi_addr_t wr_err_limit = '0;
 
+  // faults of the case still to fire, and writes that failed and so never landed
+  int unsigned read_fault_left[beat_t];
+  int unsigned write_fault_left[beat_t];
+  bit failed_writes[beat_t];
+  bit r_fault;
+  bit b_fault;
+
   bmb_axi_burst reads[$];
   bmb_axi_burst r_current;
   bmb_axi_burst writes[$];
@@ -69,6 +76,24 @@ class bmb_axi_mem;
     void'($value$plusargs("wr_err_base=%h", wr_err_base));
     void'($value$plusargs("wr_err_limit=%h", wr_err_limit));
     if (lat_max < lat_min) lat_max = lat_min;
+  endfunction
+
+  // Called after the case is loaded and on every reset. A count of 0 fires on every access.
+  function void arm_faults();
+    foreach (tc.read_fault_count[b]) read_fault_left[b] = tc.read_fault_count[b] == 0 ? '1 : tc.read_fault_count[b];
+    foreach (tc.write_fault_count[b]) write_fault_left[b] = tc.write_fault_count[b] == 0 ? '1 : tc.write_fault_count[b];
+  endfunction
+
+  function bit read_faulty(axi_addr_t addr, output logic [1:0] resp);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    resp = AXI_RESP_OKAY;
+    if (!read_fault_left.exists(b) || read_fault_left[b] == 0) return 0;
+    resp = tc.read_fault_resp[b];
+    return 1;
+  endfunction
+
+  function bit write_failed(axi_addr_t addr);
+    return failed_writes.exists(addr[AXI_ADDR_W-1:5]);
   endfunction
 
   function bit chance(int unsigned pct);
@@ -103,6 +128,10 @@ class bmb_axi_mem;
     r_current = null;
     b_current = null;
     r_beats = 0;
+    r_fault = 0;
+    b_fault = 0;
+    failed_writes.delete();
+    arm_faults();
     mem = tc.init_mem;
   endfunction
 
@@ -151,8 +180,10 @@ class bmb_axi_mem;
     bit [2**AXI_ID_W-1:0] id_busy = '0;
     axi_addr_t addr;
     bit error;
+    logic [1:0] fault_resp;
 
     r_current = null;
+    r_fault = 0;
     if (!chance(r_gap_pct)) begin
       foreach (reads[i]) begin
         if (!id_busy[reads[i].id] && reads[i].due <= now) ready.push_back(reads[i]);
@@ -170,15 +201,20 @@ class bmb_axi_mem;
     r_current = ready[$urandom_range(ready.size() - 1, 0)];
     addr = r_current.beat_addr(r_current.beat);
     error = (addr >= rd_err_base && addr < rd_err_limit) || (rd_err_beat != 0 && r_beats + 1 == rd_err_beat);
+    r_fault = read_faulty(addr, fault_resp);
     vif.rvalid <= 1'b1;
     vif.rid <= r_current.id;
     vif.rdata <= peek(addr);
-    vif.rresp <= error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    vif.rresp <= r_fault ? fault_resp : error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     vif.rlast <= r_current.beat == r_current.len;
   endfunction
 
   function void finish_r_beat();
     if (r_current == null) return;
+    if (r_fault) begin
+      beat_t b = r_current.beat_addr(r_current.beat) >> 5;
+      read_fault_left[b]--;
+    end
     r_beats++;
     r_current.beat++;
     if (r_current.beat > r_current.len) begin
@@ -209,8 +245,10 @@ class bmb_axi_mem;
   function void drive_b(longint unsigned now);
     bit [2**AXI_ID_W-1:0] id_busy = '0;
     bit error = 0;
+    logic [1:0] resp = AXI_RESP_SLVERR;
 
     b_current = null;
+    b_fault = 0;
     foreach (responses[i]) begin
       if (!id_busy[responses[i].id] && responses[i].due <= now) begin
         b_current = responses[i];
@@ -226,17 +264,31 @@ class bmb_axi_mem;
 
     for (int unsigned n = 0; n <= b_current.len; n++) begin
       axi_addr_t addr = b_current.beat_addr(n);
+      beat_t b = addr[AXI_ADDR_W-1:5];
       if (addr >= wr_err_base && addr < wr_err_limit) error = 1;
+      if (write_fault_left.exists(b) && write_fault_left[b] != 0) begin
+        error = 1;
+        b_fault = 1;
+        resp = tc.write_fault_resp[b];
+      end
     end
     vif.bvalid <= 1'b1;
     vif.bid <= b_current.id;
-    vif.bresp <= error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    vif.bresp <= error ? resp : AXI_RESP_OKAY;
   endfunction
 
-  // A write lands in memory when its B is taken
+  // A write lands in memory when its B is taken, and a write that failed never lands
   function void finish_b();
     if (b_current == null) return;
-    for (int unsigned n = 0; n <= b_current.len; n++) poke(b_current.beat_addr(n), b_current.data[n], b_current.strb[n]);
+    if (vif.bresp != AXI_RESP_OKAY) begin
+      for (int unsigned n = 0; n <= b_current.len; n++) begin
+        beat_t b = b_current.beat_addr(n) >> 5;
+        failed_writes[b] = 1;
+        if (b_fault && write_fault_left.exists(b) && write_fault_left[b] != 0) write_fault_left[b]--;
+      end
+    end else begin
+      for (int unsigned n = 0; n <= b_current.len; n++) poke(b_current.beat_addr(n), b_current.data[n], b_current.strb[n]);
+    end
     foreach (responses[i]) begin
       if (responses[i] == b_current) begin
         responses.delete(i);

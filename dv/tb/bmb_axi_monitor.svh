@@ -1,4 +1,12 @@
 // Protocol, ordering and traffic checks on the AXI and reset behaviour of bmb_top
+
+// Writes still without B when a record's AW was taken, judged once the record's status is known
+class bmb_record_check;
+  int unsigned index;
+  bit lack;
+  bmb_axi_burst open[$];
+endclass
+
 class bmb_axi_monitor;
   virtual bmb_axi_if vif;
   virtual bmb_apb_if apb;
@@ -10,6 +18,12 @@ class bmb_axi_monitor;
   int unsigned published_tail;
   // Set at the end of the run, when no new request may appear
   bit expect_quiet;
+  // Rings as the host programmed them after its last restart, and the descriptor at their entry 0
+  axi_addr_t ring_base_now;
+  axi_addr_t cpl_base_now;
+  int unsigned epoch_start;
+  // cycle of the last descriptor beat of each descriptor, counted from the first descriptor of the case
+  longint unsigned desc_landed[int unsigned];
 
   // reads
   bmb_axi_burst rd_open[$];
@@ -37,10 +51,18 @@ class bmb_axi_monitor;
   int unsigned run_cycles;
   bit trace;
 
+  // record checks that wait for the record's data, in AW order
+  bmb_record_check record_checks[$];
+  // latest descriptor whose output or log-sum-exp beat was written
+  int unsigned last_output;
+
   // cover points
   cover_events_t events;
   range_t last_append_page;
   longint unsigned last_append_b;
+  int unsigned page_issued[axi_addr_t];
+  bit app_source_error[int unsigned];
+  bit slot_written[int unsigned];
 
   function new(virtual bmb_axi_if vif, virtual bmb_apb_if apb, bmb_case tc, bmb_scoreboard sb);
     this.vif = vif;
@@ -55,6 +77,15 @@ class bmb_axi_monitor;
     enable_written = 0;
     published_tail = 0;
     expect_quiet = 0;
+    ring_base_now = tc.ring_base;
+    cpl_base_now = tc.cpl_base;
+    epoch_start = 0;
+    desc_landed.delete();
+    record_checks.delete();
+    last_output = 0;
+    page_issued.delete();
+    app_source_error.delete();
+    slot_written.delete();
     rd_open.delete();
     rd_pending.delete();
     kv_seen.delete();
@@ -155,8 +186,8 @@ class bmb_axi_monitor;
     end
 
     // descriptor ring
-    if (start >= tc.ring_base && start < tc.ring_base + 64 * tc.ring_size) begin
-      int unsigned entry = int'((start - tc.ring_base) >> 6);
+    if (start >= ring_base_now && start < tc.ring_base + 64 * tc.ring_size) begin
+      int unsigned entry = int'((start - ring_base_now) >> 6);
       if (entry >= published_tail)
         bmb_report::fail($sformatf("descriptor read of ring entry %0d, RING_TAIL is %0d", entry, published_tail));
     end
@@ -166,18 +197,24 @@ class bmb_axi_monitor;
       rd_pending[b] = (rd_pending.exists(b) ? rd_pending[b] : 0) + 1;
       if (wr_pending.exists(b))
         bmb_report::fail($sformatf("DR-1: AR %010h reads beat %010h while a write to it waits for its B", start, a));
+      if (tc.forbidden_beat(a) && !tc.kv_max.exists(b))
+        bmb_report::fail($sformatf("AR %010h reads beat %010h of a page whose block-table entry is out of range", start, a));
 
-      // KV pool: every listed beat exactly COUNT times, nothing else
-      if (tc.kv_count.exists(b)) begin
+      // KV pool: every listed beat at most as often as the tiles of its descriptors need, nothing else
+      if (tc.kv_max.exists(b)) begin
         kv = 1;
         kv_seen[b] = (kv_seen.exists(b) ? kv_seen[b] : 0) + 1;
-        if (kv_seen[b] > tc.kv_count[b])
-          bmb_report::fail($sformatf("KV-pool beat %010h read %0d times, expected %0d (AR %010h)", a, kv_seen[b], tc.kv_count[b], start));
+        if (kv_seen[b] > tc.kv_max[b])
+          bmb_report::fail($sformatf("KV-pool beat %010h read %0d times, at most %0d allowed (AR %010h)", a, kv_seen[b], tc.kv_max[b], start));
       end else if (tc.in_pool(a)) begin
         bmb_report::fail($sformatf("AR %010h reads KV-pool beat %010h that no tile or append needs", start, a));
       end
     end
 
+    begin
+      axi_addr_t page;
+      if (kv && tc.page_of(start, page)) page_issued[page] = (page_issued.exists(page) ? page_issued[page] : 0) + int'(vif.arlen) + 1;
+    end
     if (kv && !window_open) begin
       window_open = 1;
       window_first = now;
@@ -210,11 +247,14 @@ class bmb_axi_monitor;
 
     a = burst.beat_addr(burst.beat);
     b = a[AXI_ADDR_W-1:5];
+    if (vif.rresp != AXI_RESP_OKAY) cover_read_error(a, index);
+    if (a >= ring_base_now && a < tc.ring_base + 64 * tc.ring_size && vif.rresp == AXI_RESP_OKAY)
+      desc_landed[epoch_start + int'((a - ring_base_now) >> 6)] = now;
     if (vif.rlast != (burst.beat == burst.len)) bmb_report::fail($sformatf("RLAST %0b on beat %0d of a %0d-beat burst", vif.rlast, burst.beat, burst.len + 1));
     r_beats++;
     if (rd_pending[b] == 1) rd_pending.delete(b);
     else rd_pending[b]--;
-    if (tc.kv_count.exists(b)) begin
+    if (tc.kv_max.exists(b)) begin
       window_last = now;
       window_beats_through = r_beats;
     end
@@ -233,11 +273,14 @@ class bmb_axi_monitor;
       beat_t b = a[AXI_ADDR_W-1:5];
       if (rd_pending.exists(b))
         bmb_report::fail($sformatf("write-after-read: AW %010h writes beat %010h while a read of it is outstanding", start, a));
+      if (tc.forbidden_beat(a) && !tc.in_pool(a) && !tc.expect_mask.exists(b) && !tc.cond_mask.exists(b) && !tc.may_mask.exists(b))
+        bmb_report::fail($sformatf("AW %010h writes beat %010h of a page whose block-table entry is out of range", start, a));
       wr_pending[b] = (wr_pending.exists(b) ? wr_pending[b] : 0) + 1;
       if (tc.page_opener.exists(b)) events.append_new_page = 1;
+      if (tc.slot_owner.exists(b)) slot_written[tc.slot_owner[b]] = 1;
     end
+    if (start >= cpl_base_now && start < tc.cpl_base + 32 * tc.cpl_size) check_record_order(epoch_start + int'((start - cpl_base_now) >> 5));
     wr_open.push_back(burst);
-    if (start >= tc.cpl_base && start < tc.cpl_base + 32 * tc.cpl_size) check_record_order(int'((start - tc.cpl_base) >> 5));
 
     // W beats that came ahead of their address
     while (w_early_data.size() != 0 && place_w(w_early_data[0], w_early_strb[0], w_early_last[0])) begin
@@ -273,12 +316,21 @@ class bmb_axi_monitor;
     burst.data.push_back(data);
     burst.strb.push_back(strb);
 
+    // outputs in descriptor order
+    if (tc.output_owner.exists(a[AXI_ADDR_W-1:5])) begin
+      int unsigned owner = tc.output_owner[a[AXI_ADDR_W-1:5]];
+      if (owner < last_output)
+        bmb_report::fail($sformatf("output beat %010h of descriptor %0d written after outputs of descriptor %0d", a, owner, last_output));
+      last_output = owner;
+    end
+
     // completion records in ring order, one full beat each
-    if (a >= tc.cpl_base && a < tc.cpl_base + 32 * tc.cpl_size) begin
-      int unsigned index = int'((a - tc.cpl_base) >> 5);
+    if (a >= cpl_base_now && a < tc.cpl_base + 32 * tc.cpl_size) begin
+      int unsigned index = int'((a - cpl_base_now) >> 5);
       if (index != next_cpl) bmb_report::fail($sformatf("completion record written to entry %0d, expected entry %0d", index, next_cpl));
       if (burst.len != 0 || strb != '1) bmb_report::fail($sformatf("completion record %0d not a single full-strobe beat", index));
       next_cpl = (next_cpl + 1) & (tc.cpl_size - 1);
+      finish_record_order(data[23:16]);
     end
 
     for (int lane = 0; lane < AXI_STRB_W / 4; lane++)
@@ -289,20 +341,68 @@ class bmb_axi_monitor;
     return 1;
   endfunction
 
-  // A record goes out only after every write of its descriptor has its B
+  // A record goes out only after every write of its descriptor has its B. Which writes those are
+  // depends on the status, and a shared scale beat may hold a later descriptor's write, so the
+  // verdict waits for the record's data, when the strobes of every earlier write are known.
   function void check_record_order(int unsigned index);
-    if (!tc.desc_writes.exists(index)) return;
-    foreach (tc.desc_writes[index].bytes[b]) begin
-      strb_t have = acked.exists(b) ? acked[b] : '0;
-      strb_t lack = tc.desc_writes[index].bytes[b] & ~have;
-      if (lack != 0) begin
-        int first = 0;
-        while (!lack[first]) first++;
-        bmb_report::fail($sformatf("completion record %0d written before the B of its write to byte %010h",
-                                   index, {b, 5'b0} + axi_addr_t'(first)));
-        return;
+    bmb_record_check check = new();
+    check.index = index;
+    if (tc.desc_writes.exists(index)) begin
+      foreach (tc.desc_writes[index].bytes[b]) begin
+        strb_t have = acked.exists(b) ? acked[b] : '0;
+        if ((tc.desc_writes[index].bytes[b] & ~have) != 0) check.lack = 1;
       end
     end
+    if (tc.desc_regions.exists(index)) begin
+      foreach (wr_open[i]) begin
+        for (int unsigned n = 0; n <= wr_open[i].len; n++) begin
+          beat_t b = wr_open[i].beat_addr(n) >> 5;
+          if (tc.desc_regions[index].bytes.exists(b)) begin
+            check.open.push_back(wr_open[i]);
+            break;
+          end
+        end
+      end
+    end
+    record_checks.push_back(check);
+  endfunction
+
+  function void finish_record_order(int unsigned status);
+    bmb_record_check check;
+    if (record_checks.size() == 0) return;
+    check = record_checks.pop_front();
+    foreach (check.open[i]) begin
+      for (int unsigned n = 0; n < check.open[i].strb.size(); n++) begin
+        beat_t b = check.open[i].beat_addr(n) >> 5;
+        if (tc.desc_regions[check.index].bytes.exists(b) && (tc.desc_regions[check.index].bytes[b] & check.open[i].strb[n]) != 0)
+          bmb_report::fail($sformatf("completion record %0d written while its write to beat %010h waited for its B",
+                                     check.index, {b, 5'b0}));
+      end
+    end
+    if (check.lack && status == CPL_OK)
+      bmb_report::fail($sformatf("completion record %0d with status OK written before the B of all its writes", check.index));
+    if (tc.desc_regions.exists(check.index) && app_source_error.exists(check.index) && !slot_written.exists(check.index))
+      events.withdrawn_append = 1;
+  endfunction
+
+  // Host abort or error response: reads of that sequence in flight, and pages it has only partly requested
+  function void cover_abort(int seq);
+    if (seq < 0) return;
+    foreach (rd_open[i]) if (tc.page_seq(rd_open[i].addr) == seq) events.abort_reads_in_flight = 1;
+    foreach (page_issued[page]) begin
+      int unsigned beats = tc.page_bytes[page] >> 5;
+      if (tc.page_owner[page] == seq && page_issued[page] % beats != 0) events.cancelled_slot = 1;
+    end
+  endfunction
+
+  function void cover_read_error(axi_addr_t addr, int index);
+    int owner = tc.app_source_desc(addr);
+    int seq = tc.page_seq(addr);
+    if (owner >= 0) begin
+      app_source_error[owner] = 1;
+      seq = int'(tc.desc_seq[owner]);
+    end
+    cover_abort(seq);
   endfunction
 
   function void take_b(longint unsigned now);
@@ -355,13 +455,16 @@ class bmb_axi_monitor;
   function void final_check();
     longint unsigned differ = 0;
     string first = "";
+    int unsigned least[beat_t];
     if (rd_open.size() != 0) bmb_report::fail($sformatf("%0d reads still outstanding at the end", rd_open.size()));
     if (wr_open.size() != 0) bmb_report::fail($sformatf("%0d writes still without B at the end", wr_open.size()));
     if (w_early_data.size() != 0) bmb_report::fail($sformatf("%0d W beats without an AW at the end", w_early_data.size()));
-    foreach (tc.kv_count[b]) begin
+    tc.kv_min(least);
+    foreach (tc.kv_max[b]) begin
       int unsigned seen = kv_seen.exists(b) ? kv_seen[b] : 0;
-      if (seen != tc.kv_count[b]) begin
-        if (differ == 0) first = $sformatf("beat %010h read %0d times, expected %0d", {b, 5'b0}, seen, tc.kv_count[b]);
+      int unsigned need = least.exists(b) ? least[b] : 0;
+      if (seen < need || seen > tc.kv_max[b]) begin
+        if (differ == 0) first = $sformatf("beat %010h read %0d times, expected %0d to %0d", {b, 5'b0}, seen, need, tc.kv_max[b]);
         differ++;
       end
     end

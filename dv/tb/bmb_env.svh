@@ -49,6 +49,7 @@ class bmb_env;
   task run();
     configure();
     tc.load();
+    mem.arm_faults();
     apb.rst_n = 1'b0;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
@@ -65,21 +66,31 @@ class bmb_env;
     finish();
   endtask
 
-  // Reset from time 0, then optionally once more in mid-run
+  // Reset from time 0, then once more in mid-run at +reset_at or when a host action asks for it
   task drive_reset();
+    int unsigned low;
     repeat (reset_cycles_first) @(posedge apb.clk);
     apb.rst_n <= 1'b1;
     apb.release_count++;
-    if (reset_at == 0) return;
 
-    while (bmb_report::cycle < reset_at) @(posedge apb.clk);
-    if (host.done) return;
-    bmb_report::note($sformatf("reset asserted, %0d of %0d records in", host.received, tc.ndesc));
-    apb.rst_n <= 1'b0;
-    reset_done = 1;
-    repeat ($urandom_range(12, 3)) @(posedge apb.clk);
-    apb.rst_n <= 1'b1;
-    apb.release_count++;
+    forever begin
+      @(posedge apb.clk);
+      if (host.done) return;
+      if (host.reset_request != 0) begin
+        low = host.reset_request;
+        host.reset_request = 0;
+      end else if (reset_at != 0 && !reset_done && bmb_report::cycle >= reset_at) begin
+        low = $urandom_range(12, 3);
+      end else begin
+        continue;
+      end
+      bmb_report::note($sformatf("reset asserted, %0d of %0d records in", host.received, tc.ndesc));
+      apb.rst_n <= 1'b0;
+      reset_done = 1;
+      repeat (low) @(posedge apb.clk);
+      apb.rst_n <= 1'b1;
+      apb.release_count++;
+    end
   endtask
 
   function void tick();

@@ -1,4 +1,4 @@
-// Host program: ring setup, RING_TAIL, interrupt service and completion checks
+// Host program: ring setup, RING_TAIL, host actions, interrupt service, completion and error checks
 class bmb_host;
   virtual bmb_apb_if vif;
   bmb_apb_driver apb;
@@ -9,12 +9,34 @@ class bmb_host;
   bit ramp_tail = 0;
   int unsigned ramp_gap_max = 1500;
   int unsigned idle_polls = 200;
+  int unsigned quiet_polls = 20000;
 
   int unsigned received;
   int unsigned tail;
   int unsigned cpl_head;
   bit waiting_irq;
   bit done;
+
+  // Descriptor at entry 0 of the rings since the last ring restart
+  int unsigned epoch_start;
+  axi_addr_t ring_base_now;
+  axi_addr_t cpl_base_now;
+
+  // Host view of the aborted set, per stopped sequence the first descriptor that must not complete OK,
+  // and the cycle of the last ABORT of each sequence since its CLEAR
+  bit in_set[int unsigned];
+  int unsigned stopped[int unsigned];
+  longint unsigned abort_time[int unsigned];
+  bit seq_abort_due;
+  bit err_cleared;
+  int unsigned ring_restarts;
+
+  // Next host action, the cycle the previous one finished, and actions that ran once already
+  int unsigned next_action;
+  longint unsigned action_cycle;
+  longint unsigned run_start;
+  bit ran_once[int unsigned];
+  int unsigned reset_request;
 
   function new(virtual bmb_apb_if vif, bmb_case tc, bmb_axi_mem mem, bmb_axi_monitor mon);
     this.vif = vif;
@@ -23,6 +45,7 @@ class bmb_host;
     this.mon = mon;
     apb = new(vif);
     done = 0;
+    reset_request = 0;
   endfunction
 
   function void configure();
@@ -55,21 +78,51 @@ class bmb_host;
       wait (vif.release_count != seen);
       seen = vif.release_count;
       apb.aborted = 0;
-      run_case();
+      run_case(seen > 1);
       if (!apb.aborted) break;
       bmb_report::note($sformatf("reset after %0d of %0d records, host starts over", received, tc.ndesc));
     end
     done = 1;
   endtask
 
-  task run_case();
+  function bit scripted_tail();
+    foreach (tc.actions[i]) if (tc.actions[i].kind == "tail") return 1;
+    return tc.first_tail != tc.ndesc;
+  endfunction
+
+  task run_case(bit after_reset);
     logic [APB_DATA_W-1:0] value;
     bit slverr;
     longint unsigned next_raise;
+    bit scripted = scripted_tail();
 
     received = 0;
     tail = 0;
     cpl_head = 0;
+    epoch_start = 0;
+    ring_base_now = tc.ring_base;
+    cpl_base_now = tc.cpl_base;
+    in_set.delete();
+    stopped.delete();
+    abort_time.delete();
+    seq_abort_due = 0;
+    err_cleared = 0;
+    ring_restarts = 0;
+    next_action = 0;
+    for (int unsigned i = 0; i < tc.ndesc; i++) tc.final_status[i] = STATUS_UNKNOWN;
+
+    // A reset empties the aborted set and clears the error record
+    if (after_reset && tc.error_case) begin
+      read(REG_ABORT_CTRL, value);
+      if (apb.aborted) return;
+      if (value != 0) bmb_report::fail($sformatf("ABORT_CTRL %08h in the first access after reset, expected 0", value));
+      read(REG_ERR_STATUS, value);
+      if (!apb.aborted && value != 0) bmb_report::fail($sformatf("ERR_STATUS %08h after reset", value));
+      read(REG_INT_STATUS, value);
+      if (!apb.aborted && value != 0) bmb_report::fail($sformatf("INT_STATUS %08h after reset", value));
+      read(REG_STATUS, value);
+      if (!apb.aborted && value[STATUS_FETCH_STOPPED]) bmb_report::fail($sformatf("STATUS %08h after reset", value));
+    end
 
     read(REG_VERSION, value);
     if (apb.aborted) return;
@@ -77,31 +130,34 @@ class bmb_host;
     apb.access(0, REG_UNMAPPED, '0, value, slverr);
     if (!apb.aborted && !slverr) bmb_report::fail($sformatf("no PSLVERR on the read of unmapped offset %03h", REG_UNMAPPED));
 
-    write(REG_RING_BASE_LO, tc.ring_base[31:0]);
-    write(REG_RING_BASE_HI, 32'(tc.ring_base[AXI_ADDR_W-1:32]));
-    write(REG_RING_SIZE, tc.ring_size);
-    write(REG_CPL_BASE_LO, tc.cpl_base[31:0]);
-    write(REG_CPL_BASE_HI, 32'(tc.cpl_base[AXI_ADDR_W-1:32]));
-    write(REG_CPL_SIZE, tc.cpl_size);
+    program_rings();
     write(REG_CPL_HEAD, 0);
-    write(REG_INT_ENABLE, (1 << INT_CPL) | (1 << INT_FETCH_ERR));
+    write(REG_INT_ENABLE, (1 << INT_CPL) | (1 << INT_RING_ERR));
     write(REG_CTRL, 1);
     if (apb.aborted) return;
     mon.enable_written = 1;
+    run_start = bmb_report::cycle;
+    action_cycle = run_start;
+
+    if (scripted) begin
+      post(tc.first_tail);
+      if (apb.aborted) return;
+    end
 
     next_raise = bmb_report::cycle;
     while (received < tc.ndesc) begin
-      if (tail < tc.ndesc && bmb_report::cycle >= next_raise) begin
+      if (!scripted && tail < tc.ndesc && bmb_report::cycle >= next_raise) begin
+        int unsigned next = tc.ndesc;
         if (ramp_tail) begin
-          tail = tail + $urandom_range(3, 1);
-          if (tail > tc.ndesc) tail = tc.ndesc;
+          next = tail + $urandom_range(3, 1);
+          if (next > tc.ndesc) next = tc.ndesc;
           next_raise = bmb_report::cycle + $urandom_range(ramp_gap_max, 0);
-        end else begin
-          tail = tc.ndesc;
         end
-        write(REG_RING_TAIL, tail);
+        post(next);
         if (apb.aborted) return;
-        mon.published_tail = tail;
+      end else if (action_due()) begin
+        run_action();
+        if (apb.aborted) return;
       end else if (vif.irq) begin
         waiting_irq = 0;
         service();
@@ -114,8 +170,158 @@ class bmb_host;
     end
     waiting_irq = 0;
 
+    // Actions left once every record is in run at once, because waiting for their cycle with
+    // the engine idle would trip the watchdog
+    while (next_action < tc.actions.size()) begin
+      skip_done();
+      if (next_action < tc.actions.size()) run_action();
+      if (apb.aborted) return;
+    end
+
     finish();
   endtask
+
+  task program_rings();
+    write(REG_RING_BASE_LO, ring_base_now[31:0]);
+    write(REG_RING_BASE_HI, 32'(ring_base_now[AXI_ADDR_W-1:32]));
+    write(REG_RING_SIZE, tc.ring_size);
+    write(REG_CPL_BASE_LO, cpl_base_now[31:0]);
+    write(REG_CPL_BASE_HI, 32'(cpl_base_now[AXI_ADDR_W-1:32]));
+    write(REG_CPL_SIZE, tc.cpl_size);
+  endtask
+
+  // RING_TAIL counts descriptors from the start of the case, the register from the last restart
+  task post(int unsigned count);
+    tail = count;
+    write(REG_RING_TAIL, tail - epoch_start);
+    if (apb.aborted) return;
+    mon.published_tail = tail - epoch_start;
+  endtask
+
+  // Host actions
+
+  // Actions marked once, and resets, run in the first pass of the case only
+  function void skip_done();
+    while (next_action < tc.actions.size() && ran_once.exists(next_action) &&
+           (tc.actions[next_action].once || tc.actions[next_action].kind == "reset")) begin
+      next_action++;
+      action_cycle = bmb_report::cycle;
+    end
+  endfunction
+
+  function bit action_due();
+    host_action_t action;
+    skip_done();
+    if (next_action >= tc.actions.size()) return 0;
+    action = tc.actions[next_action];
+    case (action.trigger)
+      "records": return received >= action.value;
+      "cycle": return bmb_report::cycle - run_start >= action.value;
+      "after": return bmb_report::cycle - action_cycle >= action.value;
+      "idle": return received >= tail;
+      default: return 1;
+    endcase
+  endfunction
+
+  task run_action();
+    host_action_t action = tc.actions[next_action];
+    ran_once[next_action] = 1;
+    next_action++;
+    bmb_report::note($sformatf("host %s %0d after %0d records", action.kind, action.arg, received));
+    case (action.kind)
+      "tail": post(action.arg);
+      "abort": abort_seq(action.arg, action.refused);
+      "clear": clear_seq(action.arg);
+      "both": begin
+        write(REG_ABORT_SEQ, action.arg);
+        write(REG_ABORT_CTRL, (1 << ABORT_BIT) | (1 << CLEAR_BIT));
+      end
+      "check_set": begin
+        wait_quiet();
+        check_set();
+      end
+      "reset": reset_request = action.arg;
+      default: bmb_report::fail($sformatf("host.txt: unknown action %s", action.kind));
+    endcase
+    action_cycle = bmb_report::cycle;
+    if (action.kind == "reset") begin
+      // the reset cuts the next access short and the case starts over
+      while (!apb.aborted) step();
+    end
+  endtask
+
+  task abort_seq(int unsigned seq, bit refused);
+    logic [APB_DATA_W-1:0] unused;
+    bit slverr;
+    write(REG_ABORT_SEQ, seq);
+    apb.access(1, REG_ABORT_CTRL, 1 << ABORT_BIT, unused, slverr);
+    if (apb.aborted) return;
+    mon.cover_abort(int'(seq));
+    if (refused && !slverr) bmb_report::fail($sformatf("ABORT of sequence %0d into a full set taken without PSLVERR", seq));
+    if (!refused && slverr) bmb_report::fail($sformatf("ABORT of sequence %0d refused with PSLVERR", seq));
+    if (!refused) begin
+      in_set[seq] = 1;
+      abort_time[seq] = bmb_report::cycle;
+    end
+  endtask
+
+  // Restores every page an aborted append of the sequence may have touched, then clears it
+  task clear_seq(int unsigned seq);
+    for (int unsigned k = 0; k < tail; k++) begin
+      if (tc.desc_seq[k] != seq || !tc.rewrite_mask.exists(k)) continue;
+      foreach (tc.rewrite_mask[k][b]) mem.poke({b, 5'b0}, tc.rewrite_data[k][b], tc.rewrite_mask[k][b]);
+    end
+    write(REG_ABORT_SEQ, seq);
+    write(REG_ABORT_CTRL, 1 << CLEAR_BIT);
+    if (apb.aborted) return;
+    in_set.delete(seq);
+    stopped.delete(seq);
+    abort_time.delete(seq);
+  endtask
+
+  // Every posted record in and the engine idle, so the aborted set can no longer change
+  task wait_quiet();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned polls = 0;
+    forever begin
+      if (vif.irq) service();
+      if (apb.aborted) return;
+      if (received >= tail) begin
+        read(REG_STATUS, value);
+        if (apb.aborted) return;
+        if (value[STATUS_IDLE]) return;
+      end else begin
+        step();
+        if (apb.aborted) return;
+      end
+      if (++polls > quiet_polls) bmb_report::fail($sformatf("engine not idle with %0d of %0d posted records in", received, tail));
+    end
+  endtask
+
+  function int unsigned set_count();
+    return in_set.size();
+  endfunction
+
+  task check_set();
+    logic [APB_DATA_W-1:0] value;
+    bit seqs[int unsigned];
+    foreach (tc.desc_seq[k]) seqs[tc.desc_seq[k]] = 1;
+    foreach (in_set[s]) seqs[s] = 1;
+    foreach (seqs[s]) begin
+      logic [APB_DATA_W-1:0] want = '0;
+      want[ABORT_PRESENT] = in_set.exists(s);
+      want[ABORT_FULL] = set_count() == ABORT_SET_SIZE;
+      want[ABORT_COUNT+:5] = 5'(set_count());
+      write(REG_ABORT_SEQ, s);
+      read(REG_ABORT_CTRL, value);
+      if (apb.aborted) return;
+      if (value != want)
+        bmb_report::fail($sformatf("ABORT_CTRL %08h for sequence %0d, expected %08h (PRESENT %0d, FULL %0d, COUNT %0d)", value, s,
+                                   want, in_set.exists(s), set_count() == ABORT_SET_SIZE, set_count()));
+    end
+  endtask
+
+  // Interrupt service
 
   // Reads CPL_TAIL again after the W1C, because a record that lands in between clears with it
   task service();
@@ -124,38 +330,192 @@ class bmb_host;
 
     read(REG_INT_STATUS, status);
     if (apb.aborted) return;
-    if (status[INT_FETCH_ERR]) bmb_report::fail($sformatf("INT_STATUS %08h reports a descriptor fetch error", status));
+    if (seq_abort_due && !status[INT_SEQ_ABORT])
+      bmb_report::fail($sformatf("INT_STATUS %08h lacks SEQ_ABORT after a record that stopped a sequence", status));
+    if (status[INT_RING_ERR]) begin
+      if (!tc.ring_fault) bmb_report::fail($sformatf("INT_STATUS %08h reports a ring error", status));
+      ring_restart();
+      return;
+    end
 
     read(REG_CPL_TAIL, cpl_tail);
     while (!apb.aborted && cpl_tail != cpl_head) begin
-      while (cpl_head != cpl_tail) begin
-        check_record();
-        cpl_head = (cpl_head + 1) & (tc.cpl_size - 1);
-      end
+      drain(cpl_tail);
       write(REG_CPL_HEAD, cpl_head);
       write(REG_INT_STATUS, 1 << INT_CPL);
       read(REG_CPL_TAIL, cpl_tail);
     end
   endtask
 
+  function void drain(int unsigned cpl_tail);
+    while (cpl_head != cpl_tail) begin
+      check_record();
+      cpl_head = (cpl_head + 1) & (tc.cpl_size - 1);
+    end
+  endfunction
+
   function void check_record();
-    data_t record = mem.peek(tc.cpl_base + axi_addr_t'(32 * cpl_head));
-    int unsigned index = record[63:32];
+    axi_addr_t addr = cpl_base_now + axi_addr_t'(32 * cpl_head);
+    data_t record = mem.peek(addr);
+    int unsigned seq = record[15:0];
     int unsigned status = record[23:16];
-    if (received >= tc.ndesc) begin
-      bmb_report::fail($sformatf("completion record %0d beyond the %0d descriptors", received, tc.ndesc));
+    int unsigned flags = record[31:24];
+    int unsigned index = record[63:32];
+    int unsigned k = received;
+    if (k >= tc.ndesc) begin
+      bmb_report::fail($sformatf("completion record %0d beyond the %0d descriptors", k, tc.ndesc));
       return;
     end
-    if (index != received)
-      bmb_report::fail($sformatf("completion record %0d carries ring index %0d", received, index));
-    if (status != tc.expect_status[received])
-      bmb_report::fail($sformatf("descriptor %0d completed with status %0d, expected %0d", received, status, tc.expect_status[received]));
     received++;
+
+    // A record whose write failed never landed, so only its place in the ring is known
+    if (mem.write_failed(addr)) begin
+      bmb_report::note($sformatf("record of descriptor %0d failed its write, status unknown", k));
+      tc.final_status[k] = STATUS_UNKNOWN;
+      return;
+    end
+
+    if (index != k - epoch_start)
+      bmb_report::fail($sformatf("completion record of descriptor %0d carries ring index %0d, expected %0d", k, index, k - epoch_start));
+    if (seq != tc.desc_seq[k])
+      bmb_report::fail($sformatf("completion record of descriptor %0d carries seq_id %0d, expected %0d", k, seq, tc.desc_seq[k]));
+    if (flags != 0 || record[255:64] != 0)
+      bmb_report::fail($sformatf("completion record of descriptor %0d has flags or reserved bytes set: %064h", k, record));
+    if (!tc.status_allowed(k, status))
+      bmb_report::fail($sformatf("descriptor %0d (sequence %0d) completed with status %0d, allowed set %02h", k, seq, status, tc.status_set[k]));
+    if (status == CPL_OK && stopped.exists(seq) && k >= stopped[seq])
+      bmb_report::fail($sformatf("descriptor %0d completed OK after an earlier descriptor of sequence %0d was stopped", k, seq));
+
+    // A descriptor counts as fetched once it and every descriptor before it have arrived, and one
+    // fetched after the ABORT of its sequence was fetched into the aborted set. One cycle of slack
+    // covers the monitor sampling the R beat and the APB access at the same edge.
+    if (status == CPL_OK && abort_time.exists(seq)) begin
+      longint unsigned landed = 0;
+      for (int unsigned j = epoch_start; j <= k; j++) if (mon.desc_landed.exists(j) && mon.desc_landed[j] > landed) landed = mon.desc_landed[j];
+      if (landed > abort_time[seq] + 1)
+        bmb_report::fail($sformatf("descriptor %0d fetched at cycle %0d, after the ABORT of sequence %0d at cycle %0d, completed OK",
+                                   k, landed, seq, abort_time[seq]));
+    end
+    tc.final_status[k] = status;
+    if (stops_sequence(status)) begin
+      if (!stopped.exists(seq) || stopped[seq] > k + 1) stopped[seq] = k + 1;
+      in_set[seq] = 1;
+      seq_abort_due = 1;
+    end
+  endfunction
+
+  // Ring errors
+
+  // Waits for IDLE, drains the records, then starts the rings again at the first descriptor not completed
+  task ring_restart();
+    logic [APB_DATA_W-1:0] err;
+    logic [APB_DATA_W-1:0] err_index;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] head;
+    logic [APB_DATA_W-1:0] cpl_tail;
+    int unsigned code;
+    int unsigned polls = 0;
+
+    read(REG_ERR_STATUS, err);
+    read(REG_ERR_INDEX, err_index);
+    read(REG_STATUS, value);
+    if (apb.aborted) return;
+    code = err[27:24];
+    if (!err[ERR_VALID] || !(code inside {ERR_FETCH, ERR_CPL}))
+      bmb_report::fail($sformatf("RING_ERR with ERR_STATUS %08h, expected FETCH_ERROR or CPL_ERROR", err));
+    if (!value[STATUS_FETCH_STOPPED]) bmb_report::fail($sformatf("STATUS %08h lacks FETCH_STOPPED after RING_ERR", value));
+    check_error(err, err_index);
+
+    forever begin
+      read(REG_CPL_TAIL, cpl_tail);
+      if (apb.aborted) return;
+      drain(cpl_tail);
+      write(REG_CPL_HEAD, cpl_head);
+      read(REG_STATUS, value);
+      if (apb.aborted) return;
+      if (value[STATUS_IDLE]) break;
+      if (++polls > quiet_polls) bmb_report::fail($sformatf("STATUS %08h, not IDLE after a ring error", value));
+      repeat (8) step();
+      if (apb.aborted) return;
+    end
+    read(REG_CPL_TAIL, cpl_tail);
+    read(REG_RING_HEAD, head);
+    if (apb.aborted) return;
+    drain(cpl_tail);
+    if (head != cpl_tail) bmb_report::fail($sformatf("RING_HEAD %0d and CPL_TAIL %0d differ when idle after a ring error", head, cpl_tail));
+    if (code == ERR_FETCH && head != err_index)
+      bmb_report::fail($sformatf("RING_HEAD %0d after a fetch error at ring index %0d", head, err_index));
+    if (code == ERR_CPL && head <= err_index)
+      bmb_report::fail($sformatf("RING_HEAD %0d after a completion-write error at ring index %0d", head, err_index));
+
+    // the error record stays until the host clears it
+    write(REG_INT_STATUS, (1 << INT_CPL) | (1 << INT_RING_ERR));
+    write(REG_ERR_STATUS, 1 << ERR_VALID);
+    read(REG_ERR_STATUS, value);
+    read(REG_ERR_INDEX, err_index);
+    if (apb.aborted) return;
+    if (value != 0 || err_index != 0) bmb_report::fail($sformatf("ERR_STATUS %08h ERR_INDEX %08h after the host cleared them", value, err_index));
+    err_cleared = 1;
+
+    write(REG_CTRL, 0);
+    epoch_start += head;
+    ring_base_now = tc.ring_base + axi_addr_t'(64 * epoch_start);
+    cpl_base_now = tc.cpl_base + axi_addr_t'(32 * epoch_start);
+    program_rings();
+    write(REG_RING_TAIL, 0);
+    write(REG_CPL_HEAD, 0);
+    if (apb.aborted) return;
+    cpl_head = 0;
+    mon.published_tail = 0;
+    mon.ring_base_now = ring_base_now;
+    mon.cpl_base_now = cpl_base_now;
+    mon.epoch_start = epoch_start;
+    mon.next_cpl = 0;
+    write(REG_CTRL, 1);
+
+    read(REG_STATUS, value);
+    if (!apb.aborted && value[STATUS_FETCH_STOPPED]) bmb_report::fail($sformatf("STATUS %08h keeps FETCH_STOPPED after ENABLE", value));
+    read(REG_RING_HEAD, value);
+    if (!apb.aborted && value != 0) bmb_report::fail($sformatf("RING_HEAD %0d after ENABLE", value));
+    read(REG_CPL_TAIL, value);
+    if (!apb.aborted && value != 0) bmb_report::fail($sformatf("CPL_TAIL %0d after ENABLE", value));
+    read(REG_INT_STATUS, value);
+    if (!apb.aborted && value[INT_RING_ERR]) bmb_report::fail($sformatf("INT_STATUS %08h keeps RING_ERR after the W1C", value));
+    ring_restarts++;
+    bmb_report::note($sformatf("rings restarted at descriptor %0d", epoch_start));
+    if (apb.aborted) return;
+    post(tail);
+  endtask
+
+  // ERR_STATUS and ERR_INDEX must name an error the model allows, and a data error the record that shows it
+  function void check_error(logic [APB_DATA_W-1:0] err, logic [APB_DATA_W-1:0] err_index);
+    int unsigned code = err[27:24];
+    int unsigned seq = err[15:0];
+    int unsigned k = err_index[15:0] + epoch_start;
+    bit known = 0;
+    if (err[23:16] != 0 || err[30:28] != 0 || err_index[31:16] != 0)
+      bmb_report::fail($sformatf("ERR_STATUS %08h ERR_INDEX %08h have reserved bits set", err, err_index));
+    foreach (tc.errors[i]) if (tc.errors[i].code == code && tc.errors[i].seq == seq && tc.errors[i].index == k) known = 1;
+    if (!known)
+      bmb_report::fail($sformatf("ERR_STATUS %08h ERR_INDEX %0d names an error the model does not allow", err, err_index));
+    if (code inside {CPL_PAGE_RANGE, CPL_READ_ERROR, CPL_WRITE_ERROR} && tc.final_status[k] != STATUS_UNKNOWN &&
+        tc.final_status[k] != code)
+      bmb_report::fail($sformatf("ERR_STATUS code %0d for descriptor %0d, whose record has status %0d", code, k, tc.final_status[k]));
   endfunction
 
   task finish();
     logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] err_index;
     int unsigned polls = 0;
+
+    // a completion-write error can leave every record in before the host sees RING_ERR
+    if (tc.ring_fault) begin
+      read(REG_INT_STATUS, value);
+      if (apb.aborted) return;
+      if (value[INT_RING_ERR]) ring_restart();
+      if (apb.aborted) return;
+      if (ring_restarts == 0) bmb_report::fail("the case injects a ring error but RING_ERR never rose");
+    end
 
     forever begin
       read(REG_STATUS, value);
@@ -163,12 +523,33 @@ class bmb_host;
       if (value[STATUS_IDLE]) break;
       if (++polls > idle_polls) bmb_report::fail($sformatf("STATUS %08h, not IDLE after the last record", value));
     end
+    if (value[STATUS_FETCH_STOPPED]) bmb_report::fail($sformatf("STATUS %08h, fetch stopped at the end", value));
 
     read(REG_RING_HEAD, value);
-    if (!apb.aborted && value != tc.ndesc) bmb_report::fail($sformatf("RING_HEAD %0d after the run, expected %0d", value, tc.ndesc));
+    if (!apb.aborted && value != tc.ndesc - epoch_start)
+      bmb_report::fail($sformatf("RING_HEAD %0d after the run, expected %0d", value, tc.ndesc - epoch_start));
     read(REG_CPL_TAIL, value);
-    if (!apb.aborted && value != (tc.ndesc & (tc.cpl_size - 1))) bmb_report::fail($sformatf("CPL_TAIL %0d after the run", value));
+    if (!apb.aborted && value != ((tc.ndesc - epoch_start) & (tc.cpl_size - 1))) bmb_report::fail($sformatf("CPL_TAIL %0d after the run", value));
     read(REG_INT_STATUS, value);
-    if (!apb.aborted && value != 0) bmb_report::fail($sformatf("INT_STATUS %08h after the run", value));
+    if (!apb.aborted && value != (seq_abort_due << INT_SEQ_ABORT))
+      bmb_report::fail($sformatf("INT_STATUS %08h after the run, expected %08h", value, seq_abort_due << INT_SEQ_ABORT));
+
+    if (!tc.error_case) return;
+
+    // error record
+    read(REG_ERR_STATUS, value);
+    read(REG_ERR_INDEX, err_index);
+    if (apb.aborted) return;
+    if (value[ERR_VALID]) check_error(value, err_index);
+    else if (value != 0 || err_index != 0) bmb_report::fail($sformatf("ERR_STATUS %08h ERR_INDEX %08h with VALID clear", value, err_index));
+    else if (tc.error_certain && !err_cleared) bmb_report::fail("ERR_STATUS not VALID after a run with an error");
+    write(REG_ERR_STATUS, 1 << ERR_VALID);
+    write(REG_INT_STATUS, 1 << INT_SEQ_ABORT);
+    read(REG_ERR_STATUS, value);
+    if (!apb.aborted && value != 0) bmb_report::fail($sformatf("ERR_STATUS %08h after the host cleared it", value));
+    read(REG_INT_STATUS, value);
+    if (!apb.aborted && value != 0) bmb_report::fail($sformatf("INT_STATUS %08h after the host cleared it", value));
+
+    check_set();
   endtask
 endclass

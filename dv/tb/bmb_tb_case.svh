@@ -1,4 +1,4 @@
-// One generated case: cfg.txt, mem.hex, expect.hex and reads.txt
+// One generated case: cfg.txt, mem.hex, expect.hex, cond.hex, rewrite.hex, reads.txt, faults.txt and host.txt
 
 // Bytes one descriptor writes: outputs, LSE and appended K, V and scales
 class bmb_desc_writes;
@@ -24,19 +24,59 @@ class bmb_case;
   int unsigned ring_size;
   int unsigned cpl_size;
   int unsigned ndesc;
-  int unsigned expect_status[int unsigned];
+  int unsigned first_tail;
+  // bit s set when status s is allowed
+  int unsigned status_set[int unsigned];
+  error_event_t errors[$];
+  bit error_certain;
+  bit ring_fault;
+  // faults, host actions or an error status somewhere, so the error registers are checked
+  bit error_case;
 
   data_t init_mem[beat_t];
   data_t expect_data[beat_t];
   strb_t expect_mask[beat_t];
 
-  // reads.txt
-  int unsigned kv_count[beat_t];
+  // bytes exact only when their descriptor completes OK, and bytes that may take any value
+  data_t cond_data[beat_t];
+  strb_t cond_mask[beat_t];
+  owners_t cond_owner[beat_t];
+  strb_t may_mask[beat_t];
+
+  // appended bytes of each descriptor that may be aborted, restored by the host before a CLEAR
+  data_t rewrite_data[int unsigned][beat_t];
+  strb_t rewrite_mask[int unsigned][beat_t];
+
+  // reads.txt: KV beats with the most reads any outcome allows, and the reads of each descriptor
+  int unsigned kv_max[beat_t];
+  kv_range_t kv_ranges[$];
   range_t pools[$];
   range_t tables[$];
+  range_t forbidden[$];
+  seq_range_t seq_pages[$];
+  int unsigned page_bytes[axi_addr_t];
+  int unsigned page_owner[axi_addr_t];
+  seq_range_t app_sources[$];
 
-  // per descriptor, only for those expected to complete with ST_OK
+  // faults.txt: beat -> (response, count), count 0 for every access
+  logic [1:0] read_fault_resp[beat_t];
+  int unsigned read_fault_count[beat_t];
+  logic [1:0] write_fault_resp[beat_t];
+  int unsigned write_fault_count[beat_t];
+
+  host_action_t actions[$];
+
+  // filled in by the host as records arrive, STATUS_UNKNOWN until then
+  int unsigned final_status[int unsigned];
+  int unsigned desc_seq[int unsigned];
+  bit desc_malformed[int unsigned];
+
+  // per descriptor that may complete OK: the bytes it must write
   bmb_desc_writes desc_writes[int unsigned];
+  // per descriptor: every byte it may write, and which descriptor appends each K and V row beat
+  bmb_desc_writes desc_regions[int unsigned];
+  int unsigned slot_owner[beat_t];
+  int unsigned output_owner[beat_t];
 
   // cover point lookups, also only for ST_OK descriptors
   range_t lse_ranges[$];
@@ -64,8 +104,20 @@ class bmb_case;
     load_cfg();
     load_mem();
     load_expect();
+    load_cond();
+    load_rewrite();
     load_reads();
+    load_faults();
+    load_host();
     find_desc_writes();
+  endfunction
+
+  function bit status_allowed(int unsigned index, int unsigned status);
+    return status < 32 && status_set[index][status];
+  endfunction
+
+  function bit may_be_ok(int unsigned index);
+    return status_allowed(index, CPL_OK);
   endfunction
 
   function void load_cfg();
@@ -74,8 +126,20 @@ class bmb_case;
     string key;
     logic [63:0] value;
     bit [4:0] found;
+    logic [31:0] code;
+    logic [31:0] seq;
+    logic [31:0] index;
+    first_tail = 0;
+    error_certain = 0;
+    ring_fault = 0;
+    error_case = 0;
     fd = open("cfg.txt");
     while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%s", key) == 1 && key == "ERROR") begin
+        if ($sscanf(line, "%s %h %h %h", key, code, seq, index) != 4) bmb_report::fail($sformatf("cfg.txt: bad line '%s'", line));
+        errors.push_back('{code: code, seq: seq, index: index});
+        continue;
+      end
       if ($sscanf(line, "%s %h", key, value) != 2) continue;
       case (key)
         "RING_BASE": begin ring_base = value[AXI_ADDR_W-1:0]; found[0] = 1; end
@@ -83,15 +147,21 @@ class bmb_case;
         "CPL_BASE": begin cpl_base = value[AXI_ADDR_W-1:0]; found[2] = 1; end
         "CPL_SIZE": begin cpl_size = value[31:0]; found[3] = 1; end
         "NDESC": begin ndesc = value[31:0]; found[4] = 1; end
+        "FIRST_TAIL": first_tail = value[31:0];
+        "ERROR_CERTAIN": error_certain = value[0];
+        "RING_FAULT": ring_fault = value[0];
+        "ERROR_CASE": error_case = value[0];
         default:
-          if (key.len() > 14 && key.substr(0, 13) == "EXPECT_STATUS_")
-            expect_status[key.substr(14, key.len() - 1).atoi()] = value[31:0];
+          if (key.len() > 11 && key.substr(0, 10) == "STATUS_SET_")
+            status_set[key.substr(11, key.len() - 1).atoi()] = value[31:0];
       endcase
     end
     $fclose(fd);
     if (found != '1) bmb_report::fail("cfg.txt lacks one of RING_BASE, RING_SIZE, CPL_BASE, CPL_SIZE, NDESC");
-    for (int unsigned i = 0; i < ndesc; i++)
-      if (!expect_status.exists(i)) bmb_report::fail($sformatf("cfg.txt lacks EXPECT_STATUS_%0d", i));
+    for (int unsigned i = 0; i < ndesc; i++) begin
+      if (!status_set.exists(i) || status_set[i] == 0) bmb_report::fail($sformatf("cfg.txt lacks STATUS_SET_%0d", i));
+      final_status[i] = STATUS_UNKNOWN;
+    end
   endfunction
 
   function void load_mem();
@@ -122,6 +192,100 @@ class bmb_case;
     $fclose(fd);
   endfunction
 
+  function void load_cond();
+    int fd;
+    string line;
+    string key;
+    logic [31:0] desc;
+    axi_addr_t addr;
+    data_t data;
+    strb_t mask;
+    fd = open("cond.hex");
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%s", key) != 1) continue;
+      if (key == "M") begin
+        if ($sscanf(line, "%s %h %h", key, addr, mask) != 3) bmb_report::fail($sformatf("cond.hex: bad line '%s'", line));
+        may_mask[addr[AXI_ADDR_W-1:5]] = mask;
+        continue;
+      end
+      if ($sscanf(line, "%h %h %h %h", desc, addr, data, mask) != 4) bmb_report::fail($sformatf("cond.hex: bad line '%s'", line));
+      begin
+        beat_t b = addr[AXI_ADDR_W-1:5];
+        data_t value = cond_data.exists(b) ? cond_data[b] : '0;
+        strb_t have = cond_mask.exists(b) ? cond_mask[b] : '0;
+        owners_t owner;
+        if (cond_owner.exists(b)) owner = cond_owner[b];
+        for (int i = 0; i < AXI_STRB_W; i++) begin
+          if (mask[i]) begin
+            value[8*i+:8] = data[8*i+:8];
+            owner[i] = int'(desc);
+          end
+        end
+        cond_data[b] = value;
+        cond_mask[b] = have | mask;
+        cond_owner[b] = owner;
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  function void load_rewrite();
+    int fd;
+    string line;
+    logic [31:0] desc;
+    axi_addr_t addr;
+    data_t data;
+    strb_t mask;
+    fd = open("rewrite.hex");
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%h %h %h %h", desc, addr, data, mask) != 4) continue;
+      rewrite_data[desc][addr[AXI_ADDR_W-1:5]] = data;
+      rewrite_mask[desc][addr[AXI_ADDR_W-1:5]] = mask;
+    end
+    $fclose(fd);
+  endfunction
+
+  function void load_faults();
+    int fd;
+    string line;
+    string key;
+    axi_addr_t addr;
+    logic [31:0] resp;
+    logic [31:0] count;
+    fd = open("faults.txt");
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%s %h %h %h", key, addr, resp, count) != 4) continue;
+      if (key == "READ") begin
+        read_fault_resp[addr[AXI_ADDR_W-1:5]] = resp[1:0];
+        read_fault_count[addr[AXI_ADDR_W-1:5]] = count;
+      end else if (key == "WRITE") begin
+        write_fault_resp[addr[AXI_ADDR_W-1:5]] = resp[1:0];
+        write_fault_count[addr[AXI_ADDR_W-1:5]] = count;
+      end else begin
+        bmb_report::fail($sformatf("faults.txt: unknown line '%s'", line));
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  function void load_host();
+    int fd;
+    string line;
+    string trigger;
+    string kind;
+    string flags;
+    logic [63:0] value;
+    logic [31:0] arg;
+    fd = open("host.txt");
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%s %h %s %h %s", trigger, value, kind, arg, flags) != 5) continue;
+      actions.push_back('{trigger: trigger, value: value, kind: kind, arg: arg,
+                          refused: flags.len() >= 7 && flags.substr(0, 6) == "refused",
+                          once: flags.len() >= 4 && (flags.substr(flags.len() - 4, flags.len() - 1) == "once")});
+    end
+    $fclose(fd);
+  endfunction
+
   // Counts of overlapping KV lines add up
   function void load_reads();
     int fd;
@@ -130,20 +294,35 @@ class bmb_case;
     logic [63:0] addr;
     logic [63:0] bytes;
     logic [63:0] count;
+    logic [63:0] owner;
     fd = open("reads.txt");
     while ($fgets(line, fd)) begin
       if ($sscanf(line, "%s", key) != 1) continue;
       case (key)
+        "FORBID": begin
+          if ($sscanf(line, "%s %h %h", key, addr, bytes) != 3) bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
+          forbidden.push_back('{base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0]});
+        end
+        "PAGE", "APPSRC": begin
+          if ($sscanf(line, "%s %h %h %h", key, owner, addr, bytes) != 4) bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
+          if (key == "PAGE") begin
+            seq_pages.push_back('{seq: owner[31:0], base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0]});
+            page_bytes[addr[AXI_ADDR_W-1:0]] = bytes[31:0];
+            page_owner[addr[AXI_ADDR_W-1:0]] = owner[31:0];
+          end
+          else app_sources.push_back('{seq: owner[31:0], base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0]});
+        end
         "POOL", "BT": begin
           if ($sscanf(line, "%s %h %h", key, addr, bytes) != 3) bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
           if (key == "POOL") pools.push_back('{base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0]});
           else tables.push_back('{base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0]});
         end
         "KV": begin
-          if ($sscanf(line, "%s %h %h %h", key, addr, bytes, count) != 4) bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
+          if ($sscanf(line, "%s %h %h %h %h", key, addr, bytes, count, owner) != 5) bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
+          kv_ranges.push_back('{desc: owner[31:0], base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0], count: count[31:0]});
           for (logic [63:0] a = addr; a < addr + bytes; a += BEAT_BYTES) begin
             beat_t b = a[AXI_ADDR_W-1:5];
-            kv_count[b] = (kv_count.exists(b) ? kv_count[b] : 0) + count[31:0];
+            kv_max[b] = (kv_max.exists(b) ? kv_max[b] : 0) + count[31:0];
           end
         end
         default: bmb_report::fail($sformatf("reads.txt: unknown line '%s'", line));
@@ -165,7 +344,36 @@ class bmb_case;
       int unsigned dim = d.flags[DESC_FLAG_D128] ? 128 : 64;
       int unsigned rows = int'(d.group) * int'(d.q_count);
       bmb_desc_writes writes = new();
-      if (expect_status[k] != ST_OK) continue;
+      bmb_desc_writes regions = new();
+      bit ok = may_be_ok(k);
+      desc_seq[k] = int'(d.seq_id);
+      desc_malformed[k] = status_set[k] == (1 << CPL_MALFORMED);
+      desc_regions[k] = regions;
+      if (desc_malformed[k]) continue;
+
+      regions.add(d.out_ptr, 2 * dim * rows);
+      regions.add(d.lse_ptr, 4 * rows);
+      for (int unsigned n = 0; n < 2 * dim * rows; n += BEAT_BYTES) output_owner[beat_t'((d.out_ptr + axi_addr_t'(n)) >> 5)] = k;
+      for (int unsigned n = 0; n < 4 * rows; n += BEAT_BYTES) output_owner[beat_t'((d.lse_ptr + axi_addr_t'(n)) >> 5)] = k;
+      for (int unsigned i = 0; i < d.app_count; i++) begin
+        int unsigned pos = d.ctx_len - d.app_count + i;
+        axi_addr_t entry_addr = d.bt_ptr + axi_addr_t'(4 * (pos >> 4));
+        data_t line = initial_beat(entry_addr);
+        logic [31:0] page = line[8*entry_addr[4:0]+:32];
+        axi_addr_t base = d.kv_base + axi_addr_t'(page) * axi_addr_t'(32 * dim);
+        axi_addr_t scales = d.scale_base + axi_addr_t'(page) * 64;
+        int unsigned slot = pos & 15;
+        if (page >= d.pool_pages) continue;
+        regions.add(base + axi_addr_t'(slot * dim), dim);
+        regions.add(base + axi_addr_t'(16 * dim + slot * dim), dim);
+        regions.add(scales + axi_addr_t'(2 * slot), 2);
+        regions.add(scales + axi_addr_t'(32 + 2 * slot), 2);
+        for (int unsigned n = 0; n < dim; n += BEAT_BYTES) begin
+          slot_owner[beat_t'((base + axi_addr_t'(slot * dim + n)) >> 5)] = k;
+          slot_owner[beat_t'((base + axi_addr_t'(16 * dim + slot * dim + n)) >> 5)] = k;
+        end
+      end
+      if (!ok) continue;
 
       for (int unsigned r = 0; r < rows; r++) writes.add(d.out_ptr + axi_addr_t'(r * 2 * dim), 2 * dim);
       writes.add(d.lse_ptr, 4 * rows);
@@ -204,6 +412,46 @@ class bmb_case;
   function bit in_lse(axi_addr_t addr);
     foreach (lse_ranges[i]) if (addr >= lse_ranges[i].base && addr < lse_ranges[i].limit) return 1;
     return 0;
+  endfunction
+
+  function bit in_cpl_ring(axi_addr_t addr);
+    return addr >= cpl_base && addr < cpl_base + 32 * cpl_size;
+  endfunction
+
+  function bit forbidden_beat(axi_addr_t addr);
+    foreach (forbidden[i]) if (addr + BEAT_BYTES > forbidden[i].base && addr < forbidden[i].limit) return 1;
+    return 0;
+  endfunction
+
+  // Pages are 2 or 4 KB and the pool is 4 KB aligned, so the page base is one of two candidates
+  function bit page_of(axi_addr_t addr, output axi_addr_t base);
+    base = addr & ~axi_addr_t'(4095);
+    if (page_bytes.exists(base) && page_bytes[base] == 4096) return 1;
+    base = addr & ~axi_addr_t'(2047);
+    return page_bytes.exists(base) && page_bytes[base] == 2048;
+  endfunction
+
+  function int page_seq(axi_addr_t addr);
+    axi_addr_t base;
+    if (!page_of(addr, base)) return -1;
+    return int'(page_owner[base]);
+  endfunction
+
+  function int app_source_desc(axi_addr_t addr);
+    foreach (app_sources[i]) if (addr >= app_sources[i].base && addr < app_sources[i].limit) return int'(app_sources[i].seq);
+    return -1;
+  endfunction
+
+  // Fewest reads of each KV beat, once the statuses are known
+  function void kv_min(ref int unsigned least[beat_t]);
+    least.delete();
+    foreach (kv_ranges[i]) begin
+      if (final_status[kv_ranges[i].desc] != CPL_OK) continue;
+      for (axi_addr_t a = kv_ranges[i].base; a < kv_ranges[i].limit; a += BEAT_BYTES) begin
+        beat_t b = a[AXI_ADDR_W-1:5];
+        least[b] = (least.exists(b) ? least[b] : 0) + kv_ranges[i].count;
+      end
+    end
   endfunction
 
   function bit in_pool(axi_addr_t addr);

@@ -12,6 +12,8 @@ package bmb_tb_pkg;
     axi_addr_t limit;
   } range_t;
 
+  typedef int owners_t[AXI_STRB_W];
+
   // Events the monitor saw this cycle, sampled by the cover points in tb_top
   typedef struct packed {
     bit all_ids_busy;
@@ -23,6 +25,9 @@ package bmb_tb_pkg;
     bit read_after_append;
     bit one_page_back_to_back;
     bit reset_in_traffic;
+    bit abort_reads_in_flight;
+    bit cancelled_slot;
+    bit withdrawn_append;
   } cover_events_t;
 
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
@@ -47,11 +52,68 @@ package bmb_tb_pkg;
   localparam logic [11:0] REG_CPL_TAIL = 12'h034;
   localparam logic [11:0] REG_INT_STATUS = 12'h038;
   localparam logic [11:0] REG_INT_ENABLE = 12'h03c;
+  localparam logic [11:0] REG_ERR_STATUS = 12'h040;
+  localparam logic [11:0] REG_ABORT_SEQ = 12'h044;
+  localparam logic [11:0] REG_ABORT_CTRL = 12'h048;
+  localparam logic [11:0] REG_ERR_INDEX = 12'h04c;
   localparam logic [11:0] REG_UNMAPPED = 12'h0fc;
 
   localparam int STATUS_IDLE = 0;
+  localparam int STATUS_FETCH_STOPPED = 1;
   localparam int INT_CPL = 0;
-  localparam int INT_FETCH_ERR = 1;
+  localparam int INT_RING_ERR = 1;
+  localparam int INT_SEQ_ABORT = 2;
+  localparam int ERR_VALID = 31;
+  localparam int ABORT_BIT = 0;
+  localparam int CLEAR_BIT = 1;
+  localparam int ABORT_PRESENT = 8;
+  localparam int ABORT_FULL = 9;
+  localparam int ABORT_COUNT = 16;
+  localparam int ABORT_SET_SIZE = 16;
+
+  // Completion status codes and ERR_STATUS codes
+  localparam int CPL_OK = 0;
+  localparam int CPL_MALFORMED = 1;
+  localparam int CPL_PAGE_RANGE = 2;
+  localparam int CPL_READ_ERROR = 3;
+  localparam int CPL_WRITE_ERROR = 4;
+  localparam int CPL_ABORTED = 5;
+  localparam int ERR_FETCH = 8;
+  localparam int ERR_CPL = 9;
+  localparam int STATUS_UNKNOWN = 255;
+
+  function automatic bit stops_sequence(int unsigned status);
+    return status inside {CPL_PAGE_RANGE, CPL_READ_ERROR, CPL_WRITE_ERROR, CPL_ABORTED};
+  endfunction
+
+  // One host step from host.txt
+  typedef struct {
+    string trigger;
+    longint unsigned value;
+    string kind;
+    int unsigned arg;
+    bit refused;
+    bit once;
+  } host_action_t;
+
+  typedef struct {
+    int unsigned code;
+    int unsigned seq;
+    int unsigned index;
+  } error_event_t;
+
+  typedef struct {
+    int unsigned desc;
+    axi_addr_t base;
+    axi_addr_t limit;
+    int unsigned count;
+  } kv_range_t;
+
+  typedef struct {
+    int unsigned seq;
+    axi_addr_t base;
+    axi_addr_t limit;
+  } seq_range_t;
 
   `include "bmb_tb_report.svh"
   `include "bmb_tb_case.svh"

@@ -105,5 +105,8 @@ module tb_top;
   read_after_append : cover property (@(posedge clk) events_r.read_after_append);
   one_page_back_to_back : cover property (@(posedge clk) events_r.one_page_back_to_back);
   reset_in_traffic : cover property (@(posedge clk) events_r.reset_in_traffic);
+  abort_reads_in_flight : cover property (@(posedge clk) events_r.abort_reads_in_flight);
+  cancelled_slot : cover property (@(posedge clk) events_r.cancelled_slot);
+  withdrawn_append : cover property (@(posedge clk) events_r.withdrawn_append);
 
 endmodule
