@@ -1,55 +1,65 @@
--- Read reorder and append hazard, message level
+-- Read reorder, append hazard and abort, message level
 --
--- Two descriptors A and B of one sequence, two physical pages, two slots and two
--- read IDs. A appends a token to page 1 and reads pages 0 and 1, B appends another
--- token to page 1 and reads page 1. The memory serves reads and writes in any
--- order and responses return in any order. Any read may return an error, which
--- aborts its descriptor and every later descriptor of the sequence.
+-- Two descriptors A and B of one sequence, two physical pages, three slots and two
+-- read IDs. A appends to page 1 and reads pages 0 and 1, B appends to page 0 and
+-- reads page 1. Every read and write may complete in any order and any read
+-- or write response may carry an error. The host may abort the sequence at any time.
 
 const
   NUM_ITEMS: 5;
-  NUM_SLOTS: 2;
-  NUM_IDS: 2;
   NUM_PAGES: 2;
+  NUM_SLOTS: 3;
+  NUM_IDS: 2;
   NUM_DESC: 2;
+  WRITE_BURSTS: 2;
 
 type
   item_t: 0..NUM_ITEMS-1;
   slot_t: 0..NUM_SLOTS-1;
   id_t: 0..NUM_IDS-1;
-  page_t: 0..NUM_PAGES-1;
   desc_t: 0..NUM_DESC-1;
-  version_t: 0..2;
-  step_t: enum {WAITING, ALLOCATED, ISSUED, RETURNED, CONSUMED, WRITTEN, DONE};
-  slot_state_t: enum {FREE, FILLING, READY};
+  page_t: 0..NUM_PAGES-1;
+  burst_count_t: 0..2;
+  write_count_t: 0..WRITE_BURSTS;
+  landed_t: 0..NUM_DESC*WRITE_BURSTS;
+  step_t: enum {WAITING, SKIPPED, ALLOCATED, WRITING, DONE};
 
   item_r: record
     step: step_t;
     slot: slot_t;
-    cancelled: boolean;
-    entered: boolean;
-    data: version_t;
+    issued: burst_count_t;
+    write_left: write_count_t;
+    aw_count: write_count_t;
+    b_count: write_count_t;
   end;
 
-  ar_r: record
+  slot_r: record
+    owner: item_t;
+    expected: burst_count_t;
+    done: burst_count_t;
+  end;
+
+  id_r: record
     busy: boolean;
     item: item_t;
+    slot: slot_t;
     served: boolean;
-    data: version_t;
+    good: boolean;
   end;
 
 var
   items: array [item_t] of item_r;
-  slots: array [slot_t] of slot_state_t;
-  ids: array [id_t] of ar_r;
-  memory: array [page_t] of version_t;
-  pending: array [page_t] of 0..2;
-  aw_flight: array [item_t] of boolean;
-  b_flight: array [item_t] of boolean;
+  slots: array [slot_t] of slot_r;
+  ids: array [id_t] of id_r;
+  landed: array [page_t] of landed_t;
+  pending: array [desc_t] of write_count_t;
   aborted: array [desc_t] of boolean;
+  bad_data: array [desc_t] of boolean;
+  retired: array [desc_t] of boolean;
+  quiet: boolean;
   next_item: 0..NUM_ITEMS;
 
--- Program: items in program order
+-- Program
 function is_append(i: item_t): boolean;
 begin
   return i = 0 | i = 3;
@@ -62,220 +72,375 @@ end;
 
 function page_of(i: item_t): page_t;
 begin
-  if i = 1 then return 0; else return 1; endif;
+  if i = 1 | i = 3 then return 0; else return 1; endif;
 end;
 
-function expected(i: item_t): version_t;
+function append_page(d: desc_t): page_t;
 begin
-  if i = 1 then return 0; endif;
-  if i = 2 then return 1; endif;
-  return 2;
+  if d = 0 then return 1; else return 0; endif;
 end;
 
--- An append may write once every read of an earlier descriptor has returned
+function bursts(i: item_t): burst_count_t;
+begin
+  if is_append(i) then return 1; else return 2; endif;
+end;
+
+-- A page must hold exactly the appends of the reader and earlier descriptors
+function data_good(i: item_t): boolean;
+var writes: landed_t;
+begin
+  writes := 0;
+  for d: desc_t do
+    if d <= owner(i) & append_page(d) = page_of(i) then writes := writes + WRITE_BURSTS; endif;
+  endfor;
+  return landed[page_of(i)] = writes;
+end;
+
+-- Slot and pending-append state
+function slot_free(s: slot_t): boolean;
+begin
+  return isundefined(slots[s].owner);
+end;
+
+function slot_ready(s: slot_t): boolean;
+begin
+  return !slot_free(s) & slots[s].done = slots[s].expected;
+end;
+
+function any_free_slot(): boolean;
+begin
+  return exists s: slot_t do slot_free(s) endexists;
+end;
+
+function lowest_free_slot(): slot_t;
+begin
+  for s: slot_t do
+    if slot_free(s) then return s; endif;
+  endfor;
+  error "no free slot";
+end;
+
+function blocked(i: item_t): boolean;
+begin
+  for d: desc_t do
+    if d <= owner(i) & append_page(d) = page_of(i) & pending[d] != 0 then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- A read is in flight from its step until its slot is READY
 function war_clear(i: item_t): boolean;
 begin
   for j: item_t do
-    if owner(j) < owner(i) & !is_append(j) & items[j].step = ISSUED then
+    if !is_append(j) & owner(j) < owner(i) & items[j].step = ALLOCATED
+       & !slot_ready(items[j].slot) then
       return false;
     endif;
   endfor;
   return true;
 end;
 
--- The array consumes read items in program order, kvapp consumes append items
-function consumer_turn(i: item_t): boolean;
+-- A tile is started once one of its pages has a slot
+function tile_started(i: item_t): boolean;
 begin
   for j: item_t do
-    if j < i & is_append(j) = is_append(i) & items[j].step != CONSUMED
-       & items[j].step != WRITTEN & items[j].step != DONE then
+    if j < i & !is_append(j) & owner(j) = owner(i) & items[j].step != SKIPPED then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- Consumers take their items in program order
+function next_of_kind(i: item_t): boolean;
+begin
+  for j: item_t do
+    if j < i & is_append(j) = is_append(i) & items[j].step != SKIPPED
+       & items[j].step != DONE & !(is_append(j) & items[j].step = WRITING) then
       return false;
     endif;
   endfor;
   return true;
+end;
+
+function desc_idle(d: desc_t): boolean;
+begin
+  for i: item_t do
+    if owner(i) = d & items[i].step != SKIPPED & items[i].step != DONE then
+      return false;
+    endif;
+  endfor;
+  for r: id_t do
+    if ids[r].busy & owner(ids[r].item) = d then return false; endif;
+  endfor;
+  return true;
+end;
+
+procedure release_slot(i: item_t);
+begin
+  undefine slots[items[i].slot];
+  undefine items[i].slot;
+  undefine items[i].issued;
+end;
+
+procedure finish_writes(i: item_t);
+begin
+  if items[i].write_left = 0 & items[i].aw_count = 0 & items[i].b_count = 0 then
+    items[i].step := DONE;
+    undefine items[i].write_left;
+    undefine items[i].aw_count;
+    undefine items[i].b_count;
+  endif;
 end;
 
 startstate
 begin
   for i: item_t do
+    undefine items[i];
     items[i].step := WAITING;
-    items[i].cancelled := false;
-    items[i].entered := false;
-    undefine items[i].slot;
-    undefine items[i].data;
   endfor;
-  for s: slot_t do slots[s] := FREE; endfor;
-  for d: id_t do
-    ids[d].busy := false;
-    ids[d].served := false;
-    undefine ids[d].item;
-    undefine ids[d].data;
+  for s: slot_t do undefine slots[s]; endfor;
+  for r: id_t do
+    undefine ids[r];
+    ids[r].busy := false;
   endfor;
-  for p: page_t do memory[p] := 0; pending[p] := 0; endfor;
-  for i: item_t do aw_flight[i] := false; b_flight[i] := false; endfor;
-  for d: desc_t do aborted[d] := false; endfor;
+  for p: page_t do landed[p] := 0; endfor;
+  for d: desc_t do
+    pending[d] := 0;
+    aborted[d] := false;
+    bad_data[d] := false;
+    retired[d] := false;
+  endfor;
+  quiet := false;
   next_item := 0;
 end;
 
--- Sched: allocate the next item's slot, in program order
-ruleset s: slot_t do
-  rule "allocate"
-    next_item < NUM_ITEMS & slots[s] = FREE & items[next_item].step = WAITING
-  ==>
-  var i: item_t;
-  begin
-    i := next_item;
-    items[i].slot := s;
-    items[i].step := ALLOCATED;
-    slots[s] := FILLING;
-    if aborted[owner(i)] then
-      -- A cancelled slot expects no burst and is READY at once
-      items[i].cancelled := true;
-      items[i].step := RETURNED;
-      slots[s] := READY;
-      next_item := next_item + 1;
-    elsif is_append(i) then
-      pending[page_of(i)] := pending[page_of(i)] + 1;
-      items[i].entered := true;
-    endif;
-  endrule;
-endruleset;
+-- Sched steps in program order
+rule "step"
+  next_item < NUM_ITEMS & !aborted[owner(next_item)] & any_free_slot()
+==>
+var i: item_t;
+var s: slot_t;
+begin
+  i := next_item;
+  s := lowest_free_slot();
+  slots[s].owner := i;
+  slots[s].expected := bursts(i);
+  slots[s].done := 0;
+  items[i].step := ALLOCATED;
+  items[i].slot := s;
+  items[i].issued := 0;
+  if is_append(i) then
+    pending[owner(i)] := pending[owner(i)] + WRITE_BURSTS;
+  endif;
+  next_item := next_item + 1;
+endrule;
 
--- Sched: issue the allocated item's read; a page read waits for pending appends
-ruleset d: id_t do
-  rule "issue"
-    next_item < NUM_ITEMS & items[next_item].step = ALLOCATED & !ids[d].busy
-    & (is_append(next_item) | pending[page_of(next_item)] = 0)
-  ==>
-  begin
-    ids[d].busy := true;
-    ids[d].item := next_item;
-    ids[d].served := false;
-    items[next_item].step := ISSUED;
-    next_item := next_item + 1;
-  endrule;
-endruleset;
+-- The next page of a started tile closes it with a slot that expects no burst
+rule "closing step"
+  next_item < NUM_ITEMS & aborted[owner(next_item)] & !is_append(next_item)
+  & tile_started(next_item) & any_free_slot()
+==>
+var i: item_t;
+var s: slot_t;
+begin
+  i := next_item;
+  s := lowest_free_slot();
+  slots[s].owner := i;
+  slots[s].expected := 0;
+  slots[s].done := 0;
+  items[i].step := ALLOCATED;
+  items[i].slot := s;
+  items[i].issued := 0;
+  next_item := next_item + 1;
+endrule;
 
--- Memory serves a read at any time
-ruleset d: id_t do
-  rule "serve read"
-    ids[d].busy & !ids[d].served
-  ==>
-  begin
-    ids[d].served := true;
-    ids[d].data := memory[page_of(ids[d].item)];
-  endrule;
-endruleset;
+rule "skip"
+  next_item < NUM_ITEMS & aborted[owner(next_item)]
+  & (is_append(next_item) | !tile_started(next_item))
+==>
+begin
+  items[next_item].step := SKIPPED;
+  next_item := next_item + 1;
+endrule;
 
--- R beats return in any order, with or without an error
-ruleset d: id_t; fault: boolean do
-  rule "return read"
-    ids[d].busy & ids[d].served
-  ==>
-  var i: item_t;
-  begin
-    i := ids[d].item;
-    items[i].data := ids[d].data;
-    items[i].step := RETURNED;
-    slots[items[i].slot] := READY;
-    if fault then
-      -- Abort this descriptor and the later ones of its sequence
-      for k: desc_t do
-        if k >= owner(i) then aborted[k] := true; endif;
-      endfor;
-      items[i].cancelled := true;
-      for j: item_t do
-        if is_append(j) & owner(j) >= owner(i) & items[j].step = ALLOCATED then
-          pending[page_of(j)] := pending[page_of(j)] - 1;
-          items[j].entered := false;
-          items[j].cancelled := true;
-          items[j].step := RETURNED;
-          slots[items[j].slot] := READY;
-          if next_item = j then next_item := next_item + 1; endif;
-        endif;
-      endfor;
-    endif;
-    ids[d].busy := false;
-    undefine ids[d].item;
-    undefine ids[d].data;
-    ids[d].served := false;
-  endrule;
-endruleset;
-
--- Consumers free their slots in program order
+-- Burst stage: the first burst of a page read waits for its entries
 ruleset i: item_t do
-  rule "consume read"
-    !is_append(i) & items[i].step = RETURNED & consumer_turn(i)
+  rule "burst"
+    items[i].step = ALLOCATED & items[i].issued < slots[items[i].slot].expected
+    & !aborted[owner(i)] & (items[i].issued > 0 | is_append(i) | !blocked(i))
+    & exists r: id_t do !ids[r].busy endexists
+  ==>
+  var r: id_t;
+  begin
+    r := 0;
+    while ids[r].busy do r := r + 1; endwhile;
+    ids[r].busy := true;
+    ids[r].item := i;
+    ids[r].slot := items[i].slot;
+    ids[r].served := false;
+    items[i].issued := items[i].issued + 1;
+  endrule;
+
+  rule "cancel"
+    items[i].step = ALLOCATED & items[i].issued < slots[items[i].slot].expected
+    & aborted[owner(i)]
   ==>
   begin
-    if !items[i].cancelled & !aborted[owner(i)] then
-      assert items[i].data = expected(i) "stale or early page data";
-    endif;
-    slots[items[i].slot] := FREE;
-    undefine items[i].slot;
-    undefine items[i].data;
+    slots[items[i].slot].expected := items[i].issued;
+  endrule;
+endruleset;
+
+-- Memory and read responses
+ruleset r: id_t do
+  rule "serve read"
+    ids[r].busy & !ids[r].served
+  ==>
+  begin
+    ids[r].served := true;
+    ids[r].good := is_append(ids[r].item) | data_good(ids[r].item);
+  endrule;
+endruleset;
+
+ruleset r: id_t; fault: boolean do
+  rule "read response"
+    ids[r].busy & ids[r].served & (!fault | !quiet)
+  ==>
+  var i: item_t;
+  var s: slot_t;
+  begin
+    i := ids[r].item;
+    s := ids[r].slot;
+    assert !slot_free(s) & slots[s].owner = i "burst delivered to a slot its item no longer owns";
+    assert slots[s].done < slots[s].expected "burst beyond the expected count";
+    slots[s].done := slots[s].done + 1;
+    if !ids[r].good then bad_data[owner(i)] := true; endif;
+    if fault then aborted[owner(i)] := true; endif;
+    undefine ids[r];
+    ids[r].busy := false;
+  endrule;
+endruleset;
+
+-- Aborts
+
+-- From every state the run must also finish without further error or host abort,
+-- because an abort always ends the run and would otherwise hide a hang.
+rule "no further aborts"
+  !quiet
+==>
+begin
+  quiet := true;
+endrule;
+rule "abort later descriptor"
+  aborted[0] & !aborted[1]
+==>
+begin
+  aborted[1] := true;
+endrule;
+
+rule "host abort"
+  !quiet & exists d: desc_t do !retired[d] & !aborted[d] endexists
+==>
+begin
+  for d: desc_t do
+    if !retired[d] then aborted[d] := true; endif;
+  endfor;
+endrule;
+
+-- Consumers
+ruleset i: item_t do
+  rule "consume page"
+    !is_append(i) & items[i].step = ALLOCATED & slot_ready(items[i].slot) & next_of_kind(i)
+  ==>
+  begin
+    release_slot(i);
     items[i].step := DONE;
+  endrule;
+
+  rule "take append rows"
+    is_append(i) & items[i].step = ALLOCATED & slot_ready(items[i].slot) & next_of_kind(i)
+    & war_clear(i)
+  ==>
+  begin
+    release_slot(i);
+    items[i].step := WRITING;
+    items[i].write_left := WRITE_BURSTS;
+    items[i].aw_count := 0;
+    items[i].b_count := 0;
   endrule;
 
   rule "append write"
-    is_append(i) & items[i].step = RETURNED & consumer_turn(i)
-    & (items[i].cancelled | aborted[owner(i)] | war_clear(i))
+    items[i].step = WRITING & items[i].write_left > 0 & !aborted[owner(i)] & war_clear(i)
   ==>
   begin
-    slots[items[i].slot] := FREE;
-    undefine items[i].slot;
-    undefine items[i].data;
-    if items[i].cancelled | aborted[owner(i)] then
-      -- An append that will never be written withdraws its entry
-      if items[i].entered then
-        pending[page_of(i)] := pending[page_of(i)] - 1;
-        items[i].entered := false;
-      endif;
-      items[i].step := DONE;
-    else
-      aw_flight[i] := true;
-      items[i].step := WRITTEN;
-    endif;
+    items[i].write_left := items[i].write_left - 1;
+    items[i].aw_count := items[i].aw_count + 1;
   endrule;
 
-  rule "memory write"
-    aw_flight[i]
+  rule "withdraw"
+    items[i].step = WRITING & items[i].write_left > 0 & aborted[owner(i)]
   ==>
   begin
-    aw_flight[i] := false;
-    memory[page_of(i)] := memory[page_of(i)] + 1;
-    b_flight[i] := true;
+    pending[owner(i)] := pending[owner(i)] - items[i].write_left;
+    items[i].write_left := 0;
+    finish_writes(i);
   endrule;
 
-  rule "write response"
-    b_flight[i]
+  rule "write lands"
+    items[i].step = WRITING & items[i].aw_count > 0
   ==>
   begin
-    b_flight[i] := false;
-    pending[page_of(i)] := pending[page_of(i)] - 1;
-    items[i].entered := false;
-    items[i].step := DONE;
+    items[i].aw_count := items[i].aw_count - 1;
+    items[i].b_count := items[i].b_count + 1;
+    landed[append_page(owner(i))] := landed[append_page(owner(i))] + 1;
   endrule;
 endruleset;
 
--- Quiescent end state, so that completion is not reported as a deadlock
+ruleset i: item_t; fault: boolean do
+  rule "write response"
+    items[i].step = WRITING & items[i].b_count > 0 & (!fault | !quiet)
+  ==>
+  begin
+    items[i].b_count := items[i].b_count - 1;
+    pending[owner(i)] := pending[owner(i)] - 1;
+    if fault then aborted[owner(i)] := true; endif;
+    finish_writes(i);
+  endrule;
+endruleset;
+
+-- Retirement in ring order, once the abort has reached every later descriptor
+ruleset d: desc_t do
+  rule "retire"
+    !retired[d] & (d = 0 | retired[d - 1]) & desc_idle(d)
+    & !(d < NUM_DESC - 1 & aborted[d] & !aborted[d + 1])
+  ==>
+  begin
+    assert pending[d] = 0 "append entry left behind";
+    assert aborted[d] | !bad_data[d] "stale or early page data";
+    retired[d] := true;
+  endrule;
+endruleset;
+
 rule "finished"
-  forall i: item_t do items[i].step = DONE endforall
+  forall d: desc_t do retired[d] endforall
 ==>
 begin
 end;
 
-invariant "slot owned by one item"
+invariant "slot owned by exactly its item"
   forall s: slot_t do
-    (slots[s] = FREE) |
-    (exists i: item_t do !isundefined(items[i].slot) & items[i].slot = s endexists)
+    slot_free(s) |
+    (items[slots[s].owner].step = ALLOCATED & items[slots[s].owner].slot = s)
+  endforall &
+  forall i: item_t do
+    items[i].step != ALLOCATED | (!slot_free(items[i].slot) & slots[items[i].slot].owner = i)
   endforall;
 
-invariant "done means every slot and id free"
-  (forall i: item_t do items[i].step = DONE endforall) ->
-  ((forall s: slot_t do slots[s] = FREE endforall) &
-   (forall d: id_t do !ids[d].busy endforall) &
-   (forall p: page_t do pending[p] = 0 endforall));
+invariant "everything free at the end"
+  (forall d: desc_t do retired[d] endforall) ->
+  ((forall s: slot_t do slot_free(s) endforall) &
+   (forall r: id_t do !ids[r].busy endforall) &
+   (forall d: desc_t do pending[d] = 0 endforall));
 
-liveness "every item completes"
-  forall i: item_t do items[i].step = DONE endforall;
+liveness "every descriptor retires"
+  forall d: desc_t do retired[d] endforall;
