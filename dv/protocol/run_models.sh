@@ -6,34 +6,53 @@ here=$(cd "$(dirname "$0")" && pwd)
 command -v rumur >/dev/null || { echo "FAIL rumur not installed (apt-get install rumur)"; exit 1; }
 mkdir -p "$build"
 
-# One shared pending-append entry per page must livelock the run-ahead sequencer,
-# so that variant is built from the pipeline model and has to fail its liveness check.
-sed 's/SHARED_ENTRY: false;/SHARED_ENTRY: true;/' "$here/bmb_issue_pipeline.m" \
-  > "$build/bmb_issue_pipeline_shared.m"
-grep -q 'SHARED_ENTRY: true;' "$build/bmb_issue_pipeline_shared.m"
-
-# name, source, expected outcome
-runs=(
-  "bmb_messages $here/bmb_messages.m pass"
-  "bmb_issue_pipeline $here/bmb_issue_pipeline.m pass"
-  "bmb_issue_pipeline_shared $build/bmb_issue_pipeline_shared.m livelock"
+# Rule removals: each variant drops one rule from a model and must fail as given.
+# name, model, perl substitution, text the failure must contain
+variants=(
+  "shared_entry|bmb_issue_pipeline|s/SHARED_ENTRY: false;/SHARED_ENTRY: true;/|liveness property \"every descriptor retires\" violated"
+  "war_ignores_park|bmb_issue_pipeline|s/(if !is_append\(j\) & earlier\(owner\(j\), d\))/\$1 & !(exists k: 0..PARK_DEPTH-1 do k < old.park_count & old.park[k] = j endexists)/|stale or early page data"
+  "own_entries_only|bmb_messages|s/if d <= owner\(i\) & append_page\(d\) = page_of\(i\) & pending/if d = owner(i) & append_page(d) = page_of(i) & pending/|stale or early page data"
+  "no_war|bmb_messages|s/ & war_clear\(i\)//g|stale or early page data"
+  "cancel_to_done|bmb_messages|s/expected := items\[i\]\.issued;/expected := slots[items[i].slot].done;/; s/assert slots\[s\]\.done < slots\[s\]\.expected[^;]*;//|burst delivered to a slot its item no longer owns"
+  "no_cancel|bmb_messages|s/slots\[items\[i\]\.slot\]\.expected := items\[i\]\.issued;//|liveness property \"every descriptor retires\" violated"
+  "no_withdraw|bmb_messages|s/pending\[owner\(i\)\] := pending\[owner\(i\)\] - items\[i\]\.write_left;//|append entry left behind"
 )
 
-status=0
-for run in "${runs[@]}"; do
-  read -r name source expect <<< "$run"
-  rumur --threads 2 --deadlock-detection stuck "$source" -o "$build/$name.c"
+check() {
+  local name=$1 source=$2
+  rumur --threads 2 --deadlock-detection stuck "$source" -o "$build/$name.c" > /dev/null
   gcc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
+  local start
   start=$(date +%s)
   timeout 300 "$build/$name" > "$build/$name.log" 2>&1 || true
   seconds=$(( $(date +%s) - start ))
   states=$(grep -o '[0-9]* states' "$build/$name.log" | tail -n 1 || true)
-  if [ "$expect" = pass ] && grep -q "No error found" "$build/$name.log"; then
-    echo "PASS $name: $states, $seconds s"
-  elif [ "$expect" = livelock ] && grep -q 'liveness property "every descriptor retires" violated' "$build/$name.log"; then
-    echo "PASS $name: livelock found as expected, $states, $seconds s"
+}
+
+status=0
+for model in bmb_messages bmb_issue_pipeline; do
+  check "$model" "$here/$model.m"
+  if grep -q "No error found" "$build/$model.log"; then
+    echo "PASS $model: $states, $seconds s"
   else
-    echo "FAIL $name (see $build/$name.log)"
+    echo "FAIL $model (see $build/$model.log)"
+    status=1
+  fi
+done
+
+for variant in "${variants[@]}"; do
+  IFS='|' read -r name model edit expect <<< "$variant"
+  perl -0pe "$edit" "$here/$model.m" > "$build/$model.$name.m"
+  if cmp -s "$here/$model.m" "$build/$model.$name.m"; then
+    echo "FAIL $model.$name: the edit no longer applies"
+    status=1
+    continue
+  fi
+  check "$model.$name" "$build/$model.$name.m"
+  if grep -qF "$expect" "$build/$model.$name.log"; then
+    echo "PASS $model.$name: fails as it must, $states, $seconds s"
+  else
+    echo "FAIL $model.$name: did not report '$expect' (see $build/$model.$name.log)"
     status=1
   fi
 done
