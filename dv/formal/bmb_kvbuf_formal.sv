@@ -1,6 +1,7 @@
 // Slot side of the reorder buffer: bmb_kvbuf against a fill source that keeps the bmb_rdma
 // contract proven in bmb_rob_formal (beats and one credit per burst, only while the burst
 // is in flight). We count bursts in flight per slot and check the slot states against it.
+// The burst stage may cancel a slot it has not finished issuing, with the bursts issued.
 module bmb_kvbuf_formal
   import bmb_pkg::*;
 (
@@ -26,6 +27,8 @@ module bmb_kvbuf_formal
     input logic       i_done_go,
     input slot_t      i_done_slot,
     input logic       i_done_error,
+    input logic       i_cancel_go,
+    input slot_t      i_cancel_slot,
 
     // Consumer reads
     input logic       i_load_go,
@@ -52,6 +55,8 @@ module bmb_kvbuf_formal
   logic                           done_valid;
   logic                           load_valid;
   logic                           quant_valid;
+  logic                           cancel_valid;
+  logic       [SLOT_BURSTS_W-1:0] cancel_bursts;
 
   /* verilator lint_off PINCONNECTEMPTY */
   bmb_kvbuf u_kvbuf (
@@ -82,7 +87,7 @@ module bmb_kvbuf_formal
       .i_quant_rd_word      ('0),
       .o_quant_rd_data      (),
       .i_scale_rd_valid     (i_scale_rd_go),
-      .i_scale_rd_word      (i_scale_rd_word),
+      .i_scale_rd_word      (WORD_ADDR_W'(i_scale_rd_word[SLOT_W:0])),
       .o_scale_rd_grant     (),
       .o_scale_rd_data      (),
       .i_mac_release_valid  (release_valid[0]),
@@ -91,9 +96,9 @@ module bmb_kvbuf_formal
       .i_smax_release_slot  (i_release_slot[1]),
       .i_quant_release_valid(release_valid[2]),
       .i_quant_release_slot (i_release_slot[2]),
-      .i_cancel_valid       (1'b0),
-      .i_cancel_slot        ('0),
-      .i_cancel_bursts      ('0)
+      .i_cancel_valid       (cancel_valid),
+      .i_cancel_slot        (i_cancel_slot),
+      .i_cancel_bursts      (cancel_bursts)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -104,6 +109,8 @@ module bmb_kvbuf_formal
   logic [ SLOT_USERS_W-1:0] users_r      [NUM_SLOTS];
   logic [     CREDIT_W-1:0] flight_r     [NUM_SLOTS];
   logic [     CREDIT_W-1:0] credited_r   [NUM_SLOTS];
+  logic [    NUM_SLOTS-1:0] cancelled_r;
+  logic [    NUM_SLOTS-1:0] cancel_hit;
   logic [    NUM_SLOTS-1:0] ready_seen_r;
   logic [    NUM_SLOTS-1:0] alloc_hit;
   logic [     CREDIT_W-1:0] release_count[NUM_SLOTS];
@@ -119,8 +126,7 @@ module bmb_kvbuf_formal
     end else if (!alloc_valid_r || alloc_ready) begin
       alloc_valid_r <= i_alloc_go;
       alloc_users_r <= (i_alloc_users == '0) ? SLOT_USERS_W'(1) : i_alloc_users;
-      alloc_bursts_r <= (i_alloc_bursts == '0) ? SLOT_BURSTS_W'(1) :
-          (i_alloc_bursts == '1) ? SLOT_BURSTS_W'(6) : i_alloc_bursts;
+      alloc_bursts_r <= (i_alloc_bursts == '1) ? SLOT_BURSTS_W'(6) : i_alloc_bursts;
     end
   end
 
@@ -139,17 +145,23 @@ module bmb_kvbuf_formal
   end
 
   // Fill source: beats and credits only for a burst in flight
-  assign issue = i_issue_go && owned_r[i_issue_slot] && issued_r[i_issue_slot] != expected_r[i_issue_slot];
+  assign issue = i_issue_go && owned_r[i_issue_slot] && issued_r[i_issue_slot] != expected_r[i_issue_slot] &&
+      !(cancel_valid && i_cancel_slot == i_issue_slot);
   assign write_valid = i_write_go && flight_r[i_write_slot] != '0;
   assign scale_valid = i_scale_go && flight_r[i_scale_slot] != '0;
   assign scale_word = WORD_ADDR_W'({i_scale_slot, i_scale_half});
   assign done_valid = i_done_go && flight_r[i_done_slot] != '0;
+  assign cancel_valid = i_cancel_go && owned_r[i_cancel_slot] && !cancelled_r[i_cancel_slot] &&
+      issued_r[i_cancel_slot] != expected_r[i_cancel_slot];
+  assign cancel_bursts = issued_r[i_cancel_slot];
+  assign cancel_hit = cancel_valid ? NUM_SLOTS'(1) << i_cancel_slot : '0;
   assign load_valid = i_load_go && slot_ready[i_load_slot];
   assign quant_valid = i_quant_go && slot_ready[i_quant_slot] && !(load_valid && i_load_slot == i_quant_slot);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owned_r <= '0;
+      cancelled_r <= '0;
       ready_seen_r <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         expected_r[s] <= '0;
@@ -167,6 +179,7 @@ module bmb_kvbuf_formal
         done_hit  = done_valid && i_done_slot == SLOT_W'(s);
         if (alloc_hit[s]) begin
           owned_r[s] <= 1'b1;
+          cancelled_r[s] <= 1'b0;
           expected_r[s] <= alloc_bursts_r;
           issued_r[s] <= '0;
           users_r[s] <= alloc_users_r;
@@ -177,8 +190,13 @@ module bmb_kvbuf_formal
           flight_r[s] <= flight_r[s] + CREDIT_W'(issue_hit) - CREDIT_W'(done_hit);
           credited_r[s] <= credited_r[s] + CREDIT_W'(done_hit);
           users_r[s] <= users_r[s] - SLOT_USERS_W'(release_count[s]);
+          if (cancel_hit[s]) begin
+            cancelled_r[s] <= 1'b1;
+            expected_r[s]  <= issued_r[s];
+          end
           if (release_count[s] != '0 && users_r[s] == SLOT_USERS_W'(release_count[s])) begin
             owned_r[s] <= 1'b0;
+            cancelled_r[s] <= 1'b0;
           end
         end
       end
@@ -190,15 +208,31 @@ module bmb_kvbuf_formal
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_ok[s] = owned_r[s] == (u_kvbuf.state_r[s] != 2'd0) && !u_kvbuf.cancelled_r[s] &&
+      slot_ok[s] = owned_r[s] == (u_kvbuf.state_r[s] != 2'd0) &&
+          u_kvbuf.cancelled_r[s] == cancelled_r[s] && (owned_r[s] || !cancelled_r[s]) &&
+          (!cancelled_r[s] || issued_r[s] == expected_r[s]) &&
           CREDIT_W'(issued_r[s]) == credited_r[s] + flight_r[s] && issued_r[s] <= expected_r[s] &&
           credited_r[s] <= CREDIT_W'(issued_r[s]) && flight_r[s] <= CREDIT_W'(issued_r[s]);
       if (owned_r[s]) begin
         slot_ok[s] = slot_ok[s] && u_kvbuf.expected_r[s] == expected_r[s] &&
             CREDIT_W'(u_kvbuf.done_r[s]) == credited_r[s] && u_kvbuf.users_r[s] == users_r[s] &&
-            users_r[s] != '0 && expected_r[s] != '0 && expected_r[s] <= 3'd6;
+            users_r[s] != '0 && expected_r[s] <= 3'd6;
       end else begin
         slot_ok[s] = slot_ok[s] && flight_r[s] == '0;
+      end
+    end
+  end
+
+  // Cancelled with a burst still in flight, for the covers
+  logic [NUM_SLOTS-1:0] cancel_flight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancel_flight_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (alloc_hit[s]) cancel_flight_r[s] <= 1'b0;
+        else if (cancel_hit[s] && flight_r[s] != '0) cancel_flight_r[s] <= 1'b1;
       end
     end
   end
@@ -219,10 +253,11 @@ module bmb_kvbuf_formal
     if (i_rst_n) begin
       h_slots : assert (slot_ok == '1);
       h_alloc :
-      assert (!alloc_valid_r || (alloc_users_r != '0 && alloc_bursts_r != '0 &&
-          alloc_bursts_r <= 3'd6));
+      assert (!alloc_valid_r || (alloc_users_r != '0 && alloc_bursts_r <= 3'd6));
       p_alloc_free_slot : assert (alloc_hit == '0 || (alloc_hit & owned_r) == '0);
       c_slot_cycle : cover (alloc_hit[1] && ready_seen_r[0] && credited_r[1] == 3'd0);
+      c_cancel_reused : cover (alloc_hit[0] && cancel_flight_r[0]);
+      c_cancel_none_issued : cover (cancel_hit[1] && issued_r[1] == '0 && alloc_bursts_r == '0);
     end
   end
 
@@ -236,6 +271,10 @@ module bmb_kvbuf_formal
             (credited_r[s] == CREDIT_W'(expected_r[s]) && flight_r[s] == '0));
         p_not_ready_in_flight : assert (flight_r[s] == '0 || !slot_ready[s]);
         p_free_after_release : assert (owned_r[s] == (u_kvbuf.state_r[s] != 2'd0));
+        p_alloc_idle : assert (!alloc_hit[s] || flight_r[s] == '0);
+        p_cancel_fill :
+        assert (!cancelled_r[s] || (issued_r[s] == expected_r[s] &&
+            slot_ready[s] == (credited_r[s] == CREDIT_W'(issued_r[s]))));
       end
     end
   end
@@ -258,6 +297,14 @@ module bmb_kvbuf_formal
 
     a_not_ready_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[s] != '0 |-> !slot_ready[s]);
+
+    a_alloc_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_hit[s] |-> flight_r[s] == '0);
+
+    a_cancel_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cancelled_r[s] |-> issued_r[s] == expected_r[s] &&
+        slot_ready[s] == (credited_r[s] == CREDIT_W'(issued_r[s])));
 
     a_free_after_release :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

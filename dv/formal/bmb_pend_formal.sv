@@ -76,7 +76,11 @@ module bmb_pend_formal
   logic                          seg_room_r;
   logic       [             4:0] cmd_room_r;
 
-  assign xlat = '{page: page_t'(i_xlat_page), out_of_range: i_xlat_range};
+  always_comb begin
+    xlat = '0;
+    xlat.page = page_t'(i_xlat_page);
+    xlat.out_of_range = i_xlat_range;
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   bmb_sched_seq u_seq (

@@ -21,7 +21,7 @@ read_slang -D FORMAL -D SYNTHESIS --top bmb_rob_formal bmb_pkg.sv bmb_ram_sp.sv 
 prep -flatten -top bmb_rob_formal
 memory_map
 opt -fast
-ids: chformal -remove c:*g_slot* c:h_slots c:p_write_not_ready c:p_scale_not_ready c:p_credit_not_ready
+ids: chformal -remove c:*g_slot* c:h_slots c:p_write_not_ready c:p_scale_not_ready c:p_credit_not_ready c:p_beat_of_owner c:p_scale_of_owner c:h_gens
 
 [files]
 ../../rtl/bmb_pkg.sv

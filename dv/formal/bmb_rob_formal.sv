@@ -2,6 +2,8 @@
 // The environment turns free choices into legal traffic instead of assuming it, so the
 // same harness runs under SymbiYosys and, fed by $urandom, in Verilator. Addresses and
 // R data carry a tag (destination, index, word), so we can check where every beat lands.
+// Slot reads also carry the slot's owner generation, which flips on every allocation, so
+// a beat that outlives a cancelled owner would show up in the next owner's slot.
 module bmb_rob_formal
   import bmb_pkg::*;
 (
@@ -28,6 +30,8 @@ module bmb_rob_formal
     input logic [SLOT_BURSTS_W-1:0]             i_alloc_bursts,
     input logic [              2:0]             i_release_go,
     input logic [              2:0][SLOT_W-1:0] i_release_slot,
+    input logic                                 i_cancel_go,
+    input slot_t                                i_cancel_slot,
 
     // Slave choices
     input logic                i_arready,
@@ -38,6 +42,7 @@ module bmb_rob_formal
 
   localparam int ID_SPACE = 1 << AXI_ID_W;
   localparam int TAG_W = 12;
+  localparam int GEN_BIT = 16;
   localparam int CREDIT_W = SLOT_BURSTS_W + 1;
   localparam int OUTSTANDING_W = AXI_ID_W + 1;
   localparam int WAIT_W = 3;
@@ -56,6 +61,13 @@ module bmb_rob_formal
     addr[20:17] = index;
     addr[10:5] = word;
     return addr;
+  endfunction
+
+  function automatic addr_t without_gen(addr_t addr);
+    addr_t bare;
+    bare = addr;
+    bare[GEN_BIT] = 1'b0;
+    return bare;
   endfunction
 
   // Design under test. Only the tag bits of data buses and the fields we check are read.
@@ -106,6 +118,8 @@ module bmb_rob_formal
   slot_t                          alloc_slot;
   logic       [    NUM_SLOTS-1:0] slot_ready;
   logic       [              2:0] release_valid;
+  logic                           cancel_valid;
+  logic       [SLOT_BURSTS_W-1:0] cancel_bursts;
 
   /* verilator lint_off PINCONNECTEMPTY */
   bmb_rdma u_rdma (
@@ -160,7 +174,7 @@ module bmb_rob_formal
       .o_rd_busy         ()
   );
 
-  // Consumers do not read the banks here, and cancel is not driven by sched yet
+  // Consumers do not read the banks here
   bmb_kvbuf u_kvbuf (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -198,9 +212,9 @@ module bmb_rob_formal
       .i_smax_release_slot  (i_release_slot[1]),
       .i_quant_release_valid(release_valid[2]),
       .i_quant_release_slot (i_release_slot[2]),
-      .i_cancel_valid       (1'b0),
-      .i_cancel_slot        ('0),
-      .i_cancel_bursts      ('0)
+      .i_cancel_valid       (cancel_valid),
+      .i_cancel_slot        (i_cancel_slot),
+      .i_cancel_bursts      (cancel_bursts)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -212,6 +226,9 @@ module bmb_rob_formal
   logic [    NUM_SLOTS-1:0] alloc_hit;
   logic [     CREDIT_W-1:0] release_count[NUM_SLOTS];
   logic [    NUM_SLOTS-1:0] issue_hit;
+  logic [    NUM_SLOTS-1:0] cancelled_r;
+  logic [    NUM_SLOTS-1:0] gen_r;
+  logic [    NUM_SLOTS-1:0] cancel_hit;
 
   assign alloc_hit = (alloc_valid_r && alloc_ready) ? NUM_SLOTS'(1) << alloc_slot : '0;
 
@@ -246,6 +263,8 @@ module bmb_rob_formal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owned_r <= '0;
+      cancelled_r <= '0;
+      gen_r <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         expected_r[s] <= '0;
         issued_r[s] <= '0;
@@ -255,14 +274,21 @@ module bmb_rob_formal
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (alloc_hit[s]) begin
           owned_r[s] <= 1'b1;
+          cancelled_r[s] <= 1'b0;
+          gen_r[s] <= !gen_r[s];
           expected_r[s] <= alloc_bursts_r;
           issued_r[s] <= '0;
           users_r[s] <= alloc_users_r;
         end else begin
           issued_r[s] <= issued_r[s] + SLOT_BURSTS_W'(issue_hit[s]);
           users_r[s]  <= users_r[s] - SLOT_USERS_W'(release_count[s]);
+          if (cancel_hit[s]) begin
+            cancelled_r[s] <= 1'b1;
+            expected_r[s]  <= issued_r[s];
+          end
           if (release_count[s] != '0 && users_r[s] == SLOT_USERS_W'(release_count[s])) begin
             owned_r[s] <= 1'b0;
+            cancelled_r[s] <= 1'b0;
           end
         end
       end
@@ -280,6 +306,14 @@ module bmb_rob_formal
   assign sched_word = (7'(i_sched_word) + 7'(i_sched_len) > 7'd63) ?
       word_addr_t'(6'd63 - 6'(i_sched_len)) : i_sched_word;
   assign issue_hit = sched_load ? NUM_SLOTS'(1) << sched_slot : '0;
+
+  // The burst stage cancels a slot between bursts, never while it shows a request for it
+  assign cancel_valid = i_cancel_go && owned_r[i_cancel_slot] && !cancelled_r[i_cancel_slot] &&
+      issued_r[i_cancel_slot] != expected_r[i_cancel_slot] &&
+      !(sched_valid_r && sched_req_r.dest_index == 4'(i_cancel_slot)) &&
+      !(sched_load && sched_slot == i_cancel_slot);
+  assign cancel_bursts = issued_r[i_cancel_slot];
+  assign cancel_hit = cancel_valid ? NUM_SLOTS'(1) << i_cancel_slot : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,7 +353,8 @@ module bmb_rob_formal
         sched_valid_r <= sched_load;
         if (i_sched_scale) begin
           sched_req_r <= '{
-              addr: tag_addr(DEST_SCALE, 4'(sched_slot), WORD_ADDR_W'({sched_slot, 1'b0})),
+              addr: tag_addr(DEST_SCALE, 4'(sched_slot), WORD_ADDR_W'({sched_slot, 1'b0})) |
+                  (addr_t'(gen_r[sched_slot]) << GEN_BIT),
               len: BURST_LEN_W'(1),
               dest: DEST_SCALE,
               dest_index: 4'(sched_slot),
@@ -328,7 +363,8 @@ module bmb_rob_formal
           };
         end else begin
           sched_req_r <= '{
-              addr: tag_addr(DEST_SLOT, 4'(sched_slot), sched_word),
+              addr: tag_addr(DEST_SLOT, 4'(sched_slot), sched_word) |
+                  (addr_t'(gen_r[sched_slot]) << GEN_BIT),
               len: i_sched_len,
               dest: DEST_SLOT,
               dest_index: 4'(sched_slot),
@@ -345,6 +381,7 @@ module bmb_rob_formal
   logic      [  BURST_LEN_W-1:0] len_r         [ID_SPACE];
   logic      [  BURST_LEN_W-1:0] beat_r        [ID_SPACE];
   beat_tag_t                     base_r        [ID_SPACE];
+  logic      [     ID_SPACE-1:0] base_gen_r;
   beat_tag_t                     r_tag;
   logic                          ar_fire;
   logic                          r_fire;
@@ -359,12 +396,13 @@ module bmb_rob_formal
           index: base_r[rid].index,
           word: base_r[rid].word + WORD_ADDR_W'(beat_r[rid])
       };
-  assign rdata = AXI_DATA_W'(r_tag);
+  assign rdata = AXI_DATA_W'({base_gen_r[rid], r_tag});
   assign r_fire = rvalid && rready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flight_r <= '0;
+      base_gen_r <= '0;
       outstanding_r <= '0;
       for (int id = 0; id < ID_SPACE; id++) begin
         len_r[id]  <= '0;
@@ -386,6 +424,7 @@ module bmb_rob_formal
             index: araddr[20:17],
             word: araddr[10:5]
         };
+        base_gen_r[arid] <= araddr[GEN_BIT];
       end
     end
   end
@@ -506,9 +545,18 @@ module bmb_rob_formal
     endcase
   endfunction
 
+  // A fill read carries the generation of its slot's owner, other reads none
+  function automatic logic gen_ok(rd_dest_e dest, logic [3:0] index, logic gen);
+    return fill_dest(dest) ? gen == gen_r[index[SLOT_W-1:0]] : !gen;
+  endfunction
+
+  function automatic logic addr_ok(addr_t addr, rd_dest_e dest, logic [3:0] index, word_addr_t word);
+    return without_gen(addr) == tag_addr(dest, index, word);
+  endfunction
+
   function automatic logic request_ok(rd_req_t req);
     return entry_ok(req.dest, req.dest_index, req.dest_word, req.len) &&
-        req.addr == tag_addr(req.dest, req.dest_index, req.dest_word);
+        addr_ok(req.addr, req.dest, req.dest_index, req.dest_word);
   endfunction
 
   logic      [     ID_SPACE-1:0] queued;
@@ -518,6 +566,7 @@ module bmb_rob_formal
   logic      [      CLIENTS-1:0] rank_ok;
   logic                          stage_ok;
   logic                          clients_ok;
+  logic                          gens_ok;
   logic      [OUTSTANDING_W-1:0] flight_count;
   logic      [OUTSTANDING_W-1:0] pending      [NUM_SLOTS];
   logic      [OUTSTANDING_W-1:0] piped        [NUM_SLOTS];
@@ -565,12 +614,12 @@ module bmb_rob_formal
         if (queued[id]) begin
           id_ok[id] = id_ok[id] &&
               (head_id != AXI_ID_W'(id) || (u_rdma.ar_queue_r[u_rdma.ar_rd_ptr_r].len == entry.len &&
-               u_rdma.ar_queue_r[u_rdma.ar_rd_ptr_r].addr ==
-               tag_addr(entry.dest, entry.dest_index, entry.dest_word))) &&
+               addr_ok(u_rdma.ar_queue_r[u_rdma.ar_rd_ptr_r].addr, entry.dest, entry.dest_index,
+                       entry.dest_word))) &&
               (next_id != AXI_ID_W'(id) || u_rdma.ar_count_r != 2'd2 ||
                (u_rdma.ar_queue_r[!u_rdma.ar_rd_ptr_r].len == entry.len &&
-                u_rdma.ar_queue_r[!u_rdma.ar_rd_ptr_r].addr ==
-                tag_addr(entry.dest, entry.dest_index, entry.dest_word)));
+                addr_ok(u_rdma.ar_queue_r[!u_rdma.ar_rd_ptr_r].addr, entry.dest, entry.dest_index,
+                        entry.dest_word)));
         end
         if (flight_r[id]) begin
           id_ok[id] = id_ok[id] && len_r[id] == entry.len && beat_r[id] <= len_r[id] &&
@@ -606,11 +655,13 @@ module bmb_rob_formal
 
     // Slots agree with kvbuf, and every issued burst is in flight, piped or credited
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_ok[s] = owned_r[s] == (u_kvbuf.state_r[s] != 2'd0) && !u_kvbuf.cancelled_r[s];
+      slot_ok[s] = owned_r[s] == (u_kvbuf.state_r[s] != 2'd0) &&
+          u_kvbuf.cancelled_r[s] == cancelled_r[s] && (owned_r[s] || !cancelled_r[s]) &&
+          (!cancelled_r[s] || issued_r[s] == expected_r[s]);
       if (owned_r[s]) begin
         slot_ok[s] = slot_ok[s] && u_kvbuf.expected_r[s] == expected_r[s] &&
             3'(u_kvbuf.done_r[s]) == 3'(credited_r[s]) && u_kvbuf.users_r[s] == users_r[s] &&
-            users_r[s] != '0 && expected_r[s] != '0 && expected_r[s] <= 3'd6 &&
+            users_r[s] != '0 && (expected_r[s] != '0 || cancelled_r[s]) && expected_r[s] <= 3'd6 &&
             OUTSTANDING_W'(CREDIT_W'(issued_r[s]) - returned_r[s]) == pending[s] &&
             OUTSTANDING_W'(returned_r[s] - credited_r[s]) == piped[s] &&
             credited_r[s] <= returned_r[s] && returned_r[s] <= CREDIT_W'(issued_r[s]);
@@ -639,6 +690,27 @@ module bmb_rob_formal
         (!sched_valid_r || (fill_dest(sched_req_r.dest) && request_ok(sched_req_r))) &&
         (!alloc_valid_r || (alloc_users_r != '0 && alloc_bursts_r != '0 &&
                             alloc_bursts_r <= 3'd6)) && outstanding_r == flight_count;
+
+    // Every fill read in the path carries the generation of its slot's owner
+    gens_ok = !sched_valid_r || gen_ok(sched_req_r.dest, sched_req_r.dest_index, sched_req_r.addr[GEN_BIT]);
+    gens_ok = gens_ok && (!u_rdma.beat_valid_r ||
+        gen_ok(beat_entry.dest, beat_entry.dest_index, u_rdma.beat_data_r[TAG_W]));
+    gens_ok = gens_ok && (!(u_rdma.slot_wr_r || u_rdma.scale_wr_r) ||
+        u_rdma.out_data_r[TAG_W] == gen_r[u_rdma.out_index_r[SLOT_W-1:0]]);
+    for (int id = 0; id < NUM_RD_IDS; id++) begin
+      entry = id_entry_t'(u_rdma.id_entry_r[id]);
+      if (!u_rdma.free_r[id] && flight_r[id]) begin
+        gens_ok = gens_ok && gen_ok(entry.dest, entry.dest_index, base_gen_r[id]);
+      end
+      if (!u_rdma.free_r[id] && u_rdma.ar_count_r != '0 && head_id == AXI_ID_W'(id)) begin
+        gens_ok = gens_ok &&
+            gen_ok(entry.dest, entry.dest_index, u_rdma.ar_queue_r[u_rdma.ar_rd_ptr_r].addr[GEN_BIT]);
+      end
+      if (!u_rdma.free_r[id] && u_rdma.ar_count_r == 2'd2 && next_id == AXI_ID_W'(id)) begin
+        gens_ok = gens_ok &&
+            gen_ok(entry.dest, entry.dest_index, u_rdma.ar_queue_r[!u_rdma.ar_rd_ptr_r].addr[GEN_BIT]);
+      end
+    end
 
     // Round robin: each pass-over moves a waiting client up the order
     for (int c = 0; c < CLIENTS; c++) begin
@@ -701,16 +773,40 @@ module bmb_rob_formal
       h_stage : assert (stage_ok);
       h_slots : assert (slot_ok == '1);
       h_clients : assert (clients_ok);
+      h_gens : assert (gens_ok);
       h_round_robin : assert (rank_ok == '1);
       p_scale_not_ready : assert (!scale_wr_valid || !slot_ready[scale_wr_word[SLOT_W:1]]);
       p_credit_not_ready :
       assert (!burst_done_valid || (owned_r[burst_done_slot] && !slot_ready[burst_done_slot]));
+      // Beats go only to the owner that issued their burst
+      p_beat_of_owner :
+      assert (!slot_wr_valid || (owned_r[slot_wr_slot] && slot_wr_data[TAG_W] == gen_r[slot_wr_slot]));
+      p_scale_of_owner :
+      assert (!scale_wr_valid || scale_wr_data[TAG_W] == gen_r[scale_wr_word[SLOT_W:1]]);
     end
   end
 
   // Reachability of the cases the properties are about
   logic                last_r_valid_r;
   logic [AXI_ID_W-1:0] last_r_id_r;
+  logic [NUM_SLOTS-1:0] cancel_flight_r;
+  logic [NUM_SLOTS-1:0] cancel_reused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancel_flight_r <= '0;
+      cancel_reused_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (alloc_hit[s]) begin
+          cancel_flight_r[s] <= 1'b0;
+          cancel_reused_r[s] <= cancel_flight_r[s];
+        end else if (cancel_hit[s] && pending[s] != '0) begin
+          cancel_flight_r[s] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -728,6 +824,7 @@ module bmb_rob_formal
       c_ready_two_bursts : cover (slot_ready[0] && !ready_seen_r[0] && expected_r[0] == 3'd2);
       c_scale_write : cover (scale_wr_valid && burst_done_valid);
       c_slot_reused : cover (alloc_hit[0] && credited_r[0] != '0);
+      c_cancel_reused : cover (slot_wr_valid && slot_wr_slot == '0 && cancel_reused_r[0]);
     end
   end
 
@@ -766,6 +863,9 @@ module bmb_rob_formal
 
   a_helper_clients :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) clients_ok);
+
+  a_helper_gens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gens_ok);
 
   a_helper_round_robin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_ok == '1);
@@ -823,6 +923,14 @@ module bmb_rob_formal
   a_credit_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       burst_done_valid |-> owned_r[burst_done_slot] && !slot_ready[burst_done_slot]);
+
+  a_beat_of_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_wr_valid |-> owned_r[slot_wr_slot] && slot_wr_data[TAG_W] == gen_r[slot_wr_slot]);
+
+  a_scale_of_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scale_wr_valid |-> scale_wr_data[TAG_W] == gen_r[scale_wr_word[SLOT_W:1]]);
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     a_ready_when_done :

@@ -35,6 +35,8 @@ module tb_bmb_formal;
   logic       [SLOT_BURSTS_W-1:0]             alloc_bursts;
   logic       [              2:0]             release_go;
   logic       [              2:0][SLOT_W-1:0] release_slot;
+  logic                                       cancel_go;
+  slot_t                                      cancel_slot;
   logic                                       arready;
   logic                                       r_go;
   logic       [     AXI_ID_W-1:0]             r_id;
@@ -60,6 +62,8 @@ module tb_bmb_formal;
       .i_alloc_bursts(alloc_bursts),
       .i_release_go  (release_go),
       .i_release_slot(release_slot),
+      .i_cancel_go   (cancel_go),
+      .i_cancel_slot (cancel_slot),
       .i_arready     (arready),
       .i_r_go        (r_go),
       .i_r_id        (r_id),
@@ -83,6 +87,8 @@ module tb_bmb_formal;
   logic                                       kv_done_go;
   slot_t                                      kv_done_slot;
   logic                                       kv_done_error;
+  logic                                       kv_cancel_go;
+  slot_t                                      kv_cancel_slot;
   logic                                       kv_load_go;
   slot_t                                      kv_load_slot;
   logic                                       kv_quant_go;
@@ -109,6 +115,8 @@ module tb_bmb_formal;
       .i_done_go      (kv_done_go),
       .i_done_slot    (kv_done_slot),
       .i_done_error   (kv_done_error),
+      .i_cancel_go    (kv_cancel_go),
+      .i_cancel_slot  (kv_cancel_slot),
       .i_load_go      (kv_load_go),
       .i_load_slot    (kv_load_slot),
       .i_quant_go     (kv_quant_go),
@@ -191,6 +199,8 @@ module tb_bmb_formal;
       release_go[p]   <= chance(30);
       release_slot[p] <= slot_t'($urandom);
     end
+    cancel_go <= chance(5);
+    cancel_slot <= slot_t'($urandom);
     arready <= chance(70);
     r_go <= chance(80);
     r_id <= AXI_ID_W'($urandom_range(NUM_RD_IDS - 1));
@@ -214,6 +224,8 @@ module tb_bmb_formal;
     kv_done_go <= chance(40);
     kv_done_slot <= slot_t'($urandom);
     kv_done_error <= chance(5);
+    kv_cancel_go <= chance(5);
+    kv_cancel_slot <= slot_t'($urandom);
     kv_load_go <= chance(30);
     kv_load_slot <= slot_t'($urandom);
     kv_quant_go <= chance(30);
@@ -250,6 +262,7 @@ module tb_bmb_formal;
   int page_reads;
   int kvapp_writes_done;
   int reads_near_append;
+  int cancels;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -259,6 +272,7 @@ module tb_bmb_formal;
           u_kvbuf.slot_ready & ~u_kvbuf.ready_seen_r
       );
       credits <= credits + int'(u_rob.burst_done_valid);
+      cancels <= cancels + int'(u_rob.cancel_valid) + int'(u_kvbuf.cancel_valid);
       page_reads <= page_reads + int'(u_pend.page_read);
       kvapp_writes_done <= kvapp_writes_done + int'(u_pend.kvapp_b);
       reads_near_append <= reads_near_append +
@@ -273,6 +287,7 @@ module tb_bmb_formal;
     page_reads = 0;
     kvapp_writes_done = 0;
     reads_near_append = 0;
+    cancels = 0;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -284,9 +299,9 @@ module tb_bmb_formal;
       if (cycle == RESET_AT + 3) rst_n <= 1'b1;
     end
     $display(
-        "tb_bmb_formal: %0d slots ready, %0d credits, %0d page reads, %0d append B, %0d reads beside an append",
-        slots_ready, credits, page_reads, kvapp_writes_done, reads_near_append);
-    if (slots_ready < MIN_EVENTS || credits < MIN_EVENTS || page_reads < MIN_EVENTS ||
+        "tb_bmb_formal: %0d slots ready, %0d credits, %0d cancels, %0d page reads, %0d append B, %0d reads beside an append",
+        slots_ready, credits, cancels, page_reads, kvapp_writes_done, reads_near_append);
+    if (slots_ready < MIN_EVENTS || credits < MIN_EVENTS || cancels < MIN_EVENTS || page_reads < MIN_EVENTS ||
         kvapp_writes_done < MIN_EVENTS || reads_near_append < MIN_EVENTS) begin
       $fatal(1, "FAIL tb_bmb_formal: too little traffic reached the checks");
     end
