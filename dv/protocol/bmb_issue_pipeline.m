@@ -238,8 +238,7 @@ ruleset ret: item_or_none_t; land: 0..2; resp: 0..2;
   var old: state_r;
   var i: item_or_none_t;
   var d: desc_or_none_t;
-  var kept: 0..PARK_DEPTH;
-  var popped: boolean;
+  var leave: 0..PARK_DEPTH;
   begin
     old := st;
 
@@ -279,10 +278,11 @@ ruleset ret: item_or_none_t; land: 0..2; resp: 0..2;
       endfor;
     endfor;
 
-    -- kvapp rows, once the chunk slot is READY and the write-after-read rule allows
+    -- kvapp rows, once the chunk slot is READY and the write-after-read rule allows.
+    -- The rows of an aborted chunk are never written, so they do not wait for the rule.
     i := next_chunk(old);
     if i < NUM_ITEMS then
-      if old.step[i] = FILLED & war_clear(old, owner(i)) then
+      if old.step[i] = FILLED & (old.aborted[owner(i)] | war_clear(old, owner(i))) then
         st.step[i] := WRITING;
         st.free_slots := st.free_slots + 1;
         undefine st.good[i];
@@ -335,33 +335,25 @@ ruleset ret: item_or_none_t; land: 0..2; resp: 0..2;
       endif;
     endif;
 
-    -- Park queue: aborted segments leave at once with their slot cancelled
-    kept := 0;
-    for k: 0..PARK_DEPTH-1 do
-      if k < old.park_count then
-        if old.aborted[owner(old.park[k])] then
-          st.expected[old.park[k]] := 0;
-          st.step[old.park[k]] := FILLING;
-        else
-          st.park[kept] := old.park[k];
-          kept := kept + 1;
-        endif;
-      endif;
-    endfor;
-    for k: 0..PARK_DEPTH-1 do
-      if k >= kept then undefine st.park[k]; endif;
-    endfor;
-    st.park_count := kept;
-
-    -- Burst stage: between segments an unblocked park head goes ahead of the FIFO
+    -- Burst stage: between segments the oldest aborted parked segment goes first, then
+    -- an unblocked park head, then the segment FIFO
     i := old.current;
     if i = NUM_ITEMS & old.park_count > 0 then
-      if !old.aborted[owner(old.park[0])] & !blocked(old, old.park[0]) then
-        i := old.park[0];
+      leave := PARK_DEPTH;
+      for k: 0..PARK_DEPTH-1 do
+        if leave = PARK_DEPTH & k < old.park_count then
+          if old.aborted[owner(old.park[k])] then leave := k; endif;
+        endif;
+      endfor;
+      if leave = PARK_DEPTH & !blocked(old, old.park[0]) then leave := 0; endif;
+      if leave < PARK_DEPTH then
+        i := old.park[leave];
         for k: 0..PARK_DEPTH-1 do
-          if k + 1 < st.park_count then st.park[k] := st.park[k + 1]; else undefine st.park[k]; endif;
+          if k >= leave then
+            if k + 1 < old.park_count then st.park[k] := old.park[k + 1]; else undefine st.park[k]; endif;
+          endif;
         endfor;
-        st.park_count := st.park_count - 1;
+        st.park_count := old.park_count - 1;
       endif;
     endif;
     if i = NUM_ITEMS & old.fifo_count > 0 then

@@ -359,7 +359,7 @@ ruleset i: item_t do
 
   rule "take append rows"
     is_append(i) & items[i].step = ALLOCATED & slot_ready(items[i].slot) & next_of_kind(i)
-    & war_clear(i)
+    & (aborted[owner(i)] | war_clear(i))
   ==>
   begin
     release_slot(i);
