@@ -9,13 +9,13 @@ mkdir -p "$build"
 # Rule removals: each variant drops one rule from a model and must fail as given.
 # name, model, perl substitution, text the failure must contain
 variants=(
-  "shared_entry|bmb_issue_pipeline|s/SHARED_ENTRY: false;/SHARED_ENTRY: true;/|liveness property \"every descriptor retires\" violated"
-  "war_ignores_park|bmb_issue_pipeline|s/(if !is_append\(j\) & earlier\(owner\(j\), d\))/\$1 & !(exists k: 0..PARK_DEPTH-1 do k < old.park_count & old.park[k] = j endexists)/|stale or early page data"
-  "own_entries_only|bmb_messages|s/if d <= owner\(i\) & append_page\(d\) = page_of\(i\) & pending/if d = owner(i) & append_page(d) = page_of(i) & pending/|stale or early page data"
-  "no_war|bmb_messages|s/ & war_clear\(i\)//g; s/\| war_clear\(i\)\)/| true)/|stale or early page data"
-  "cancel_to_done|bmb_messages|s/expected := items\[i\]\.issued;/expected := slots[items[i].slot].done;/; s/assert slots\[s\]\.done < slots\[s\]\.expected[^;]*;//|burst delivered to a slot its item no longer owns"
-  "no_cancel|bmb_messages|s/slots\[items\[i\]\.slot\]\.expected := items\[i\]\.issued;//|liveness property \"every descriptor retires\" violated"
-  "no_withdraw|bmb_messages|s/pending\[owner\(i\)\] := pending\[owner\(i\)\] - items\[i\]\.write_left;//|append entry left behind"
+  "shared_entry#bmb_issue_pipeline#s/SHARED_ENTRY: false;/SHARED_ENTRY: true;/#liveness property \"every descriptor retires\" violated"
+  "war_ignores_park#bmb_issue_pipeline#s/(if !is_append\(j\) & earlier\(owner\(j\), d\))/\$1 & !(exists k: 0..PARK_DEPTH-1 do k < old.park_count & old.park[k] = j endexists)/#stale or early page data"
+  "own_entries_only#bmb_messages#s/if d <= owner\(i\) & append_page\(d\) = page_of\(i\) & pending/if d = owner(i) & append_page(d) = page_of(i) & pending/#stale or early page data"
+  "no_war#bmb_messages#s/ & war_clear\(i\)//g; s/\| war_clear\(i\)\)/| true)/#stale or early page data"
+  "cancel_to_done#bmb_messages#s/expected := items\[i\]\.issued;/expected := slots[items[i].slot].done;/; s/assert slots\[s\]\.done < slots\[s\]\.expected[^;]*;//#burst delivered to a slot its item no longer owns"
+  "no_cancel#bmb_messages#s/slots\[items\[i\]\.slot\]\.expected := items\[i\]\.issued;//#liveness property \"every descriptor retires\" violated"
+  "no_withdraw#bmb_messages#s/pending\[owner\(i\)\] := pending\[owner\(i\)\] - items\[i\]\.write_left;//#append entry left behind"
 )
 
 check() {
@@ -41,7 +41,7 @@ for model in bmb_messages bmb_issue_pipeline; do
 done
 
 for variant in "${variants[@]}"; do
-  IFS='|' read -r name model edit expect <<< "$variant"
+  IFS='#' read -r name model edit expect <<< "$variant"
   perl -0pe "$edit" "$here/$model.m" > "$build/$model.$name.m"
   if cmp -s "$here/$model.m" "$build/$model.$name.m"; then
     echo "FAIL $model.$name: the edit no longer applies"
