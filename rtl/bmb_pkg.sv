@@ -33,7 +33,6 @@ package bmb_pkg;
   localparam int WORD_ADDR_W = 6;
   localparam int SLOT_USERS_W = 2;
   localparam int SLOT_BURSTS_W = 3;
-  localparam int SCALE_WORDS = 64;
 
   // Tiles and pages
   localparam int MAX_ROWS = 16;
@@ -54,7 +53,6 @@ package bmb_pkg;
   // Number formats, see the numerics section of the design specification
   localparam int BF16_W = 16;
   localparam int FP32_W = 32;
-  localparam int DOT_W = 22;
   localparam int SCORE_DOT_W = 26;
   localparam int SCORE_ROW_W = PAGE_TOKENS * SCORE_DOT_W;
   localparam int QRES_W = 4;
@@ -231,6 +229,7 @@ package bmb_pkg;
 
   // skip marks a translation of an aborted entry or of a line whose read failed
   typedef struct packed {
+    qid_t qid;
     page_t page;
     logic out_of_range;
     logic skip;

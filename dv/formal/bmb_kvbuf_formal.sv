@@ -74,6 +74,10 @@ module bmb_kvbuf_formal
       .i_scale_wr_valid     (scale_valid),
       .i_scale_wr_word      (scale_word),
       .i_scale_wr_data      ('0),
+      .i_desc_wr_valid      (1'b0),
+      .i_desc_wr_qid        ('0),
+      .i_desc_wr_word       (1'b0),
+      .i_desc_wr_data       ('0),
       .i_burst_done_valid   (done_valid),
       .i_burst_done_slot    (i_done_slot),
       .i_burst_done_error   (i_done_error),
@@ -90,6 +94,10 @@ module bmb_kvbuf_formal
       .i_scale_rd_word      (WORD_ADDR_W'(i_scale_rd_word[SLOT_W:0])),
       .o_scale_rd_grant     (),
       .o_scale_rd_data      (),
+      .i_desc_rd_valid      (1'b0),
+      .i_desc_rd_word       ('0),
+      .o_desc_rd_grant      (),
+      .o_desc_rd_data       (),
       .i_mac_release_valid  (release_valid[0]),
       .i_mac_release_slot   (i_release_slot[0]),
       .i_smax_release_valid (release_valid[1]),
@@ -257,7 +265,9 @@ module bmb_kvbuf_formal
       p_alloc_free_slot : assert (alloc_hit == '0 || (alloc_hit & owned_r) == '0);
       c_slot_cycle : cover (alloc_hit[1] && ready_seen_r[0] && credited_r[1] == 3'd0);
       c_cancel_reused : cover (alloc_hit[0] && cancel_flight_r[0]);
-      c_cancel_none_issued : cover (cancel_hit[1] && issued_r[1] == '0 && alloc_bursts_r == '0);
+      c_cancel_none_issued : cover (cancel_valid && issued_r[i_cancel_slot] == '0);
+      c_zero_burst_ready :
+      cover (owned_r[2] && expected_r[2] == '0 && slot_ready[2] && !cancelled_r[2]);
     end
   end
 

@@ -1,19 +1,19 @@
 [tasks]
 ids
-bmc
+all
 cover
 
 [options]
 ids: mode prove
 ids: depth 2
-bmc: mode bmc
-bmc: depth 10
+all: mode prove
+all: depth 3
 cover: mode cover
 cover: depth 16
 
 [engines]
 ids: smtbmc bitwuzla
-bmc: abc bmc3
+all: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
