@@ -384,7 +384,7 @@ ruleset ret: item_or_none_t; land: 0..2; resp: 0..2;
       endif;
     endif;
 
-    -- Sequencer step in program order; a blocked page read parks and the step fires
+    -- Sequencer step in program order. A blocked page read parks and the step fires.
     i := old.next_item;
     if i < NUM_ITEMS then
       d := owner(i);
