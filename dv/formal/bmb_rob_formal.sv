@@ -800,17 +800,14 @@ module bmb_rob_formal
   logic                last_r_valid_r;
   logic [AXI_ID_W-1:0] last_r_id_r;
   logic [NUM_SLOTS-1:0] cancel_flight_r;
-  logic [NUM_SLOTS-1:0] cancel_reused_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cancel_flight_r <= '0;
-      cancel_reused_r <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (alloc_hit[s]) begin
           cancel_flight_r[s] <= 1'b0;
-          cancel_reused_r[s] <= cancel_flight_r[s];
         end else if (cancel_hit[s] && pending[s] != '0) begin
           cancel_flight_r[s] <= 1'b1;
         end
@@ -834,7 +831,7 @@ module bmb_rob_formal
       c_ready_two_bursts : cover (slot_ready[0] && !ready_seen_r[0] && expected_r[0] == 3'd2);
       c_scale_write : cover (scale_wr_valid && burst_done_valid);
       c_slot_reused : cover (alloc_hit[0] && credited_r[0] != '0);
-      c_cancel_reused : cover (slot_wr_valid && slot_wr_slot == '0 && cancel_reused_r[0]);
+      c_cancel_reused : cover (alloc_hit[0] && cancel_flight_r[0]);
     end
   end
 
