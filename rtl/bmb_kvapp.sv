@@ -354,8 +354,11 @@ module bmb_kvapp
         o_wr_beat.strb  = SCALE_STRB << {wr_slot_r, 1'b0};
         o_wr_beat.last  = 1'b1;
       end
+      // Unreachable, wr_state_r only holds the five listed states
+      /* verilator coverage_off */
       default: begin
       end
+      /* verilator coverage_on */
     endcase
   end
 
