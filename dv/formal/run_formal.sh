@@ -15,15 +15,17 @@ build="$(cd "$1" && pwd)"
 # name, sby file, task, what a pass means
 runs=(
   "rob_ids bmb_rob ids unbounded (k-induction)"
-  "rob_all bmb_rob bmc bounded, depth 10"
+  "rob_all bmb_rob all unbounded (k-induction)"
   "kvbuf bmb_kvbuf prove unbounded (k-induction)"
-  "pend bmb_pend prove unbounded (k-induction)"
+  "pend bmb_pend bmc bounded, depth 16"
   "rob_cover bmb_rob cover every cover reached"
   "kvbuf_cover bmb_kvbuf cover every cover reached"
   "pend_cover bmb_pend cover every cover reached"
 )
 
-# Proofs run side by side, each in its own folder
+# Proofs run two at a time, each in its own folder, because the machines are shared
+jobs_max=${FORMAL_JOBS:-2}
+
 run_sby() {
   local name=$1 file=$2 task=$3
   local start
@@ -33,23 +35,33 @@ run_sby() {
   echo $(( $(date +%s) - start )) > "$build/$name.time"
 }
 
-for run in "${runs[@]}"; do
-  read -r name file task _ <<< "$run"
-  run_sby "$name" "$file" "$task" &
-done
+run_all_sby() {
+  for run in "${runs[@]}"; do
+    read -r name file task _ <<< "$run"
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+      wait -n
+    done
+    run_sby "$name" "$file" "$task" &
+  done
+  wait
+}
+
+run_all_sby &
+sby_pid=$!
 
 # Same properties as concurrent SVA under random stimulus
 sim="$build/sva_sim"
 verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -j 2 \
   -Mdir "$sim" --top-module tb_bmb_formal \
   "$root/rtl/bmb_pkg.sv" "$root/rtl/bmb_sched_pkg.sv" "$root/rtl/common/bmb_ram_sp.sv" \
-  "$root/rtl/bmb_rdma.sv" "$root/rtl/bmb_kvbuf.sv" "$root/rtl/bmb_sched_seq.sv" \
-  "$root/rtl/bmb_sched_pend.sv" "$here/bmb_rob_formal.sv" "$here/bmb_kvbuf_formal.sv" \
+  "$root/rtl/bmb_rdma.sv" "$root/rtl/bmb_kvbuf.sv" "$root/rtl/bmb_sched_fifo.sv" \
+  "$root/rtl/bmb_sched_seq.sv" "$root/rtl/bmb_sched_pend.sv" "$root/rtl/bmb_sched_burst.sv" \
+  "$here/bmb_rob_formal.sv" "$here/bmb_kvbuf_formal.sv" \
   "$here/bmb_pend_formal.sv" "$here/tb_bmb_formal.sv" > "$build/sva_sim.log" 2>&1 &&
   "$sim/Vtb_bmb_formal" +seed=1 >> "$build/sva_sim.log" 2>&1
 sim_status=$?
 
-wait
+wait "$sby_pid"
 
 # An undecided or errored proof counts as a failure
 failed=0

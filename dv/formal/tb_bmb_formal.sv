@@ -35,6 +35,8 @@ module tb_bmb_formal;
   logic       [SLOT_BURSTS_W-1:0]             alloc_bursts;
   logic       [              2:0]             release_go;
   logic       [              2:0][SLOT_W-1:0] release_slot;
+  logic                                       cancel_go;
+  slot_t                                      cancel_slot;
   logic                                       arready;
   logic                                       r_go;
   logic       [     AXI_ID_W-1:0]             r_id;
@@ -60,6 +62,8 @@ module tb_bmb_formal;
       .i_alloc_bursts(alloc_bursts),
       .i_release_go  (release_go),
       .i_release_slot(release_slot),
+      .i_cancel_go   (cancel_go),
+      .i_cancel_slot (cancel_slot),
       .i_arready     (arready),
       .i_r_go        (r_go),
       .i_r_id        (r_id),
@@ -124,7 +128,6 @@ module tb_bmb_formal;
   // Append hazard harness
   logic                     rec_go;
   logic  [             1:0] rec_pick;
-  qid_t                     pend_qid;
   logic                     malformed;
   logic                     d128;
   logic  [            15:0] app_pos;
@@ -136,20 +139,27 @@ module tb_bmb_formal;
   logic                     xlat_go;
   logic  [            19:0] xlat_page;
   logic                     xlat_range;
+  logic                     xlat_skip;
+  logic                     abort_go;
+  qid_t                     abort_qid;
   logic                     alloc_ready;
   slot_t                    alloc_slot;
-  logic                     seg_ready;
   logic  [             4:0] cmd_ready;
+  logic                     rd_ready;
+  logic                     wr_go;
+  logic  [PEND_INDEX_W-1:0] wr_tag;
   logic                     b_go;
   logic                     b_other;
   logic  [PEND_INDEX_W-1:0] b_tag;
+  logic                     wd_go;
+  logic                     wd_two;
+  logic  [PEND_INDEX_W-1:0] wd_tag;
 
   bmb_pend_formal u_pend (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_rec_go         (rec_go),
       .i_rec_pick       (rec_pick),
-      .i_qid            (pend_qid),
       .i_malformed      (malformed),
       .i_d128           (d128),
       .i_app_pos        (app_pos),
@@ -161,13 +171,21 @@ module tb_bmb_formal;
       .i_xlat_go        (xlat_go),
       .i_xlat_page      (xlat_page),
       .i_xlat_range     (xlat_range),
+      .i_xlat_skip      (xlat_skip),
+      .i_abort_go       (abort_go),
+      .i_abort_qid      (abort_qid),
       .i_alloc_ready    (alloc_ready),
       .i_alloc_slot     (alloc_slot),
-      .i_seg_ready      (seg_ready),
       .i_cmd_ready      (cmd_ready),
+      .i_rd_ready       (rd_ready),
+      .i_wr_go          (wr_go),
+      .i_wr_tag         (wr_tag),
       .i_b_go           (b_go),
       .i_b_other        (b_other),
-      .i_b_tag          (b_tag)
+      .i_b_tag          (b_tag),
+      .i_wd_go          (wd_go),
+      .i_wd_two         (wd_two),
+      .i_wd_tag         (wd_tag)
   );
 
   function automatic logic chance(int percent);
@@ -195,6 +213,8 @@ module tb_bmb_formal;
       release_go[p]   <= chance(30);
       release_slot[p] <= slot_t'($urandom);
     end
+    cancel_go <= chance(5);
+    cancel_slot <= slot_t'($urandom);
     arready <= chance(70);
     r_go <= chance(80);
     r_id <= AXI_ID_W'($urandom_range(NUM_RD_IDS - 1));
@@ -229,7 +249,6 @@ module tb_bmb_formal;
 
     rec_go <= chance(60);
     rec_pick <= 2'($urandom);
-    pend_qid <= qid_t'($urandom);
     malformed <= chance(5);
     d128 <= chance(50);
     app_pos <= 16'($urandom);
@@ -241,13 +260,21 @@ module tb_bmb_formal;
     xlat_go <= chance(60);
     xlat_page <= 20'($urandom_range(7));
     xlat_range <= chance(2);
+    xlat_skip <= chance(1);
+    abort_go <= chance(1);
+    abort_qid <= qid_t'($urandom);
     alloc_ready <= chance(70);
     alloc_slot <= slot_t'($urandom);
-    seg_ready <= chance(70);
     cmd_ready <= 5'($urandom) | 5'($urandom);
+    rd_ready <= chance(70);
+    wr_go <= chance(50);
+    wr_tag <= PEND_INDEX_W'($urandom);
     b_go <= chance(40);
     b_other <= chance(10);
     b_tag <= PEND_INDEX_W'($urandom);
+    wd_go <= chance(30);
+    wd_two <= chance(50);
+    wd_tag <= PEND_INDEX_W'($urandom);
   end
 
   // Activity counts, so a run that checked nothing does not pass
@@ -256,6 +283,10 @@ module tb_bmb_formal;
   int page_reads;
   int kvapp_writes_done;
   int reads_near_append;
+  int cancels;
+  int withdraws;
+  int reads_past_later;
+  int retires;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -265,6 +296,10 @@ module tb_bmb_formal;
           u_kvbuf.slot_ready & ~u_kvbuf.ready_seen_r
       );
       credits <= credits + int'(u_rob.burst_done_valid);
+      cancels <= cancels + int'(u_rob.cancel_valid) + int'(u_kvbuf.cancel_valid);
+      withdraws <= withdraws + int'(u_pend.withdraw_valid);
+      reads_past_later <= reads_past_later + int'(u_pend.page_read && u_pend.later_on_read != '0);
+      retires <= retires + int'(u_pend.retire);
       page_reads <= page_reads + int'(u_pend.page_read);
       kvapp_writes_done <= kvapp_writes_done + int'(u_pend.kvapp_b);
       reads_near_append <= reads_near_append +
@@ -279,6 +314,10 @@ module tb_bmb_formal;
     page_reads = 0;
     kvapp_writes_done = 0;
     reads_near_append = 0;
+    cancels = 0;
+    withdraws = 0;
+    reads_past_later = 0;
+    retires = 0;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -290,9 +329,11 @@ module tb_bmb_formal;
       if (cycle == RESET_AT + 3) rst_n <= 1'b1;
     end
     $display(
-        "tb_bmb_formal: %0d slots ready, %0d credits, %0d page reads, %0d append B, %0d reads beside an append",
-        slots_ready, credits, page_reads, kvapp_writes_done, reads_near_append);
-    if (slots_ready < MIN_EVENTS || credits < MIN_EVENTS || page_reads < MIN_EVENTS ||
+        "tb_bmb_formal: %0d slots ready, %0d credits, %0d cancels, %0d page reads, %0d append B, %0d reads beside an append, %0d past a later append, %0d withdraws, %0d retires",
+        slots_ready, credits, cancels, page_reads, kvapp_writes_done, reads_near_append,
+        reads_past_later, withdraws, retires);
+    if (slots_ready < MIN_EVENTS || credits < MIN_EVENTS || cancels < MIN_EVENTS || page_reads < MIN_EVENTS ||
+        withdraws < MIN_EVENTS || retires < MIN_EVENTS || reads_past_later < MIN_EVENTS ||
         kvapp_writes_done < MIN_EVENTS || reads_near_append < MIN_EVENTS) begin
       $fatal(1, "FAIL tb_bmb_formal: too little traffic reached the checks");
     end
