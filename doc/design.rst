@@ -878,9 +878,9 @@ shows up as a failing variant.
        segments the burst stage takes the oldest parked segment of an aborted
        descriptor first, then an unblocked park head, then the segment FIFO, and it
        checks the abort flag before every burst, so a parked segment leaves through the
-       burst stage and its single cancel port. R returns one burst a cycle and B one response a cycle, and a withdraw
-       and a B response can meet on one entry. An abort reaches the later descriptors
-       of its sequence one cycle after it is set.
+       burst stage and its single cancel port. R returns one burst a cycle and B one
+       response a cycle, and a withdraw and a B response can meet on one entry. An
+       abort reaches the later descriptors of its sequence one cycle after it is set.
      - A and B of one sequence both append to page 1 and read it, and C of another
        sequence between them reads page 0. Five items, four slots, two read IDs, a
        park queue of 2 and a segment FIFO of 2.
@@ -916,43 +916,43 @@ The last run gave these results:
      - Time
    * - bmb_messages
      - No error
-     - 285,608
-     - 15 s
+     - 320,984
+     - 24 s
    * - bmb_issue_pipeline
      - No error
-     - 4,374
-     - 26 s
+     - 5,326
+     - 39 s
    * - Pipeline, one shared entry per page
      - Livelock
-     - 3,424
-     - 22 s
+     - 4,196
+     - 34 s
    * - Pipeline, write-after-read rule ignores parked reads
      - Stale or early data
-     - 847
-     - 1 s
+     - 9,699
+     - 25 s
    * - Messages, a read waits for its own entries only
      - Stale or early data
-     - 142,839
-     - 3 s
+     - 543,616
+     - 14 s
    * - Messages, no write-after-read rule
      - Stale or early data
-     - 55,216
+     - 46,025
      - 1 s
    * - Messages, cancel with the bursts done instead of issued
      - Burst in a slot its item no longer owns
-     - 1,570
+     - 525
      - 0 s
    * - Messages, dropped segment not cancelled
      - Hang
-     - 155,106
-     - 11 s
+     - 176,994
+     - 16 s
    * - Messages, no withdraw
      - Append entry left behind
-     - 1,777
+     - 1,452
      - 0 s
 
-The variants stop at their first error, so their state counts vary a little between
-runs.
+The variants stop at their first error, so their state counts vary between runs. The
+times were taken on a shared machine, and all of ``make model`` took under four minutes.
 
 The pipeline model found that run-ahead reads livelock with one shared entry per page.
 A appends position 16 and its read of page 1 parks. B's chunk then adds to the same
@@ -971,7 +971,7 @@ the V half, Q rows and their slots, translations and the walker, the QK and PV
 interleave and the hand-over of Q buffers, score banks and accumulators, the shared
 quantizer, the two users of a page slot, the table's capacity of 16 entries and its
 count limit, a second chunk of one descriptor on the same page (so an add never meets a
-B response or a withdraw on one entry), the aborted set, fetch and ring errors, and completion records. Aborts
-are modeled as flags with the later-descriptor rule, without statuses. A chunk touches
-one page. Skipping the rest of an aborted tile has no effect on the message model's
-properties, because the compute hand-over it protects is left out.
+B response or a withdraw on one entry), the aborted set, fetch and ring errors, and
+completion records. Aborts are modeled as flags with the later-descriptor rule, without
+statuses. A chunk touches one page. Skipping the rest of an aborted tile has no effect on
+the message model's properties, because the compute hand-over it protects is left out.
