@@ -1,7 +1,8 @@
-// Append hazard: bmb_sched_seq with its pending-append table, fed legal planner records.
-// A kvapp model turns every pushed kvapp command into the writes it will make (four per
-// token, each answered by one B), tracked per table entry with the page they write.
-// Reads leave as segments, and we decode the page from the segment address (kv_base 0).
+// Append hazard: bmb_sched_seq with its pending-append table and the park queue and burst
+// stage of bmb_sched_burst, fed legal planner records. A kvapp model turns every pushed
+// kvapp command into the writes it owes per table entry (four per token), issues them and
+// takes their B responses, or withdraws them once the descriptor is aborted. Q rows and
+// append sources sit at address bit 38, so every other slot burst is a page read.
 module bmb_pend_formal
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -12,7 +13,6 @@ module bmb_pend_formal
     // Planner choices
     input logic               i_rec_go,
     input logic [        1:0] i_rec_pick,
-    input qid_t               i_qid,
     input logic               i_malformed,
     input logic               i_d128,
     input logic [       15:0] i_app_pos,
@@ -22,61 +22,91 @@ module bmb_pend_formal
     input row_t               i_tile_rows_m1,
     input logic               i_tile_no_pages,
 
-    // Walker, slot pool, segment FIFO and command FIFO choices
-    input logic         i_xlat_go,
-    input logic  [19:0] i_xlat_page,
-    input logic         i_xlat_range,
-    input logic         i_alloc_ready,
-    input slot_t        i_alloc_slot,
-    input logic         i_seg_ready,
-    input logic  [ 4:0] i_cmd_ready,
+    // Walker, abort, slot pool, command FIFO and read port choices
+    input logic        i_xlat_go,
+    input logic [19:0] i_xlat_page,
+    input logic        i_xlat_range,
+    input logic        i_xlat_skip,
+    input logic        i_abort_go,
+    input qid_t        i_abort_qid,
+    input logic        i_alloc_ready,
+    input slot_t       i_alloc_slot,
+    input logic [ 4:0] i_cmd_ready,
+    input logic        i_rd_ready,
 
-    // Write response choices
+    // kvapp choices
+    input logic                    i_wr_go,
+    input logic [PEND_INDEX_W-1:0] i_wr_tag,
     input logic                    i_b_go,
     input logic                    i_b_other,
-    input logic [PEND_INDEX_W-1:0] i_b_tag
+    input logic [PEND_INDEX_W-1:0] i_b_tag,
+    input logic                    i_wd_go,
+    input logic                    i_wd_two,
+    input logic [PEND_INDEX_W-1:0] i_wd_tag
 );
 
-  localparam int WRITES_W = PEND_COUNT_W + 1;
-  localparam int PAGE_SHIFT_D64 = 6;
-  localparam int PAGE_SHIFT_D128 = 7;
-  localparam int PAGE_BEATS_D64 = 64;
+  localparam int OWED_W = 8;
+  localparam int SIDE_BIT = 38;
 
-  // Design under test. Only the tag bits of data buses and the fields we check are read.
+  // Design under test. Only the fields we check are read.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                          rec_valid_r;
   rec_t                          rec_r;
   logic                          rec_ready;
   walk_xlat_t                    xlat;
   logic                          xlat_ready;
-  page_t                         lookup_page;
+  logic       [QUEUE_DEPTH-1:0]  abort_r;
+  logic       [QUEUE_DEPTH-1:0]  aborted;
+  logic       [ PEND_PAGE_W-1:0] lookup_page;
+  logic                          lookup_load;
+  logic                          lookup_used;
+  qid_t                          own_qid;
+  logic                          pend_fresh;
+  logic       [PEND_ENTRIES-1:0] pend_live;
+  logic       [PEND_ENTRIES-1:0] pend_block;
   logic                          pend_hit;
   logic       [PEND_INDEX_W-1:0] pend_hit_index;
   logic                          pend_free_any;
   logic       [PEND_INDEX_W-1:0] pend_free_index;
-  logic       [PEND_ENTRIES-1:0] pend_near_full;
   logic                          pend_add_valid;
   logic       [PEND_INDEX_W-1:0] pend_add_index;
-  page_t                         pend_add_page;
+  logic       [ PEND_PAGE_W-1:0] pend_add_page;
   logic       [  PEND_ADD_W-1:0] pend_add_count;
-  logic                          seg_valid;
-  segment_t                      seg;
-  logic                          mac_valid;
-  mac_cmd_t                      mac;
-  logic                          kvapp_valid;
-  kvapp_cmd_t                    kvapp;
-  logic                          wr_resp_valid;
-  wr_resp_t                      wr_resp;
   logic                          alloc_valid;
+  logic                          seg_valid;
+  logic                          seg_park;
+  logic       [PEND_ENTRIES-1:0] seg_mask;
+  logic                          seg_ready;
+  logic                          park_ready;
+  segment_t                      seg;
   logic                          qload_valid;
+  logic                          mac_valid;
   logic                          smax_valid;
   logic                          norm_valid;
+  logic                          kvapp_valid;
+  kvapp_cmd_t                    kvapp;
+  logic                          rd_valid;
+  rd_req_t                       rd_req;
+  logic       [QUEUE_DEPTH-1:0]  seg_busy;
+  logic                          wr_resp_valid;
+  wr_resp_t                      wr_resp;
+  logic                          withdraw_valid;
+  logic       [    WR_TAG_W-1:0] withdraw_tag;
+  logic       [  WITHDRAW_W-1:0] withdraw_count;
   logic       [             4:0] cmd_push;
   logic                          alloc_room_r;
-  logic                          seg_room_r;
   logic       [             4:0] cmd_room_r;
+  qid_t                          next_qid_r;
+  qid_t                          head_r;
+  logic                          retire;
 
-  assign xlat = '{page: page_t'(i_xlat_page), out_of_range: i_xlat_range};
+  always_comb begin
+    xlat = '0;
+    xlat.qid = next_qid_r - qid_t'(1);
+    xlat.page = page_t'(i_xlat_page);
+    xlat.out_of_range = i_xlat_range;
+    xlat.skip = i_xlat_skip;
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */
   bmb_sched_seq u_seq (
@@ -88,12 +118,21 @@ module bmb_pend_formal
       .i_xlat_valid     (i_xlat_go),
       .o_xlat_ready     (xlat_ready),
       .i_xlat           (xlat),
+      .i_abort          (abort_r),
+      .i_retire_valid   (retire),
+      .i_retire_qid     (head_r),
+      .o_aborted        (aborted),
       .o_lookup_page    (lookup_page),
+      .o_lookup_load    (lookup_load),
+      .o_lookup_used    (lookup_used),
+      .o_own_qid        (own_qid),
+      .i_pend_fresh     (pend_fresh),
+      .i_pend_live      (pend_live),
+      .i_pend_block     (pend_block),
       .i_pend_hit       (pend_hit),
       .i_pend_hit_index (pend_hit_index),
       .i_pend_free_any  (pend_free_any),
       .i_pend_free_index(pend_free_index),
-      .i_pend_near_full (pend_near_full),
       .o_pend_add_valid (pend_add_valid),
       .o_pend_add_index (pend_add_index),
       .o_pend_add_page  (pend_add_page),
@@ -104,14 +143,17 @@ module bmb_pend_formal
       .o_alloc_bursts   (),
       .i_alloc_slot     (i_alloc_slot),
       .o_seg_valid      (seg_valid),
-      .i_seg_ready      (seg_room_r),
+      .o_seg_park       (seg_park),
+      .o_seg_mask       (seg_mask),
+      .i_seg_ready      (seg_ready),
+      .i_park_ready     (park_ready),
       .o_seg            (seg),
       .o_qload_valid    (qload_valid),
       .i_qload_ready    (cmd_room_r[0]),
       .o_qload          (),
       .o_mac_valid      (mac_valid),
       .i_mac_ready      (cmd_room_r[1]),
-      .o_mac            (mac),
+      .o_mac            (),
       .o_smax_valid     (smax_valid),
       .i_smax_ready     (cmd_room_r[2]),
       .o_smax           (),
@@ -125,37 +167,89 @@ module bmb_pend_formal
       .o_status_qid     (),
       .o_status         ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   bmb_sched_pend u_pend (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_lookup_page  (lookup_page),
-      .o_hit          (pend_hit),
-      .o_hit_index    (pend_hit_index),
-      .o_free_any     (pend_free_any),
-      .o_free_index   (pend_free_index),
-      .o_near_full    (pend_near_full),
-      .i_add_valid    (pend_add_valid),
-      .i_add_index    (pend_add_index),
-      .i_add_page     (pend_add_page),
-      .i_add_count    (pend_add_count),
-      .i_wr_resp_valid(wr_resp_valid),
-      .i_wr_resp      (wr_resp)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lookup_page   (lookup_page),
+      .i_lookup_load   (lookup_load),
+      .i_own_qid       (own_qid),
+      .o_fresh         (pend_fresh),
+      .o_live          (pend_live),
+      .o_block         (pend_block),
+      .o_hit           (pend_hit),
+      .o_hit_index     (pend_hit_index),
+      .o_free_any      (pend_free_any),
+      .o_free_index    (pend_free_index),
+      .i_add_valid     (pend_add_valid),
+      .i_add_index     (pend_add_index),
+      .i_add_page      (pend_add_page),
+      .i_add_count     (pend_add_count),
+      .i_wr_resp_valid (wr_resp_valid),
+      .i_wr_resp       (wr_resp),
+      .i_withdraw_valid(withdraw_valid),
+      .i_withdraw_tag  (withdraw_tag),
+      .i_withdraw_count(withdraw_count),
+      .i_lookup_used   (lookup_used),
+      .i_queue_head    (head_r),
+      .i_retire_valid  (retire),
+      .i_retire_qid    (head_r)
   );
 
-  // Room in the slot pool and the FIFOs only grows until the sequencer takes some
+  bmb_sched_burst u_burst (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_seg_valid    (seg_valid),
+      .i_seg_park     (seg_park),
+      .i_seg_mask     (seg_mask),
+      .i_seg          (seg),
+      .o_seg_ready    (seg_ready),
+      .o_park_ready   (park_ready),
+      .i_live         (pend_live),
+      .i_aborted      (aborted),
+      .o_rd_req_valid (rd_valid),
+      .i_rd_req_ready (i_rd_ready),
+      .o_rd_req       (rd_req),
+      .o_cancel_valid (),
+      .o_cancel_slot  (),
+      .o_cancel_bursts(),
+      .o_busy         (seg_busy)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Room in the slot pool and the command FIFOs only grows until the sequencer takes some
   assign cmd_push = {kvapp_valid, norm_valid, smax_valid, mac_valid, qload_valid};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_room_r <= 1'b0;
-      seg_room_r   <= 1'b0;
       cmd_room_r   <= '0;
     end else begin
       alloc_room_r <= (alloc_room_r && !(alloc_valid && alloc_room_r)) || i_alloc_ready;
-      seg_room_r   <= (seg_room_r && !seg_valid) || i_seg_ready;
       cmd_room_r   <= (cmd_room_r & ~cmd_push) | i_cmd_ready;
+    end
+  end
+
+  function automatic logic queued(qid_t q, qid_t head, qid_t next);
+    return 4'(q - head) < 4'(next - head);
+  endfunction
+
+  function automatic logic older_or_same(qid_t q, qid_t than, qid_t head);
+    return 4'(q - head) <= 4'(than - head);
+  endfunction
+
+  // Aborts of queued descriptors, in any order, until they retire
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= '0;
+    end else begin
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (retire && head_r == qid_t'(q)) begin
+          abort_r[q] <= 1'b0;
+        end else if (i_abort_go && i_abort_qid == qid_t'(q) && queued(i_abort_qid, head_r, next_qid_r)) begin
+          abort_r[q] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -174,15 +268,23 @@ module bmb_pend_formal
   logic       [3:0] chunk_tokens;
   logic       [4:0] page_room;
   logic       [3:0] page0_tokens;
+  logic       [QUEUE_DEPTH-1:0] d128_of_r;
+  logic       [            4:0] appended_r;
 
-  assign rec_load = (!rec_valid_r || rec_ready) && i_rec_go;
+  // A descriptor is loaded only while the queue has a free entry
+  assign rec_load = (!rec_valid_r || rec_ready) && i_rec_go &&
+      !(next_kind == REC_DESC && 4'(next_qid_r - head_r) == 4'(QUEUE_DEPTH - 1));
 
+  // A descriptor appends at most 16 tokens here. Translations are free, so two of its
+  // logical pages may share a physical page, and 16 tokens keep any page's count legal.
   always_comb begin
     case (last_kind_r)
       REC_END: next_kind = REC_DESC;
       REC_DESC:
       next_kind = (malformed_r || i_rec_pick[1]) ? REC_END : (i_rec_pick[0] ? REC_TILE : REC_CHUNK);
-      REC_CHUNK: next_kind = i_rec_pick[1] ? REC_END : (i_rec_pick[0] ? REC_TILE : REC_CHUNK);
+      REC_CHUNK:
+      next_kind = i_rec_pick[1] ? REC_END :
+          ((i_rec_pick[0] || 5'(appended_r) + 5'(chunk_tokens) > 5'd16) ? REC_TILE : REC_CHUNK);
       default: next_kind = i_rec_pick[1] ? REC_END : REC_TILE;
     endcase
   end
@@ -194,9 +296,10 @@ module bmb_pend_formal
 
   always_comb begin
     desc_rec = '0;
-    desc_rec.qid = i_qid;
+    desc_rec.qid = next_qid_r;
     desc_rec.malformed = i_malformed;
     desc_rec.d128 = i_d128;
+    desc_rec.scale_base = addr_t'(1) << SIDE_BIT;
 
     chunk_rec = '0;
     chunk_rec.pos = chunk_pos;
@@ -204,8 +307,10 @@ module bmb_pend_formal
     chunk_rec.page0_tokens = page0_tokens;
     chunk_rec.two_pages = chunk_tokens != page0_tokens;
     chunk_rec.new_page = first_chunk_r || chunk_pos[3:0] == '0;
+    chunk_rec.src_addr = addr_t'(1) << SIDE_BIT;
 
     tile_rec = '0;
+    tile_rec.q_addr = addr_t'(1) << SIDE_BIT;
     tile_rec.rows_m1 = i_tile_rows_m1;
     tile_rec.first_page = i_tile_first;
     tile_rec.last_page = i_tile_first + LPAGE_W'(i_tile_span);
@@ -221,8 +326,11 @@ module bmb_pend_formal
       d128_r <= 1'b0;
       first_chunk_r <= 1'b0;
       next_pos_r <= '0;
+      next_qid_r <= '0;
+      d128_of_r <= '0;
+      appended_r <= '0;
     end else if (!rec_valid_r || rec_ready) begin
-      rec_valid_r <= i_rec_go;
+      rec_valid_r <= rec_load;
       if (rec_load) begin
         last_kind_r <= next_kind;
         rec_r.kind  <= next_kind;
@@ -232,11 +340,15 @@ module bmb_pend_formal
             malformed_r <= i_malformed;
             d128_r <= i_d128;
             first_chunk_r <= 1'b1;
+            next_qid_r <= next_qid_r + qid_t'(1);
+            d128_of_r[next_qid_r] <= i_d128;
+            appended_r <= '0;
           end
           REC_CHUNK: begin
             rec_r.payload <= REC_PAYLOAD_W'(chunk_rec);
             first_chunk_r <= 1'b0;
             next_pos_r <= chunk_pos + pos_t'(chunk_tokens);
+            appended_r <= appended_r + 5'(chunk_tokens);
           end
           REC_TILE: begin
             rec_r.payload <= REC_PAYLOAD_W'(tile_rec);
@@ -249,9 +361,13 @@ module bmb_pend_formal
     end
   end
 
-  // kvapp model: writes owed per table entry and the page they go to
-  logic  [    WRITES_W-1:0] writes_r     [PEND_ENTRIES];
-  page_t                    page_r       [PEND_ENTRIES];
+  // kvapp model: per table entry, writes entered but not pushed, writes to issue, writes
+  // waiting for their B, and the page and queue entry they belong to
+  logic  [      OWED_W-1:0] unpushed_r  [PEND_ENTRIES];
+  logic  [      OWED_W-1:0] to_issue_r  [PEND_ENTRIES];
+  logic  [      OWED_W-1:0] in_flight_r [PEND_ENTRIES];
+  page_t                    page_r      [PEND_ENTRIES];
+  qid_t                     qid_r       [PEND_ENTRIES];
   logic                     push;
   logic  [             3:0] push_tokens;
   logic  [             4:0] push_room;
@@ -259,6 +375,7 @@ module bmb_pend_formal
   logic  [             3:0] push_tokens1;
   logic  [PEND_INDEX_W-1:0] push_tag0;
   logic  [PEND_INDEX_W-1:0] push_tag1;
+  logic                     write_issue;
   logic                     kvapp_b;
 
   assign push = kvapp_valid && !kvapp.desc_end;
@@ -269,12 +386,18 @@ module bmb_pend_formal
   assign push_tag0 = kvapp.tag0[PEND_INDEX_W-1:0];
   assign push_tag1 = kvapp.tag1[PEND_INDEX_W-1:0];
 
-  // B responses come back in any order, and other sources share the channel
-  assign kvapp_b = i_b_go && !i_b_other && writes_r[i_b_tag] != '0;
+  // Writes go out only for a descriptor that is not aborted, and an aborted one gives back
+  // what it has not issued, one or two at a time. B responses of other sources share the
+  // channel.
+  assign write_issue = i_wr_go && to_issue_r[i_wr_tag] != '0 && !aborted[qid_r[i_wr_tag]];
+  assign withdraw_valid = i_wd_go && to_issue_r[i_wd_tag] != '0 && aborted[qid_r[i_wd_tag]];
+  assign withdraw_tag = WR_TAG_W'(i_wd_tag);
+  assign withdraw_count = (i_wd_two && to_issue_r[i_wd_tag] > OWED_W'(1)) ? WITHDRAW_W'(2) : WITHDRAW_W'(1);
+  assign kvapp_b = i_b_go && !i_b_other && in_flight_r[i_b_tag] != '0;
   assign wr_resp_valid = kvapp_b || (i_b_go && i_b_other);
   assign wr_resp = '{
           src: kvapp_b ? SRC_KVAPP : SRC_NORM,
-          qid: i_qid,
+          qid: qid_r[i_b_tag],
           tag: WR_TAG_W'(i_b_tag),
           error: 1'b0
       };
@@ -282,195 +405,92 @@ module bmb_pend_formal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int e = 0; e < PEND_ENTRIES; e++) begin
-        writes_r[e] <= '0;
-        page_r[e]   <= '0;
+        unpushed_r[e]  <= '0;
+        to_issue_r[e]  <= '0;
+        in_flight_r[e] <= '0;
+        page_r[e]      <= '0;
+        qid_r[e]       <= '0;
       end
     end else begin
       for (int e = 0; e < PEND_ENTRIES; e++) begin
-        logic [WRITES_W-1:0] add;
-        add = '0;
+        logic [OWED_W-1:0] moved;
+        logic [OWED_W-1:0] issued;
+        moved = '0;
+        issued = OWED_W'(write_issue && i_wr_tag == PEND_INDEX_W'(e));
         if (push && push_tag0 == PEND_INDEX_W'(e)) begin
-          add = add + WRITES_W'({push_tokens0, 2'b00});
+          moved = moved + OWED_W'({push_tokens0, 2'b00});
           page_r[e] <= kvapp.page0;
+          qid_r[e]  <= kvapp.qid;
         end
         if (push && push_tokens1 != '0 && push_tag1 == PEND_INDEX_W'(e)) begin
-          add = add + WRITES_W'({push_tokens1, 2'b00});
+          moved = moved + OWED_W'({push_tokens1, 2'b00});
           page_r[e] <= kvapp.page1;
+          qid_r[e]  <= kvapp.qid;
         end
-        writes_r[e] <= writes_r[e] + add - WRITES_W'(kvapp_b && i_b_tag == PEND_INDEX_W'(e));
+        unpushed_r[e] <= unpushed_r[e] - moved +
+            ((pend_add_valid && pend_add_index == PEND_INDEX_W'(e)) ? OWED_W'(pend_add_count) : '0);
+        to_issue_r[e] <= to_issue_r[e] + moved - issued -
+            ((withdraw_valid && i_wd_tag == PEND_INDEX_W'(e)) ? OWED_W'(withdraw_count) : '0);
+        in_flight_r[e] <= in_flight_r[e] + issued - OWED_W'(kvapp_b && i_b_tag == PEND_INDEX_W'(e));
       end
     end
   end
 
-  // Page reads leaving as segments
+  // Page reads leave the burst stage as slot bursts below the side region
   logic  page_read;
   page_t read_page;
+  qid_t  read_qid;
 
-  assign page_read = seg_valid && mac_valid;
+  assign page_read = rd_valid && i_rd_ready && rd_req.dest == DEST_SLOT && !rd_req.addr[SIDE_BIT];
+  assign read_qid = rd_req.qid;
+  assign read_page = d128_of_r[read_qid] ? page_t'(rd_req.addr >> 12) : page_t'(rd_req.addr >> 11);
 
-  always_comb begin
-    if (!mac.d128) begin
-      read_page = page_t'(seg.beat_addr >> PAGE_SHIFT_D64);
-    end else if (mac.qk) begin
-      read_page = page_t'(seg.beat_addr >> PAGE_SHIFT_D128);
-    end else begin
-      read_page = page_t'((seg.beat_addr - BEAT_ADDR_W'(PAGE_BEATS_D64)) >> PAGE_SHIFT_D128);
-    end
-  end
-
+  logic [PEND_ENTRIES-1:0] owed;
   logic [PEND_ENTRIES-1:0] owed_on_read;
-  logic [PEND_ENTRIES-1:0] entry_live;
+  logic [PEND_ENTRIES-1:0] later_on_read;
+  logic [PEND_ENTRIES-1:0] count_ok;
 
   always_comb begin
     for (int e = 0; e < PEND_ENTRIES; e++) begin
-      owed_on_read[e] = writes_r[e] != '0 && page_r[e] == read_page;
-      entry_live[e]   = u_pend.count_r[e] != '0;
+      owed[e] = to_issue_r[e] != '0 || in_flight_r[e] != '0;
+      owed_on_read[e] = owed[e] && page_r[e] == read_page && older_or_same(qid_r[e], read_qid, head_r);
+      later_on_read[e] = owed[e] && page_r[e] == read_page && !older_or_same(qid_r[e], read_qid, head_r);
+      count_ok[e] = OWED_W'(u_pend.count_r[e]) == unpushed_r[e] + to_issue_r[e] + in_flight_r[e] &&
+          (!owed[e] || (u_pend.page_r[e] == page_r[e][PEND_PAGE_W-1:0] && u_pend.qid_r[e] == qid_r[e]));
     end
   end
 
+  // Retirement in queue order, once the descriptor's end record is taken, its segments are
+  // issued or cancelled and kvapp owes nothing for it
+  logic [QUEUE_DEPTH-1:0] ended_r;
+  logic                   head_owes;
+  logic [PEND_ENTRIES-1:0] left_behind;
 
-  // Proof helpers. They state what the in-order sequencer keeps true between steps, so
-  // the properties become inductive, and they are checked like the properties.
-  localparam logic [2:0] STATE_FIRST = 3'd0;
-  localparam logic [2:0] STATE_CHUNK_PAGE1 = 3'd1;
-  localparam logic [2:0] STATE_CHUNK_ISSUE = 3'd2;
-  localparam logic [2:0] STATE_FETCH = 3'd4;
-  localparam logic [2:0] STATE_LATE = 3'd5;
-  localparam int PAGE_LIMIT_W = 20;
+  always_comb begin
+    head_owes = 1'b0;
+    for (int e = 0; e < PEND_ENTRIES; e++) begin
+      if (qid_r[e] == head_r && (owed[e] || unpushed_r[e] != '0)) head_owes = 1'b1;
+      left_behind[e] = pend_live[e] && u_pend.qid_r[e] == head_r;
+    end
+  end
 
-  typedef struct packed {
-    slot_t                  slot;
-    logic [BEAT_ADDR_W-1:0] base;
-    logic                   bank;
-    logic                   first;
-    logic                   last;
-  } page_ctx_t;
-
-  logic                          desc_seen_r;
-  logic                          chunk_done_r;
-  logic       [             2:0] seq_state;
-  rec_chunk_t                    held_chunk;
-  rec_desc_t                     held_desc;
-  logic       [             3:0] held_tokens;
-  logic       [             4:0] held_room;
-  logic       [             3:0] held_page0;
-  logic       [    WRITES_W-1:0] unpushed     [PEND_ENTRIES];
-  logic       [PEND_ENTRIES-1:0] entry_ok;
-  logic                          seq_ok;
-  logic       [            12:0] seq_check;
+  assign retire = queued(head_r, head_r, next_qid_r) && ended_r[head_r] && !seg_busy[head_r] &&
+      !head_owes;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      desc_seen_r  <= 1'b0;
-      chunk_done_r <= 1'b0;
+      ended_r <= '0;
+      head_r  <= '0;
     end else begin
-      if (rec_ready && rec_r.kind == REC_DESC) desc_seen_r <= 1'b1;
-      if (rec_load && next_kind == REC_DESC) chunk_done_r <= 1'b0;
-      else if (rec_ready && rec_r.kind == REC_CHUNK) chunk_done_r <= 1'b1;
-    end
-  end
-
-  function automatic logic page_aligned(logic [BEAT_ADDR_W-1:0] base);
-    return base[BEAT_ADDR_W-1:PAGE_LIMIT_W+PAGE_SHIFT_D128] == '0 &&
-        (d128_r ? base[PAGE_SHIFT_D128-1:0] == '0 : base[PAGE_SHIFT_D64-1:0] == '0);
-  endfunction
-
-  logic      [PEND_ENTRIES-1:0] late_hit;
-  logic      [PEND_ENTRIES-1:0] cur_hit;
-  page_ctx_t                    late_ctx;
-  page_ctx_t                    cur_ctx;
-
-  assign seq_state = u_seq.state_r;
-  assign late_ctx  = page_ctx_t'(u_seq.late);
-  assign cur_ctx   = page_ctx_t'(u_seq.cur_r);
-
-  for (genvar e = 0; e < PEND_ENTRIES; e++) begin : g_base
-    logic [BEAT_ADDR_W-1:0] base;
-
-    assign base = u_seq.desc_r.d128 ? BEAT_ADDR_W'({u_pend.page_r[e], 7'd0}) :
-        BEAT_ADDR_W'({u_pend.page_r[e], 6'd0});
-    assign late_hit[e] = u_pend.count_r[e] != '0 && base == late_ctx.base;
-    assign cur_hit[e] = u_pend.count_r[e] != '0 && base == cur_ctx.base;
-  end
-  assign held_chunk  = rec_chunk_t'(rec_r.payload[REC_CHUNK_W-1:0]);
-  assign held_desc   = rec_desc_t'(rec_r.payload[REC_DESC_W-1:0]);
-  assign held_tokens = 4'(held_chunk.tokens_m1) + 4'd1;
-  assign held_room   = 5'd16 - 5'(held_chunk.pos[3:0]);
-  assign held_page0  = (5'(held_tokens) < held_room) ? held_tokens : held_room[3:0];
-
-  always_comb begin
-    // Appends entered in the table whose kvapp command is not pushed yet
-    for (int e = 0; e < PEND_ENTRIES; e++) begin
-      unpushed[e] = '0;
-    end
-    if (seq_state == STATE_CHUNK_PAGE1 || seq_state == STATE_CHUNK_ISSUE) begin
-      unpushed[u_seq.tag0_r] = WRITES_W'({held_page0, 2'b00});
-    end
-    if (seq_state == STATE_CHUNK_ISSUE && held_chunk.two_pages) begin
-      unpushed[u_seq.tag1_r] = unpushed[u_seq.tag1_r] + WRITES_W'({held_tokens - held_page0, 2'b00});
-    end
-
-    for (int e = 0; e < PEND_ENTRIES; e++) begin
-      entry_ok[e] = WRITES_W'(u_pend.count_r[e]) >= writes_r[e] + unpushed[e] &&
-          (u_pend.count_r[e] == '0 || u_pend.page_r[e][PAGE_W-1:PAGE_LIMIT_W] == '0);
-      for (int f = e + 1; f < PEND_ENTRIES; f++) begin
-        if (u_pend.count_r[e] != '0 && u_pend.count_r[f] != '0 && u_pend.page_r[e] == u_pend.page_r[f]) begin
-          entry_ok[e] = 1'b0;
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (rec_valid_r && rec_ready && rec_r.kind == REC_END && qid_t'(next_qid_r - qid_t'(1)) == qid_t'(q)) begin
+          ended_r[q] <= 1'b1;
+        end else if (retire && head_r == qid_t'(q)) begin
+          ended_r[q] <= 1'b0;
         end
       end
+      if (retire) head_r <= head_r + qid_t'(1);
     end
-
-    // Sequencer registers that name table entries and pages
-    seq_check[0] = u_seq.xlat_page_r[PAGE_W-1:PAGE_LIMIT_W] == '0;
-    seq_check[1] = u_pend.count_r[u_seq.tag0_r] == '0 || u_pend.page_r[u_seq.tag0_r] == u_seq.phys0_r;
-    seq_check[2] = u_pend.count_r[u_seq.tag1_r] == '0 || u_pend.page_r[u_seq.tag1_r] == u_seq.phys1_r;
-    seq_check[3] = !chunk_done_r || (u_seq.phys0_r[PAGE_W-1:PAGE_LIMIT_W] == '0 &&
-                                     u_seq.phys1_r[PAGE_W-1:PAGE_LIMIT_W] == '0);
-    seq_check[4] = (!(rec_valid_r && rec_r.kind == REC_CHUNK && !held_chunk.new_page) || chunk_done_r) &&
-        (last_kind_r != REC_CHUNK || rec_valid_r || chunk_done_r) &&
-        (last_kind_r != REC_DESC || first_chunk_r) && (last_kind_r != REC_CHUNK || !first_chunk_r);
-
-    // Descriptor fields the environment fixed
-    seq_check[5] = desc_seen_r || (seq_state == STATE_FIRST &&
-        ((last_kind_r == REC_END && !rec_valid_r) || (last_kind_r == REC_DESC && rec_valid_r)));
-    seq_check[6] = (!desc_seen_r || (u_seq.desc_r.kv_base == '0 &&
-        ((rec_valid_r && rec_r.kind == REC_DESC) || u_seq.desc_r.d128 == d128_r))) &&
-        (!rec_valid_r || rec_r.kind == last_kind_r) &&
-        (!(rec_valid_r && rec_r.kind == REC_DESC) || (held_desc.kv_base == '0 && held_desc.d128 == d128_r));
-
-    // The held record matches the step, and chunk fields agree with the position
-    seq_check[7] = !(rec_valid_r && rec_r.kind == REC_CHUNK) ||
-        (held_chunk.page0_tokens == held_page0 && held_chunk.two_pages == (held_tokens != held_page0) &&
-         (!d128_r || !held_chunk.tokens_m1[2]));
-    case (seq_state)
-      STATE_FIRST: seq_check[8] = 1'b1;
-      STATE_CHUNK_PAGE1:
-      seq_check[8] = rec_valid_r && rec_r.kind == REC_CHUNK && last_kind_r == REC_CHUNK &&
-          held_chunk.two_pages;
-      STATE_CHUNK_ISSUE:
-      seq_check[8] = rec_valid_r && rec_r.kind == REC_CHUNK && last_kind_r == REC_CHUNK;
-      default: seq_check[8] = rec_valid_r && rec_r.kind == REC_TILE && last_kind_r == REC_TILE;
-    endcase
-
-    // Pages already read in this tile still have no appends
-    seq_check[9] = seq_state != STATE_LATE || (late_hit == '0 && cur_hit == '0 && page_aligned(
-                                               late_ctx.base) && page_aligned(cur_ctx.base));
-    seq_check[10] = seq_state != STATE_FETCH || u_seq.fetch_first ||
-        (cur_hit == '0 && page_aligned(cur_ctx.base));
-
-    // A page named by a tag register lives in that entry only
-    seq_check[11] = 1'b1;
-    for (int e = 0; e < PEND_ENTRIES; e++) begin
-      if (u_pend.count_r[e] != '0 && PEND_INDEX_W'(e) != u_seq.tag0_r && u_pend.page_r[e] == u_seq.phys0_r) begin
-        seq_check[11] = 1'b0;
-      end
-      if (u_pend.count_r[e] != '0 && PEND_INDEX_W'(e) != u_seq.tag1_r && u_pend.page_r[e] == u_seq.phys1_r) begin
-        seq_check[11] = 1'b0;
-      end
-    end
-    seq_check[12] = !(seq_state == STATE_CHUNK_PAGE1 || (seq_state == STATE_CHUNK_ISSUE && !held_chunk.two_pages)) ||
-        (u_seq.tag0_r == u_seq.tag1_r && u_seq.phys0_r == u_seq.phys1_r);
-    seq_ok = &seq_check;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -488,54 +508,43 @@ module bmb_pend_formal
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      h_entries : assert (entry_ok == '1);
-      h_sequencer : assert (seq_ok);
       p_read_after_append : assert (!page_read || owed_on_read == '0);
       p_tags_in_table :
       assert (!push || (kvapp.tag0[WR_TAG_W-1:PEND_INDEX_W] == '0 &&
           kvapp.tag1[WR_TAG_W-1:PEND_INDEX_W] == '0));
-      p_no_underflow : assert (!kvapp_b || u_pend.count_r[i_b_tag] != '0);
+      p_entry_count : assert (count_ok == '1);
+      p_no_entry_left : assert (!retire || left_behind == '0);
     end
   end
 
   // Reachability of the cases the properties are about
-  logic blocked_r;
+  logic [QUEUE_DEPTH-1:0] parked_r;
+  logic [QUEUE_DEPTH-1:0] withdrawn_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      blocked_r <= 1'b0;
-    end else if (seq_state == STATE_FETCH && u_seq.xlat_valid_r && pend_hit) begin
-      blocked_r <= 1'b1;
-    end else if (page_read) begin
-      blocked_r <= 1'b0;
+      parked_r <= '0;
+      withdrawn_r <= '0;
+    end else begin
+      if (seg_valid && seg_park) parked_r[seg.qid] <= 1'b1;
+      if (withdraw_valid) withdrawn_r[qid_r[i_wd_tag]] <= 1'b1;
+      if (retire) begin
+        parked_r[head_r] <= 1'b0;
+        withdrawn_r[head_r] <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      c_read_after_wait : cover (page_read && blocked_r && mac.qk);
-      c_two_page_chunk : cover (push && push_tokens1 != '0);
-      c_continued_chunk :
-      cover (pend_add_valid && seq_state == STATE_FIRST && !held_chunk.new_page);
-      c_late_v_read : cover (page_read && !mac.qk);
-    end
-  end
-
-  for (genvar e = 0; e < PEND_ENTRIES; e++) begin : g_entry
-    always_ff @(posedge i_clk) begin
-      if (i_rst_n) begin
-        p_clear_after_last_b : assert (WRITES_W'(u_pend.count_r[e]) >= writes_r[e]);
-        p_entry_page : assert (writes_r[e] == '0 || u_pend.page_r[e] == page_r[e]);
-      end
+      c_read_after_park : cover (page_read && parked_r[read_qid] && !seg_valid);
+      c_read_past_later_entry : cover (page_read && later_on_read != '0);
+      c_withdraw : cover (withdraw_valid);
+      c_withdraw_with_b : cover (withdraw_valid && kvapp_b && i_b_tag == i_wd_tag);
+      c_retire_aborted_append : cover (retire && abort_r[head_r] && withdrawn_r[head_r]);
     end
   end
 `else
-  a_helper_entries :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_ok == '1);
-
-  a_helper_sequencer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_ok);
-
   a_read_after_append :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) page_read |-> owed_on_read == '0);
 
@@ -543,25 +552,11 @@ module bmb_pend_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push |-> kvapp.tag0[WR_TAG_W-1:PEND_INDEX_W] == '0 && kvapp.tag1[WR_TAG_W-1:PEND_INDEX_W] == '0);
 
-  a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kvapp_b |-> u_pend.count_r[i_b_tag] != '0);
+  a_entry_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ok == '1);
 
-  for (genvar e = 0; e < PEND_ENTRIES; e++) begin : g_entry
-    a_clear_after_last_b :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
-        entry_live[e]
-    ) |-> writes_r[e] == '0 && $past(
-        kvapp_b && 32'(i_b_tag) == e
-    ));
-
-    a_count_covers_writes :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        WRITES_W'(u_pend.count_r[e]) >= writes_r[e]);
-
-    a_entry_page :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        writes_r[e] != '0 |-> u_pend.page_r[e] == page_r[e]);
-  end
+  a_no_entry_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> left_behind == '0);
 `endif
 
 endmodule
