@@ -2,13 +2,12 @@
 //
 // We read each BF16 row from its slot twice, one word of 16 values per cycle. The
 // first pass finds the largest magnitude, and the second pass multiplies every value
-// by QUANT_RECIP of that mantissa. It starts right behind the first pass, and its
-// first word takes the absmax from the running maximum as the first pass ends. Query
-// rows also get a 4-bit residual per element from four more bits of the product.
-// A query beat goes straight to the Q loader, which always takes it. K and V beats go
-// through a two-entry FIFO to the append path, and the odd word that completes such a
-// beat is read only once an entry is free for it, so a slow client holds up the reads
-// and never the pipeline.
+// by QUANT_RECIP of that mantissa. It starts right behind the first pass, because the
+// absmax is registered before the first word of the second pass reaches stage 3. A
+// query row goes straight to the Q loader, which always takes it. A K or V row goes
+// through a small FIFO to the append path and starts its second pass only when the
+// FIFO has room for all of its beats, so a slow client never stalls the pipeline.
+// Query rows also get a 4-bit residual per element from four more bits of the product.
 module bmb_quant
   import bmb_pkg::*;
   import bmb_tables_pkg::*;
@@ -57,11 +56,12 @@ module bmb_quant
   localparam int HALF_STEP_W = QRES_W + 1;
   localparam int GROUPS = 4;
   localparam int WORD_INDEX_W = 3;
-  localparam int FIFO_DEPTH = 2;
-  localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
-  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam logic [FIFO_COUNT_W-1:0] FIFO_SIZE = FIFO_COUNT_W'(FIFO_DEPTH);
-  localparam logic [FIFO_PTR_W-1:0] FIFO_LAST = FIFO_PTR_W'(FIFO_DEPTH - 1);
+  localparam int FIFO_DEPTH = 4;
+  localparam int FIFO_PTR_W = 2;
+  localparam int FIFO_COUNT_W = 3;
+  localparam logic [FIFO_COUNT_W-1:0] FIFO_SIZE = 3'd4;
+  localparam logic [FIFO_COUNT_W-1:0] BEATS_D64 = 3'd2;
+  localparam logic [FIFO_COUNT_W-1:0] BEATS_D128 = 3'd4;
   localparam logic [WORD_INDEX_W-1:0] LAST_WORD_D64 = 3'd3;
   localparam logic [WORD_INDEX_W-1:0] LAST_WORD_D128 = 3'd7;
   localparam int SCALE_EXP_W = 10;
@@ -105,6 +105,7 @@ module bmb_quant
   logic       [       TAG_W-1:0] seq_tag_r;
   logic       [WORD_INDEX_W-1:0] seq_word_last;
   logic                          seq_at_last;
+  logic       [FIFO_COUNT_W-1:0] seq_row_beats;
   logic       [FIFO_COUNT_W-1:0] credit_r;
   logic                          credit_ok;
   logic                          rd_fire;
@@ -113,9 +114,10 @@ module bmb_quant
   logic                          beat_pop;
 
   assign seq_word_last = seq_req_r.d128 ? LAST_WORD_D128 : LAST_WORD_D64;
+  assign seq_row_beats = seq_req_r.d128 ? BEATS_D128 : BEATS_D64;
   assign seq_at_last = seq_word_r == seq_word_last;
-  assign credit_ok = seq_req_r.q_fold || !seq_word_r[0] || credit_r != '0;
-  assign rd_fire = seq_active_r && (!seq_pass2_r || credit_ok);
+  assign credit_ok = seq_req_r.q_fold || credit_r >= seq_row_beats;
+  assign rd_fire = seq_active_r && (!seq_pass2_r || seq_word_r != '0 || credit_ok);
   assign row_done = rd_fire && seq_pass2_r && seq_at_last;
   assign o_req_ready = !seq_active_r || row_done;
   assign req_fire = i_req_valid && o_req_ready;
@@ -145,16 +147,16 @@ module bmb_quant
     end
   end
 
-  // FIFO credits, one taken by the odd word of every K or V beat
+  // FIFO credits, taken for a whole K or V row as its second pass starts
   logic credit_take;
 
-  assign credit_take = rd_fire && seq_pass2_r && seq_word_r[0] && !seq_req_r.q_fold;
+  assign credit_take = rd_fire && seq_pass2_r && seq_word_r == '0 && !seq_req_r.q_fold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r <= FIFO_SIZE;
     end else begin
-      credit_r <= credit_r - FIFO_COUNT_W'(credit_take) + FIFO_COUNT_W'(beat_pop);
+      credit_r <= credit_r - (credit_take ? seq_row_beats : '0) + FIFO_COUNT_W'(beat_pop);
     end
   end
 
@@ -201,14 +203,12 @@ module bmb_quant
   assign o_release_valid = release_r;
   assign o_release_slot  = release_slot_r;
 
-  // Stage 2, first pass: magnitude tree down to four groups, straight off the slot data
-  logic             max_valid_r;
-  logic             max_first_r;
-  logic             max_last_r;
-  logic             max_d128_r;
-  logic             max_q_fold_r;
-  logic [MAG_W-1:0] group_max_r  [GROUPS];
-  logic [MAG_W-1:0] group_max    [GROUPS];
+  // Stage 2: magnitude tree down to four groups, straight off the slot data
+  logic                       s3_valid_r;
+  word_ctl_t                  s3_ctl_r;
+  logic      [AXI_DATA_W-1:0] s3_data_r;
+  logic      [     MAG_W-1:0] s3_group_max_r[GROUPS];
+  logic      [     MAG_W-1:0] group_max     [GROUPS];
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -224,122 +224,66 @@ module bmb_quant
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      max_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+      s3_ctl_r   <= '0;
     end else begin
-      max_valid_r <= rd_valid_r && !rd_ctl_r.pass2;
+      s3_valid_r <= rd_valid_r;
+      s3_ctl_r   <= rd_ctl_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rd_valid_r && !rd_ctl_r.pass2) begin
-      group_max_r  <= group_max;
-      max_first_r  <= rd_ctl_r.first;
-      max_last_r   <= rd_ctl_r.last;
-      max_d128_r   <= rd_ctl_r.d128;
-      max_q_fold_r <= rd_ctl_r.q_fold;
+      s3_group_max_r <= group_max;
+    end
+    if (rd_valid_r && rd_ctl_r.pass2) begin
+      s3_data_r <= i_rd_data;
     end
   end
 
-  // Stage 3, first pass: running absmax of the row, and the row reciprocal
-  logic      [  MAG_W-1:0] word_max;
-  logic      [  MAG_W-1:0] running_max;
-  logic      [   EF_W-1:0] running_exponent;
-  logic      [  MAG_W-1:0] acc_max_r;
-  logic      [RECIP_W-1:0] recip_r;
-  row_info_t               row_info_r;
+  // Stage 3, first pass: running absmax of the row
+  logic [MAG_W-1:0] word_max;
+  logic [MAG_W-1:0] running_max;
+  logic [MAG_W-1:0] acc_max_r;
+  logic [MAG_W-1:0] row_max_r;
 
   assign word_max = mag_max(
-      mag_max(group_max_r[0], group_max_r[1]), mag_max(group_max_r[2], group_max_r[3])
+      mag_max(s3_group_max_r[0], s3_group_max_r[1]), mag_max(s3_group_max_r[2], s3_group_max_r[3])
   );
-  assign running_max = mag_max(max_first_r ? MAG_ZERO : acc_max_r, word_max);
-  assign running_exponent = running_max[FRAC_W+:EF_W];
+  assign running_max = mag_max(s3_ctl_r.first ? MAG_ZERO : acc_max_r, word_max);
 
   always_ff @(posedge i_clk) begin
-    if (max_valid_r) begin
+    if (s3_valid_r && !s3_ctl_r.pass2) begin
       acc_max_r <= running_max;
-    end
-    if (max_valid_r && max_last_r) begin
-      recip_r <= QUANT_RECIP[running_max[FRAC_W-1:0]];
-      row_info_r.zero <= running_exponent == '0;
-      row_info_r.exponent <= running_exponent;
-      row_info_r.fraction <= running_max[FRAC_W-1:0];
-      row_info_r.d128 <= max_d128_r;
-      row_info_r.q_fold <= max_q_fold_r;
-    end
-  end
-
-  // Stage 2, second pass: exponent gap of each element. The first word of the pass
-  // meets the last word of the first pass in stage 3, so it takes the absmax from
-  // there. Subnormal elements and gaps of 16 or more enter the multiplier as a zero
-  // mantissa, which gives a zero INT8 value and residual.
-  logic               max_bypass;
-  logic [   EF_W-1:0] row_exponent;
-  logic [   EF_W-1:0] element_exponent[ELEMS];
-  logic [   EF_W-1:0] element_gap     [ELEMS];
-
-  logic               s3_valid_r;
-  logic               s3_odd_r;
-  logic               s3_last_r;
-  logic [  TAG_W-1:0] s3_tag_r;
-  logic [ MANT_W-1:0] s3_mant_r       [ELEMS];
-  logic [SHIFT_W-1:0] s3_shift_r      [ELEMS];
-  logic [  ELEMS-1:0] s3_sign_r;
-
-  assign max_bypass   = max_valid_r && max_last_r;
-  assign row_exponent = max_bypass ? running_exponent : row_info_r.exponent;
-
-  always_comb begin
-    for (int i = 0; i < ELEMS; i++) begin
-      element_exponent[i] = i_rd_data[i*BF16_W+FRAC_W+:EF_W];
-      element_gap[i] = row_exponent - element_exponent[i];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-      s3_odd_r   <= 1'b0;
-      s3_last_r  <= 1'b0;
-      s3_tag_r   <= '0;
-    end else begin
-      s3_valid_r <= rd_valid_r && rd_ctl_r.pass2;
-      s3_odd_r   <= rd_ctl_r.odd;
-      s3_last_r  <= rd_ctl_r.last;
-      s3_tag_r   <= rd_ctl_r.tag;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_valid_r && rd_ctl_r.pass2) begin
-      for (int i = 0; i < ELEMS; i++) begin
-        if (element_exponent[i] == '0 || element_gap[i][EF_W-1:SHIFT_W] != '0) begin
-          s3_mant_r[i] <= '0;
-        end else begin
-          s3_mant_r[i] <= {1'b1, i_rd_data[i*BF16_W+:FRAC_W]};
-        end
-        s3_shift_r[i] <= element_gap[i][SHIFT_W-1:0];
-        s3_sign_r[i]  <= i_rd_data[i*BF16_W+BF16_W-1];
+      if (s3_ctl_r.last) begin
+        row_max_r <= running_max;
       end
     end
   end
 
-  // Stage 3, second pass: 8x21 multiply and the exponent gap shift. What is kept is the
-  // element in 1/32 units, truncated, from which both roundings follow.
-  logic [PROD_W-1:0] product     [ELEMS];
-  logic [FINE_W-1:0] fine        [ELEMS];
+  // Stage 3, second pass: exponent gap of each element and the row reciprocal.
+  // Subnormal elements and gaps of 16 or more enter the multiplier as a zero
+  // mantissa, which gives a zero INT8 value and residual.
+  logic      [   EF_W-1:0] row_exponent;
+  logic      [   EF_W-1:0] element_exponent[ELEMS];
+  logic      [   EF_W-1:0] element_gap     [ELEMS];
 
-  logic              s4_valid_r;
-  logic              s4_odd_r;
-  logic              s4_last_r;
-  logic              s4_q_fold_r;
-  logic [ TAG_W-1:0] s4_tag_r;
-  logic [FINE_W-1:0] s4_fine_r   [ELEMS];
-  logic [ ELEMS-1:0] s4_sign_r;
+  logic                    s4_valid_r;
+  logic                    s4_odd_r;
+  logic                    s4_last_r;
+  logic      [  TAG_W-1:0] s4_tag_r;
+  logic      [ MANT_W-1:0] s4_mant_r       [ELEMS];
+  logic      [SHIFT_W-1:0] s4_shift_r      [ELEMS];
+  logic      [  ELEMS-1:0] s4_sign_r;
+  logic      [RECIP_W-1:0] recip_r;
+  row_info_t               row_info_r;
+
+  assign row_exponent = row_max_r[FRAC_W+:EF_W];
 
   always_comb begin
     for (int i = 0; i < ELEMS; i++) begin
-      product[i] = PROD_W'(s3_mant_r[i]) * PROD_W'(recip_r);
-      fine[i] = product[i][FINE_LSB+:FINE_W] >> s3_shift_r[i];
+      element_exponent[i] = s3_data_r[i*BF16_W+FRAC_W+:EF_W];
+      element_gap[i] = row_exponent - element_exponent[i];
     end
   end
 
@@ -350,22 +294,76 @@ module bmb_quant
       s4_last_r  <= 1'b0;
       s4_tag_r   <= '0;
     end else begin
-      s4_valid_r <= s3_valid_r;
-      s4_odd_r   <= s3_odd_r;
-      s4_last_r  <= s3_last_r;
-      s4_tag_r   <= s3_tag_r;
+      s4_valid_r <= s3_valid_r && s3_ctl_r.pass2;
+      s4_odd_r   <= s3_ctl_r.odd;
+      s4_last_r  <= s3_ctl_r.last;
+      s4_tag_r   <= s3_ctl_r.tag;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) begin
-      s4_fine_r   <= fine;
-      s4_sign_r   <= s3_sign_r;
-      s4_q_fold_r <= row_info_r.q_fold;
+    if (s3_valid_r && s3_ctl_r.pass2) begin
+      for (int i = 0; i < ELEMS; i++) begin
+        if (element_exponent[i] == '0 || element_gap[i][EF_W-1:SHIFT_W] != '0) begin
+          s4_mant_r[i] <= '0;
+        end else begin
+          s4_mant_r[i] <= {1'b1, s3_data_r[i*BF16_W+:FRAC_W]};
+        end
+        s4_shift_r[i] <= element_gap[i][SHIFT_W-1:0];
+        s4_sign_r[i]  <= s3_data_r[i*BF16_W+BF16_W-1];
+      end
+      recip_r <= QUANT_RECIP[row_max_r[FRAC_W-1:0]];
+      row_info_r.zero <= row_exponent == '0;
+      row_info_r.exponent <= row_exponent;
+      row_info_r.fraction <= row_max_r[FRAC_W-1:0];
+      row_info_r.d128 <= s3_ctl_r.d128;
+      row_info_r.q_fold <= s3_ctl_r.q_fold;
     end
   end
 
-  // Stage 3: row scale, BF16 for K and V or mantissa and exponent for Q. The BF16
+  // Stage 4: 8x21 multiply and the exponent gap shift. What is kept is the
+  // element in 1/32 units, truncated, from which both roundings follow.
+  logic [PROD_W-1:0] product     [ELEMS];
+  logic [FINE_W-1:0] fine        [ELEMS];
+
+  logic              s5_valid_r;
+  logic              s5_odd_r;
+  logic              s5_last_r;
+  logic              s5_q_fold_r;
+  logic [ TAG_W-1:0] s5_tag_r;
+  logic [FINE_W-1:0] s5_fine_r   [ELEMS];
+  logic [ ELEMS-1:0] s5_sign_r;
+
+  always_comb begin
+    for (int i = 0; i < ELEMS; i++) begin
+      product[i] = PROD_W'(s4_mant_r[i]) * PROD_W'(recip_r);
+      fine[i] = product[i][FINE_LSB+:FINE_W] >> s4_shift_r[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+      s5_odd_r   <= 1'b0;
+      s5_last_r  <= 1'b0;
+      s5_tag_r   <= '0;
+    end else begin
+      s5_valid_r <= s4_valid_r;
+      s5_odd_r   <= s4_odd_r;
+      s5_last_r  <= s4_last_r;
+      s5_tag_r   <= s4_tag_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_valid_r) begin
+      s5_fine_r   <= fine;
+      s5_sign_r   <= s4_sign_r;
+      s5_q_fold_r <= row_info_r.q_fold;
+    end
+  end
+
+  // Stage 4: row scale, BF16 for K and V or mantissa and exponent for Q. The BF16
   // scale and QM share one register, and QE of a real row fits 9 bits.
   logic signed [SCALE_EXP_W-1:0] scale_exponent;
   logic        [     BF16_W-1:0] kv_scale;
@@ -388,7 +386,7 @@ module bmb_quant
   assign q_product = QPROD_W'({1'b1, row_info_r.fraction}) * QPROD_W'(q_constant) + QPROD_HALF;
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) begin
+    if (s4_valid_r) begin
       if (!row_info_r.q_fold) begin
         row_scale_r <= kv_scale;
       end else begin
@@ -402,7 +400,7 @@ module bmb_quant
     end
   end
 
-  // Stage 4: round half up to whole and to 1/16 units, and apply the sign. The
+  // Stage 5: round half up to whole and to 1/16 units, and apply the sign. The
   // magnitude never exceeds 127, because RQ rounds the absmax element to exactly
   // 127, so the INT8 clamp is left out. The residual is the rounded 1/16 value
   // minus 16 mag, which depends only on the low five bits of the 1/32 value.
@@ -416,14 +414,14 @@ module bmb_quant
 
   always_comb begin
     for (int i = 0; i < ELEMS; i++) begin
-      mag_sum[i] = MAG_SUM_W'(s4_fine_r[i][FINE_W-1:QRES_W]) + 1'b1;
+      mag_sum[i] = MAG_SUM_W'(s5_fine_r[i][FINE_W-1:QRES_W]) + 1'b1;
       mag[i] = mag_sum[i][1+:INT8_W];
-      half_out[i*INT8_W+:INT8_W] = s4_sign_r[i] ? -mag[i] : mag[i];
+      half_out[i*INT8_W+:INT8_W] = s5_sign_r[i] ? -mag[i] : mag[i];
 
       // Distance of the 1/16 value from 16 mag, above it when bit 4 is clear
-      half_step[i] = HALF_STEP_W'(s4_fine_r[i][QRES_W-1:0]) + 1'b1;
-      step[i] = s4_fine_r[i][QRES_W] ? RES_STEP - half_step[i][1+:QRES_W] : half_step[i][1+:QRES_W];
-      if (s4_fine_r[i][QRES_W] == s4_sign_r[i]) begin
+      half_step[i] = HALF_STEP_W'(s5_fine_r[i][QRES_W-1:0]) + 1'b1;
+      step[i] = s5_fine_r[i][QRES_W] ? RES_STEP - half_step[i][1+:QRES_W] : half_step[i][1+:QRES_W];
+      if (s5_fine_r[i][QRES_W] == s5_sign_r[i]) begin
         residual[i] = (step[i] > RES_MAX) ? RES_MAX : step[i];
       end else begin
         residual[i] = -step[i];
@@ -437,24 +435,24 @@ module bmb_quant
   logic [RES_HALF_W-1:0] even_res_r;
   logic                  beat_done;
 
-  assign beat_done = s4_valid_r && s4_odd_r;
+  assign beat_done = s5_valid_r && s5_odd_r;
 
   always_ff @(posedge i_clk) begin
-    if (s4_valid_r && !s4_odd_r) begin
+    if (s5_valid_r && !s5_odd_r) begin
       even_data_r <= half_out;
       even_res_r  <= res_half_out;
     end
   end
 
   // Query beats
-  assign o_q_beat_valid = beat_done && s4_q_fold_r;
+  assign o_q_beat_valid = beat_done && s5_q_fold_r;
   assign o_q_beat.data = {half_out, even_data_r};
   assign o_q_beat.residual = {res_half_out, even_res_r};
-  assign o_q_beat.last = s4_last_r;
+  assign o_q_beat.last = s5_last_r;
   assign o_q_beat.scale = '0;
   assign o_q_beat.q_mant = row_scale_r;
   assign o_q_beat.q_exp = expo_t'(row_q_exp_r);
-  assign o_q_beat_tag = s4_tag_r;
+  assign o_q_beat_tag = s5_tag_r;
 
   // Append FIFO
   logic [  AXI_DATA_W-1:0] fifo_data_r  [FIFO_DEPTH];
@@ -465,13 +463,13 @@ module bmb_quant
   logic [FIFO_COUNT_W-1:0] fifo_count_r;
   logic                    beat_push;
 
-  assign beat_push = beat_done && !s4_q_fold_r;
+  assign beat_push = beat_done && !s5_q_fold_r;
   assign beat_pop  = o_app_beat_valid && i_app_beat_ready;
 
   always_ff @(posedge i_clk) begin
     if (beat_push) begin
       fifo_data_r[fifo_tail_r]  <= {half_out, even_data_r};
-      fifo_last_r[fifo_tail_r]  <= s4_last_r;
+      fifo_last_r[fifo_tail_r]  <= s5_last_r;
       fifo_scale_r[fifo_tail_r] <= row_scale_r;
     end
   end
@@ -483,10 +481,10 @@ module bmb_quant
       fifo_count_r <= '0;
     end else begin
       if (beat_push) begin
-        fifo_tail_r <= (fifo_tail_r == FIFO_LAST) ? '0 : fifo_tail_r + 1'b1;
+        fifo_tail_r <= fifo_tail_r + 1'b1;
       end
       if (beat_pop) begin
-        fifo_head_r <= (fifo_head_r == FIFO_LAST) ? '0 : fifo_head_r + 1'b1;
+        fifo_head_r <= fifo_head_r + 1'b1;
       end
       fifo_count_r <= fifo_count_r + FIFO_COUNT_W'(beat_push) - FIFO_COUNT_W'(beat_pop);
     end
@@ -525,14 +523,14 @@ module bmb_quant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_waiting_r <= 1'b0;
-    end else if (s4_valid_r) begin
-      half_waiting_r <= !s4_odd_r;
+    end else if (s5_valid_r) begin
+      half_waiting_r <= !s5_odd_r;
     end
   end
 
   a_beat_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_valid_r |-> s4_odd_r == half_waiting_r)
+      s5_valid_r |-> s5_odd_r == half_waiting_r)
   else $error("bmb_quant: even and odd words of a beat out of turn");
 
   a_word_aligned :
@@ -552,13 +550,13 @@ module bmb_quant
 
   a_row_unchanged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_valid_r && rd_ctl_r.pass2 |-> !max_exponent_seen[EF_W])
+      s3_valid_r && s3_ctl_r.pass2 |-> !max_exponent_seen[EF_W])
   else $error("bmb_quant: second pass found an element above the row absmax");
 
   for (genvar i = 0; i < ELEMS; i++) begin : g_check
     a_mag_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s4_valid_r |-> mag_sum[i][MAG_SUM_W-1:INT8_W] == '0)
+        s5_valid_r |-> mag_sum[i][MAG_SUM_W-1:INT8_W] == '0)
     else $error("bmb_quant: element %0d rounds above 127", i);
   end
 
