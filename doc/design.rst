@@ -400,7 +400,11 @@ a client asks only for a row whose slot is READY and which it can finish. The la
 of a row carries the row's scale: the BF16 scale for a K or V row with the query fields
 zero, and QM and QE for a query row with the BF16 field zero. Each beat of a query row
 also carries the 32 residuals of its slice, 128 bits, which qload writes into the
-residual store beside the INT8 beat.
+residual store beside the INT8 beat. Query beats go from the quantizer straight into the
+Q buffer, because qload takes one in every cycle. K and V beats wait for kvapp in a
+three-entry FIFO, and the quantizer reads the second word of such a beat only when an
+entry is free for it. A slow write path therefore holds up the quantizer's slot reads
+and never its pipeline.
 
 A slot also has a cancel port (``i_cancel_valid``, ``i_cancel_slot``,
 ``i_cancel_bursts``) that sets its expected bursts to the number actually issued and

@@ -4,9 +4,10 @@
 // first pass finds the largest magnitude, and the second pass multiplies every value
 // by QUANT_RECIP of that mantissa. It starts right behind the first pass, because the
 // absmax is registered before the first word of the second pass reaches stage 3. A
-// query row goes straight to the Q loader, which always takes it. A K or V row goes
-// through a small FIFO to the append path and starts its second pass only when the
-// FIFO has room for all of its beats, so a slow client never stalls the pipeline.
+// query row goes straight to the Q loader, which always takes it. K and V beats go
+// through a three-entry FIFO to the append path, and the odd word that completes such
+// a beat is read only once an entry is free for it, so a slow client holds up the
+// reads and never the pipeline.
 // Query rows also get a 4-bit residual per element from four more bits of the product.
 module bmb_quant
   import bmb_pkg::*;
@@ -56,12 +57,11 @@ module bmb_quant
   localparam int HALF_STEP_W = QRES_W + 1;
   localparam int GROUPS = 4;
   localparam int WORD_INDEX_W = 3;
-  localparam int FIFO_DEPTH = 4;
-  localparam int FIFO_PTR_W = 2;
-  localparam int FIFO_COUNT_W = 3;
-  localparam logic [FIFO_COUNT_W-1:0] FIFO_SIZE = 3'd4;
-  localparam logic [FIFO_COUNT_W-1:0] BEATS_D64 = 3'd2;
-  localparam logic [FIFO_COUNT_W-1:0] BEATS_D128 = 3'd4;
+  localparam int FIFO_DEPTH = 3;
+  localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam logic [FIFO_COUNT_W-1:0] FIFO_SIZE = FIFO_COUNT_W'(FIFO_DEPTH);
+  localparam logic [FIFO_PTR_W-1:0] FIFO_LAST = FIFO_PTR_W'(FIFO_DEPTH - 1);
   localparam logic [WORD_INDEX_W-1:0] LAST_WORD_D64 = 3'd3;
   localparam logic [WORD_INDEX_W-1:0] LAST_WORD_D128 = 3'd7;
   localparam int SCALE_EXP_W = 10;
@@ -105,7 +105,6 @@ module bmb_quant
   logic       [       TAG_W-1:0] seq_tag_r;
   logic       [WORD_INDEX_W-1:0] seq_word_last;
   logic                          seq_at_last;
-  logic       [FIFO_COUNT_W-1:0] seq_row_beats;
   logic       [FIFO_COUNT_W-1:0] credit_r;
   logic                          credit_ok;
   logic                          rd_fire;
@@ -114,10 +113,9 @@ module bmb_quant
   logic                          beat_pop;
 
   assign seq_word_last = seq_req_r.d128 ? LAST_WORD_D128 : LAST_WORD_D64;
-  assign seq_row_beats = seq_req_r.d128 ? BEATS_D128 : BEATS_D64;
   assign seq_at_last = seq_word_r == seq_word_last;
-  assign credit_ok = seq_req_r.q_fold || credit_r >= seq_row_beats;
-  assign rd_fire = seq_active_r && (!seq_pass2_r || seq_word_r != '0 || credit_ok);
+  assign credit_ok = seq_req_r.q_fold || !seq_word_r[0] || credit_r != '0;
+  assign rd_fire = seq_active_r && (!seq_pass2_r || credit_ok);
   assign row_done = rd_fire && seq_pass2_r && seq_at_last;
   assign o_req_ready = !seq_active_r || row_done;
   assign req_fire = i_req_valid && o_req_ready;
@@ -147,16 +145,16 @@ module bmb_quant
     end
   end
 
-  // FIFO credits, taken for a whole K or V row as its second pass starts
+  // FIFO credits, one taken by the odd word of every K or V beat
   logic credit_take;
 
-  assign credit_take = rd_fire && seq_pass2_r && seq_word_r == '0 && !seq_req_r.q_fold;
+  assign credit_take = rd_fire && seq_pass2_r && seq_word_r[0] && !seq_req_r.q_fold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r <= FIFO_SIZE;
     end else begin
-      credit_r <= credit_r - (credit_take ? seq_row_beats : '0) + FIFO_COUNT_W'(beat_pop);
+      credit_r <= credit_r - FIFO_COUNT_W'(credit_take) + FIFO_COUNT_W'(beat_pop);
     end
   end
 
@@ -481,10 +479,10 @@ module bmb_quant
       fifo_count_r <= '0;
     end else begin
       if (beat_push) begin
-        fifo_tail_r <= fifo_tail_r + 1'b1;
+        fifo_tail_r <= (fifo_tail_r == FIFO_LAST) ? '0 : fifo_tail_r + 1'b1;
       end
       if (beat_pop) begin
-        fifo_head_r <= fifo_head_r + 1'b1;
+        fifo_head_r <= (fifo_head_r == FIFO_LAST) ? '0 : fifo_head_r + 1'b1;
       end
       fifo_count_r <= fifo_count_r + FIFO_COUNT_W'(beat_push) - FIFO_COUNT_W'(beat_pop);
     end
@@ -545,8 +543,8 @@ module bmb_quant
 
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      credit_r <= FIFO_SIZE && fifo_count_r <= FIFO_SIZE)
-  else $error("bmb_quant: credit %0d or count %0d out of range", credit_r, fifo_count_r);
+      32'(credit_r) + 32'(fifo_count_r) <= FIFO_DEPTH)
+  else $error("bmb_quant: credit %0d and count %0d above the FIFO depth", credit_r, fifo_count_r);
 
   a_row_unchanged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
