@@ -43,7 +43,7 @@ request.
        the consumer commands
      - cmdq, bwalk, kvbuf, rdma, qload, mac, smax, norm, kvapp, wdma
    * - bmb_bwalk
-     - Block-table walker with 4 lines of 16 page numbers and the pool range check
+     - Block-table walker with 2 lines of 16 page numbers and the pool range check
      - sched, rdma, cmdq
    * - bmb_rdma
      - AR arbitration, 24-ID pool, ID table, beat steering and per-entry read busy
@@ -558,7 +558,7 @@ Block-table walker
 
 bmb_bwalk turns each walk job (queue entry, first and last logical page, bt_ptr,
 pool_pages) into one translation per page, in order, through an 8-entry output FIFO.
-Its cache is 4 lines of 16 page numbers. A line is 64 bytes of block table, two beats,
+Its cache is 2 lines of 16 page numbers. A line is 64 bytes of block table, two beats,
 tagged with the queue entry and the line number (logical page / 16).
 
 The lookup side walks the job's lines. It hits a line with the same tag or claims a
@@ -569,7 +569,9 @@ of the line and beat 1 pages 8 to 15. The two beats go as one 2-beat read unless
 on two 4 KB pages, in which case they go as two 1-beat reads. A line's beats become
 usable together once every fill into it has finished. The lookup side runs at most two
 lines ahead of the emit side, and the emit side stops when the output FIFO is full,
-which bounds prefetch to the FIFO plus two lines.
+which bounds prefetch to the FIFO plus two lines. Two lines are therefore all the
+prefetch can use. More lines would only keep lines for a later tile that walks the same
+pages, and that tile reads them again at 2 beats per 16 pages.
 
 Each translation carries out_of_range when the page number is at or above pool_pages,
 or when the line's read returned an error. Lines of a queue entry are dropped when that

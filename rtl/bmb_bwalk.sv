@@ -1,4 +1,4 @@
-// Block-table walker with a 4-line translation cache (16 page numbers per line).
+// Block-table walker with a 2-line translation cache (16 page numbers per line).
 // The lookup side takes the lines of the current job in order, hits or claims a line,
 // and fetches only the beats the job needs. It runs one line ahead of the emit side,
 // which reads the entries in job order into the output FIFO and checks the pool
@@ -38,8 +38,8 @@ module bmb_bwalk
     output logic [QUEUE_DEPTH-1:0] o_walk_busy
 );
 
-  localparam int LINES = 4;
-  localparam int LINE_W = 2;
+  localparam int LINES = 2;
+  localparam int LINE_W = 1;
   localparam int LINE_ENTRIES = 16;
   localparam int BEAT_ENTRIES = 8;
   localparam int TAG_W = PAGE_W - 4;
@@ -127,6 +127,12 @@ module bmb_bwalk
   logic out_pop;
 
   logic [FILLS_W-1:0] fills_add;
+  logic [LINE_W-1:0] beat_line;
+  logic [LINE_W-1:0] done_line;
+
+  // rdma carries a wider line index than two lines need
+  assign beat_line = i_walk_beat_line[LINE_W-1:0];
+  assign done_line = i_walk_done_line[LINE_W-1:0];
 
   // Lookup of the job's next line
   assign look_line  = started_r ? next_line_r : i_job.first_page[PAGE_W-1:4];
@@ -267,7 +273,7 @@ module bmb_bwalk
 
         claim = look_fire && !look_hit && victim == LINE_W'(l);
         add = look_fire && look_index == LINE_W'(l);
-        done = i_walk_done_valid && i_walk_done_line == LINE_W'(l);
+        done = i_walk_done_valid && done_line == LINE_W'(l);
 
         fills_nxt = fills_r[l] + (add ? fills_add : '0) - (done ? FILLS_W'(1) : '0);
         pending_nxt = (claim ? 2'b00 : beat_pending_r[l]) | (add ? fetch_beats : 2'b00);
@@ -300,7 +306,7 @@ module bmb_bwalk
   always_ff @(posedge i_clk) begin
     if (i_walk_beat_valid) begin
       for (int k = 0; k < BEAT_ENTRIES; k++) begin
-        entry_r[i_walk_beat_line][{
+        entry_r[beat_line][{
           i_walk_beat_word[0], 3'(k)
         }] <= i_walk_beat_data[k*PAGE_W+:PAGE_W];
       end
@@ -450,14 +456,20 @@ module bmb_bwalk
 
   a_beat_to_filling_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_beat_valid |-> fills_r[i_walk_beat_line] != '0 &&
-      beat_pending_r[i_walk_beat_line][i_walk_beat_word[0]])
+      i_walk_beat_valid |-> fills_r[beat_line] != '0 &&
+      beat_pending_r[beat_line][i_walk_beat_word[0]])
   else $error("bmb_bwalk: block-table beat for line %0d that is not filling", i_walk_beat_line);
 
   a_done_to_filling_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_done_valid |-> fills_r[i_walk_done_line] != '0)
+      i_walk_done_valid |-> fills_r[done_line] != '0)
   else $error("bmb_bwalk: fill done for idle line %0d", i_walk_done_line);
+
+  a_line_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_walk_beat_valid || 32'(i_walk_beat_line) < LINES) &&
+      (!i_walk_done_valid || 32'(i_walk_done_line) < LINES))
+  else $error("bmb_bwalk: block-table line index beyond the cache");
 
   a_beat_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
