@@ -135,6 +135,9 @@ module bmb_sched
   logic kvapp_push_valid;
   logic kvapp_push_ready;
   kvapp_cmd_t kvapp_push;
+  smax_entry_t smax_entry;
+  norm_entry_t norm_entry;
+  kvapp_entry_t kvapp_entry;
 
   bmb_sched_plan u_plan (
       .i_clk        (i_clk),
@@ -301,46 +304,52 @@ module bmb_sched
   );
 
   bmb_sched_fifo #(
-      .WIDTH($bits(smax_cmd_t)),
+      .WIDTH($bits(smax_entry_t)),
       .DEPTH(SMAX_CMD_DEPTH)
   ) u_smax_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(smax_push_valid),
       .o_push_ready(smax_push_ready),
-      .i_push_data (smax_push),
+      .i_push_data (smax_pack(smax_push)),
       .o_pop_valid (o_smax_cmd_valid),
       .i_pop_ready (i_smax_cmd_ready),
-      .o_pop_data  (o_smax_cmd)
+      .o_pop_data  (smax_entry)
   );
 
+  assign o_smax_cmd = smax_unpack(smax_entry);
+
   bmb_sched_fifo #(
-      .WIDTH($bits(norm_cmd_t)),
+      .WIDTH($bits(norm_entry_t)),
       .DEPTH(CMD_DEPTH)
   ) u_norm_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(norm_push_valid),
       .o_push_ready(norm_push_ready),
-      .i_push_data (norm_push),
+      .i_push_data (norm_pack(norm_push)),
       .o_pop_valid (o_norm_cmd_valid),
       .i_pop_ready (i_norm_cmd_ready),
-      .o_pop_data  (o_norm_cmd)
+      .o_pop_data  (norm_entry)
   );
 
+  assign o_norm_cmd = norm_unpack(norm_entry);
+
   bmb_sched_fifo #(
-      .WIDTH($bits(kvapp_cmd_t)),
+      .WIDTH($bits(kvapp_entry_t)),
       .DEPTH(CMD_DEPTH)
   ) u_kvapp_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(kvapp_push_valid),
       .o_push_ready(kvapp_push_ready),
-      .i_push_data (kvapp_push),
+      .i_push_data (kvapp_pack(kvapp_push)),
       .o_pop_valid (o_kvapp_cmd_valid),
       .i_pop_ready (i_kvapp_cmd_ready),
-      .o_pop_data  (o_kvapp_cmd)
+      .o_pop_data  (kvapp_entry)
   );
+
+  assign o_kvapp_cmd = kvapp_unpack(kvapp_entry);
 
   // Reads in flight run from the segment push to the last beat in rdma
   assign o_rd_pending = seg_busy;
@@ -368,6 +377,21 @@ module bmb_sched
       else $error("bmb_sched: entry %0d marked older than %0d out of queue order", e, q);
     end
   end
+
+  a_smax_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      smax_push_valid |-> smax_unpack(smax_pack(smax_push)) == smax_push)
+  else $error("bmb_sched: smax command has bits its FIFO entry drops");
+
+  a_norm_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      norm_push_valid |-> norm_unpack(norm_pack(norm_push)) == norm_push)
+  else $error("bmb_sched: norm command has bits its FIFO entry drops");
+
+  a_kvapp_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kvapp_push_valid |-> kvapp_unpack(kvapp_pack(kvapp_push)) == kvapp_push)
+  else $error("bmb_sched: kvapp command has bits its FIFO entry drops");
 
   a_desc_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

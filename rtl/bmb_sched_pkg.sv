@@ -111,4 +111,159 @@ package bmb_sched_pkg;
     return SLOT_BURSTS_W'(last_beat >> 4) + SLOT_BURSTS_W'(1) + SLOT_BURSTS_W'(scale);
   endfunction
 
+  // Command FIFO entries keep only the bits a command can carry. A well-formed descriptor
+  // has ctx_len at most MAX_CONTEXT, aligned bases and output rows, and append positions
+  // below ctx_len, and key positions are whole logical pages. The rest is zero.
+  localparam int CTX_LEN_W = $clog2(MAX_CONTEXT + 1);
+  localparam int OUT_ALIGN_W = 5;
+  localparam int KV_ALIGN_W = 12;
+  localparam int SCALE_ALIGN_W = 6;
+
+  typedef struct packed {
+    slot_t k_slot;
+    logic bank;
+    logic qbuf;
+    row_t rows_m1;
+    logic [GROUP_W-1:0] group;
+    pos_t row_pos;
+    logic [LPAGE_W-1:0] key_page;
+    logic [CTX_LEN_W-1:0] ctx_len;
+    pos_t window;
+    logic causal;
+    logic tile_first;
+    logic tile_last;
+    logic no_pages;
+  } smax_entry_t;
+
+  typedef struct packed {
+    logic desc_end;
+    qid_t qid;
+    row_t rows_m1;
+    logic d128;
+    logic [AXI_ADDR_W-1:OUT_ALIGN_W] out_addr;
+    addr_t lse_addr;
+    logic acc_half;
+    logic acc_full;
+    logic no_pages;
+  } norm_entry_t;
+
+  typedef struct packed {
+    logic desc_end;
+    logic aborted;
+    qid_t qid;
+    slot_t slot;
+    logic [2:0] tokens_m1;
+    logic [COUNT_W-1:0] pos;
+    logic d128;
+    logic [AXI_ADDR_W-1:KV_ALIGN_W] kv_base;
+    logic [AXI_ADDR_W-1:SCALE_ALIGN_W] scale_base;
+    page_t page0;
+    page_t page1;
+    logic [WR_TAG_W-1:0] tag0;
+    logic [WR_TAG_W-1:0] tag1;
+  } kvapp_entry_t;
+
+  // The dropped bits are checked at the FIFO inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic smax_entry_t smax_pack(input smax_cmd_t cmd);
+    smax_entry_t entry;
+    entry.k_slot = cmd.k_slot;
+    entry.bank = cmd.bank;
+    entry.qbuf = cmd.qbuf;
+    entry.rows_m1 = cmd.rows_m1;
+    entry.group = cmd.group;
+    entry.row_pos = cmd.row_pos;
+    entry.key_page = cmd.key_pos[LPAGE_W+3:4];
+    entry.ctx_len = cmd.ctx_len[CTX_LEN_W-1:0];
+    entry.window = cmd.window;
+    entry.causal = cmd.causal;
+    entry.tile_first = cmd.tile_first;
+    entry.tile_last = cmd.tile_last;
+    entry.no_pages = cmd.no_pages;
+    return entry;
+  endfunction
+
+  function automatic norm_entry_t norm_pack(input norm_cmd_t cmd);
+    norm_entry_t entry;
+    entry.desc_end = cmd.desc_end;
+    entry.qid = cmd.qid;
+    entry.rows_m1 = cmd.rows_m1;
+    entry.d128 = cmd.d128;
+    entry.out_addr = cmd.out_addr[AXI_ADDR_W-1:OUT_ALIGN_W];
+    entry.lse_addr = cmd.lse_addr;
+    entry.acc_half = cmd.acc_half;
+    entry.acc_full = cmd.acc_full;
+    entry.no_pages = cmd.no_pages;
+    return entry;
+  endfunction
+
+  function automatic kvapp_entry_t kvapp_pack(input kvapp_cmd_t cmd);
+    kvapp_entry_t entry;
+    entry.desc_end = cmd.desc_end;
+    entry.aborted = cmd.aborted;
+    entry.qid = cmd.qid;
+    entry.slot = cmd.slot;
+    entry.tokens_m1 = cmd.tokens_m1;
+    entry.pos = cmd.pos[COUNT_W-1:0];
+    entry.d128 = cmd.d128;
+    entry.kv_base = cmd.kv_base[AXI_ADDR_W-1:KV_ALIGN_W];
+    entry.scale_base = cmd.scale_base[AXI_ADDR_W-1:SCALE_ALIGN_W];
+    entry.page0 = cmd.page0;
+    entry.page1 = cmd.page1;
+    entry.tag0 = cmd.tag0;
+    entry.tag1 = cmd.tag1;
+    return entry;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic smax_cmd_t smax_unpack(input smax_entry_t entry);
+    smax_cmd_t cmd;
+    cmd.k_slot = entry.k_slot;
+    cmd.bank = entry.bank;
+    cmd.qbuf = entry.qbuf;
+    cmd.rows_m1 = entry.rows_m1;
+    cmd.group = entry.group;
+    cmd.row_pos = entry.row_pos;
+    cmd.key_pos = pos_t'({entry.key_page, 4'd0});
+    cmd.ctx_len = pos_t'(entry.ctx_len);
+    cmd.window = entry.window;
+    cmd.causal = entry.causal;
+    cmd.tile_first = entry.tile_first;
+    cmd.tile_last = entry.tile_last;
+    cmd.no_pages = entry.no_pages;
+    return cmd;
+  endfunction
+
+  function automatic norm_cmd_t norm_unpack(input norm_entry_t entry);
+    norm_cmd_t cmd;
+    cmd.desc_end = entry.desc_end;
+    cmd.qid = entry.qid;
+    cmd.rows_m1 = entry.rows_m1;
+    cmd.d128 = entry.d128;
+    cmd.out_addr = {entry.out_addr, OUT_ALIGN_W'(0)};
+    cmd.lse_addr = entry.lse_addr;
+    cmd.acc_half = entry.acc_half;
+    cmd.acc_full = entry.acc_full;
+    cmd.no_pages = entry.no_pages;
+    return cmd;
+  endfunction
+
+  function automatic kvapp_cmd_t kvapp_unpack(input kvapp_entry_t entry);
+    kvapp_cmd_t cmd;
+    cmd.desc_end = entry.desc_end;
+    cmd.aborted = entry.aborted;
+    cmd.qid = entry.qid;
+    cmd.slot = entry.slot;
+    cmd.tokens_m1 = entry.tokens_m1;
+    cmd.pos = pos_t'(entry.pos);
+    cmd.d128 = entry.d128;
+    cmd.kv_base = {entry.kv_base, KV_ALIGN_W'(0)};
+    cmd.scale_base = {entry.scale_base, SCALE_ALIGN_W'(0)};
+    cmd.page0 = entry.page0;
+    cmd.page1 = entry.page1;
+    cmd.tag0 = entry.tag0;
+    cmd.tag1 = entry.tag1;
+    return cmd;
+  endfunction
+
 endpackage
