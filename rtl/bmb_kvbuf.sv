@@ -242,32 +242,33 @@ module bmb_kvbuf
   // Read data select
   // A cancelled slot holds a previous owner's words, or none at all after reset, and the
   // quantizer would take old INT8 page data as BF16 with NaN and infinity patterns. Its
-  // reads return zero instead.
-  slot_t load_slot_r;
-  slot_t quant_slot_r;
-  logic  load_zero_r;
-  logic  quant_zero_r;
+  // reads return zero instead. Each read port keeps a one-hot bank select with the
+  // cancelled slot's bit left clear, so the port is an AND-OR of the eight banks.
+  logic [NUM_SLOTS-1:0] load_select_r;
+  logic [NUM_SLOTS-1:0] quant_select_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      load_slot_r  <= '0;
-      quant_slot_r <= '0;
-      load_zero_r  <= 1'b0;
-      quant_zero_r <= 1'b0;
+      load_select_r  <= '0;
+      quant_select_r <= '0;
     end else begin
       if (i_load_valid) begin
-        load_slot_r <= i_load_slot;
-        load_zero_r <= cancelled_r[i_load_slot];
+        load_select_r <= load_hit & ~cancelled_r;
       end
       if (i_quant_rd_valid) begin
-        quant_slot_r <= i_quant_rd_slot;
-        quant_zero_r <= cancelled_r[i_quant_rd_slot];
+        quant_select_r <= quant_hit & ~cancelled_r;
       end
     end
   end
 
-  assign o_load_data = load_zero_r ? '0 : bank_rdata[load_slot_r];
-  assign o_quant_rd_data = quant_zero_r ? '0 : bank_rdata[quant_slot_r];
+  always_comb begin
+    o_load_data = '0;
+    o_quant_rd_data = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      o_load_data = o_load_data | (bank_rdata[s] & {AXI_DATA_W{load_select_r[s]}});
+      o_quant_rd_data = o_quant_rd_data | (bank_rdata[s] & {AXI_DATA_W{quant_select_r[s]}});
+    end
+  end
 
   // Descriptor and scale macro
   // Descriptor word w of queue entry e sits at 2e + w and the scale line of slot s at
@@ -331,6 +332,11 @@ module bmb_kvbuf
 
   assign scale_wr_owned = 32'(i_scale_wr_word) < SCALE_SLOT_WORDS;
   assign scale_wr_owner = i_scale_wr_word[SLOT_W:1];
+
+  a_read_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(load_select_r) && $onehot0(quant_select_r))
+  else $error("bmb_kvbuf: read port selects two banks");
 
   a_one_shared_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_scale_wr_valid && i_desc_wr_valid))
