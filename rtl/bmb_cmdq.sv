@@ -35,6 +35,7 @@ module bmb_cmdq
     output logic                o_idle,
 
     // Host abort and error record through bmb_csr
+    input  logic                   i_abort_probe,
     input  logic                   i_abort_valid,
     input  logic                   i_abort_clear,
     input  logic [   SEQ_ID_W-1:0] i_abort_seq,
@@ -114,7 +115,8 @@ module bmb_cmdq
   localparam int RING_INDEX_W = 32;
   localparam logic [BURST_LEN_W-1:0] DESC_LEN = BURST_LEN_W'(DESC_BYTES / BEAT_BYTES - 1);
 
-  // Bytes 59 to 63 of a descriptor are reserved, so only the low 27 bytes of word 1 are kept
+  // Bytes 59 to 63 of a descriptor are reserved, so only the low 27 bytes of word 1 are
+  // kept. bmb_cmdq_abort keeps the seq_id, and sched gets zero in its place.
   localparam int WORD1_USED_W = 8 * (DESC_OFF_APPPTR + 5) - AXI_DATA_W;
 
   typedef enum logic [1:0] {
@@ -178,7 +180,7 @@ module bmb_cmdq
   logic                           hand_ready;
   logic                           hand_accept;
   logic                           word0_load_r;
-  logic        [  AXI_DATA_W-1:0] word0_r;
+  logic        [  AXI_DATA_W-1:SEQ_ID_W] word0_r;
   logic        [WORD1_USED_W-1:0] word1_r;
 
   // Completion records
@@ -266,8 +268,9 @@ module bmb_cmdq
   // Landing
   // Fetches complete in any order. RING_HEAD follows the oldest entry still in flight,
   // not the fetch index, so the host never rewrites an entry whose read has not returned.
-  // After an error it stops on the failed entry.
-  assign land_advance = land_cnt_r != alloc_cnt_r && fetched_r[land_ptr];
+  // After an error it stops on the failed entry. Nothing lands during an ABORT_CTRL
+  // access, because the abort logic then compares ABORT_SEQ instead of the landing seq_id.
+  assign land_advance = land_cnt_r != alloc_cnt_r && fetched_r[land_ptr] && !i_abort_probe;
 
   // Handoff to bmb_sched
   // Both words are kept in flops, because smax reads of the shared macro replace its output.
@@ -314,7 +317,7 @@ module bmb_cmdq
 
   always_ff @(posedge i_clk) begin
     if (word0_load_r) begin
-      word0_r <= i_desc_rd_data;
+      word0_r <= i_desc_rd_data[AXI_DATA_W-1:SEQ_ID_W];
     end
     if (hand_state_r == HAND_LOAD) begin
       word1_r <= i_desc_rd_data[WORD1_USED_W-1:0];
@@ -324,7 +327,9 @@ module bmb_cmdq
   assign o_desc_valid = hand_state_r == HAND_VALID;
   assign o_desc.qid = hand_ptr;
   assign o_desc.ring_index = RING_INDEX_W'(hand_ring_r);
-  assign o_desc.desc = desc_unpack({(DESC_W - AXI_DATA_W - WORD1_USED_W)'(0), word1_r, word0_r});
+  assign o_desc.desc = desc_unpack({
+    (DESC_W - AXI_DATA_W - WORD1_USED_W)'(0), word1_r, word0_r, SEQ_ID_W'(0)
+  });
 
   // Retirement
   assign issue_ready = issue_cnt_r != hand_cnt_r && norm_done_r[issue_ptr] &&
@@ -528,6 +533,7 @@ module bmb_cmdq
       .i_status_valid     (i_status_valid),
       .i_status_qid       (i_status_qid),
       .i_status           (i_status),
+      .i_abort_probe      (i_abort_probe),
       .i_abort_valid      (i_abort_valid),
       .i_abort_clear      (i_abort_clear),
       .i_abort_seq        (i_abort_seq),

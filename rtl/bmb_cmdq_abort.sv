@@ -1,9 +1,9 @@
 // Abort decision of the descriptor queue: per-entry seq_id, older same-sequence mask,
 // aborted flag and first status, the 16-entry aborted set and the first-error record.
-// A host ABORT acts in its APB access cycle on every landed entry. One more seq_id
-// operand per cycle, a landing entry's or else that of a pending set insertion, is
-// compared against every entry and every set member. An abort reaches the later queued
-// entries of its sequence one cycle after it happens.
+// One seq_id operand per cycle is compared against every entry and every set member:
+// ABORT_SEQ during an ABORT_CTRL access, else a landing entry's, else that of a pending
+// set insertion. A host ABORT acts in its APB access cycle on every landed entry, and
+// an abort reaches the later queued entries of its sequence one cycle after it happens.
 module bmb_cmdq_abort
   import bmb_pkg::*;
 #(
@@ -49,7 +49,8 @@ module bmb_cmdq_abort
     input qid_t     i_status_qid,
     input status_e  i_status,
 
-    // Host ABORT and CLEAR through bmb_csr
+    // Host ABORT and CLEAR through bmb_csr. PRESENT is valid only while probed.
+    input  logic                   i_abort_probe,
     input  logic                   i_abort_valid,
     input  logic                   i_abort_clear,
     input  logic [   SEQ_ID_W-1:0] i_abort_seq,
@@ -89,7 +90,6 @@ module bmb_cmdq_abort
   logic [   SET_SIZE-1:0]                  set_valid_r;
   logic [   SEQ_ID_W-1:0]                  set_seq_r        [   SET_SIZE];
   logic [SET_COUNT_W-1:0]                  set_count_r;
-  logic [   SET_SIZE-1:0]                  host_match;
   logic [   SET_SIZE-1:0]                  operand_match;
   logic [SET_INDEX_W-1:0]                  set_free;
   logic                                    set_full;
@@ -98,9 +98,8 @@ module bmb_cmdq_abort
   logic                                    host_remove;
   logic                                    error_insert;
 
-  // Host compare and the shared seq_id operand
+  // Shared seq_id operand
   logic [QUEUE_DEPTH-1:0]                  host_entry_match;
-  logic                                    land_host_match;
   logic                                    land_abort;
   logic                                    insert_try;
   qid_t                                    insert_qid;
@@ -134,7 +133,6 @@ module bmb_cmdq_abort
   // Set lookups
   always_comb begin
     for (int k = 0; k < SET_SIZE; k++) begin
-      host_match[k] = set_valid_r[k] && set_seq_r[k] == i_abort_seq;
       operand_match[k] = set_valid_r[k] && set_seq_r[k] == operand;
     end
   end
@@ -150,14 +148,14 @@ module bmb_cmdq_abort
 
   assign set_full = set_count_r == SET_COUNT_W'(SET_SIZE);
   assign set_hit = |operand_match;
-  assign o_abort_present = |host_match;
+  assign o_abort_present = set_hit;
   assign o_abort_full = set_full;
   assign o_abort_count = set_count_r;
   assign o_abort_refused = i_abort_valid && !i_abort_clear && !o_abort_present && set_full;
 
   // Operand select
-  // Landing takes the operand first. A pending insertion waits for a cycle without a
-  // landing or a host write, so its presence check never races a host ABORT.
+  // The host takes the operand first, then landing. A pending insertion waits for a cycle
+  // without either, so its presence check never races a host ABORT.
   always_comb begin
     insert_qid = '0;
     for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
@@ -167,13 +165,14 @@ module bmb_cmdq_abort
     end
   end
 
-  assign insert_try = pending_r != '0 && !i_land_valid && !i_abort_valid;
-  assign operand = i_land_valid ? seq_r[i_land_qid] : seq_r[insert_qid];
+  assign insert_try = pending_r != '0 && !i_land_valid && !i_abort_probe;
+  assign operand = i_abort_probe ? i_abort_seq : i_land_valid ? seq_r[i_land_qid] :
+      seq_r[insert_qid];
 
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       entry_match[e] = seq_r[e] == operand;
-      host_entry_match[e] = landed_r[e] && seq_r[e] == i_abort_seq;
+      host_entry_match[e] = landed_r[e] && entry_match[e];
     end
   end
 
@@ -191,26 +190,23 @@ module bmb_cmdq_abort
         set_valid_r[set_free] <= 1'b1;
         set_count_r <= set_count_r + SET_COUNT_W'(1);
       end else if (host_remove) begin
-        set_valid_r <= set_valid_r & ~host_match;
+        set_valid_r <= set_valid_r & ~operand_match;
         set_count_r <= set_count_r - SET_COUNT_W'(1);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (host_insert) begin
-      set_seq_r[set_free] <= i_abort_seq;
-    end else if (error_insert) begin
+    if (host_insert || error_insert) begin
       set_seq_r[set_free] <= operand;
     end
   end
 
   // Landing check
-  // The set check sees an ABORT or CLEAR of the same cycle. An older entry whose error
-  // still waits to enter its sequence into the set counts as a set member.
-  assign land_host_match = operand == i_abort_seq;
-  assign land_abort = (set_hit && !(host_remove && land_host_match)) ||
-      (host_insert && land_host_match) || (landed_r & pending_r & entry_match) != '0;
+  // No entry lands in a host access cycle, so an ABORT or CLEAR is already in the set when
+  // the next entry lands. An older entry whose error still waits to enter its sequence
+  // into the set counts as a set member.
+  assign land_abort = set_hit || (landed_r & pending_r & entry_match) != '0;
 
   // Entry events
   // Only an abort of the last cycle spreads through the older masks, so an entry that
@@ -420,8 +416,16 @@ module bmb_cmdq_abort
     $error("bmb_cmdq_abort: set count %0d with %0d members", set_count_r, $countones(set_valid_r));
 
   a_set_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(host_match))
-  else $error("bmb_cmdq_abort: ABORT_SEQ %0h held twice in the set", i_abort_seq);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(operand_match))
+  else $error("bmb_cmdq_abort: seq_id %0h held twice in the set", operand);
+
+  a_probe_with_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_valid |-> i_abort_probe)
+  else $error("bmb_cmdq_abort: ABORT or CLEAR without its probe");
+
+  a_no_land_while_probed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_land_valid && i_abort_probe))
+  else $error("bmb_cmdq_abort: entry %0d lands during an ABORT_CTRL access", i_land_qid);
 
   a_one_insertion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(host_insert && error_insert))

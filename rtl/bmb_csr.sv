@@ -36,6 +36,7 @@ module bmb_csr
     input  logic                i_idle,
 
     // Host abort and error record, kept in bmb_cmdq
+    output logic                   o_abort_probe,
     output logic                   o_abort_valid,
     output logic                   o_abort_clear,
     output logic [   SEQ_ID_W-1:0] o_abort_seq,
@@ -109,6 +110,7 @@ module bmb_csr
   logic [      INT_W-1:0] int_set;
   logic [      INT_W-1:0] int_clear;
   logic [   SEQ_ID_W-1:0] abort_seq_r;
+  logic                   abort_probe_r;
   logic                   irq_r;
 
   logic [ REG_ADDR_W-1:0] reg_addr;
@@ -255,7 +257,19 @@ module bmb_csr
   end
 
   // Host abort and error record
+  // Every ABORT_CTRL access, read or write, borrows cmdq's seq_id comparators for ABORT_SEQ.
+  // The probe is decoded in the APB setup phase, so in the access cycle the comparators
+  // and PRESENT hang off a flop rather than the address inputs.
   // A write with both ABORT and CLEAR set, or neither, changes nothing.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_probe_r <= 1'b0;
+    end else begin
+      abort_probe_r <= i_psel && !i_penable && reg_addr == REG_ABORT_CTRL;
+    end
+  end
+
+  assign o_abort_probe = abort_probe_r;
   assign o_abort_valid = write && reg_addr == REG_ABORT_CTRL &&
       i_pwdata[ABORT_BIT] != i_pwdata[CLEAR_BIT];
   assign o_abort_clear = i_pwdata[CLEAR_BIT];
@@ -307,6 +321,11 @@ module bmb_csr
   a_refused_on_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_abort_refused |-> o_abort_valid && !o_abort_clear);
+
+  a_abort_probed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && reg_addr == REG_ABORT_CTRL |-> abort_probe_r)
+  else $error("bmb_csr: ABORT_CTRL access without its setup phase");
 
   a_apb_setup_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

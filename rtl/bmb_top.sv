@@ -65,6 +65,7 @@ module bmb_top
   logic                  seq_abort_event;
   logic                  fetch_error;
   logic                  idle;
+  logic                  host_abort_probe;
   logic                  host_abort_valid;
   logic                  host_abort_clear;
   logic [          15:0] host_abort_seq;
@@ -308,6 +309,7 @@ module bmb_top
       .i_seq_abort_event(seq_abort_event),
       .i_fetch_error (fetch_error),
       .i_idle        (idle),
+      .o_abort_probe (host_abort_probe),
       .o_abort_valid (host_abort_valid),
       .o_abort_clear (host_abort_clear),
       .o_abort_seq   (host_abort_seq),
@@ -338,6 +340,7 @@ module bmb_top
       .o_seq_abort_event  (seq_abort_event),
       .o_fetch_error      (fetch_error),
       .o_idle             (idle),
+      .i_abort_probe      (host_abort_probe),
       .i_abort_valid      (host_abort_valid),
       .i_abort_clear      (host_abort_clear),
       .i_abort_seq        (host_abort_seq),

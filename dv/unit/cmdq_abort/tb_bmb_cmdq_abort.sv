@@ -53,6 +53,7 @@ module tb_bmb_cmdq_abort;
   logic                                    status_valid = 1'b0;
   qid_t                                    status_qid = '0;
   status_e                                 status = ST_OK;
+  logic                                    abort_probe = 1'b0;
   logic                                    abort_valid = 1'b0;
   logic                                    abort_clear = 1'b0;
   logic       [SEQ_W-1:0]                  abort_seq = '0;
@@ -98,6 +99,7 @@ module tb_bmb_cmdq_abort;
       .i_status_valid     (status_valid),
       .i_status_qid       (status_qid),
       .i_status           (status),
+      .i_abort_probe      (abort_probe),
       .i_abort_valid      (abort_valid),
       .i_abort_clear      (abort_clear),
       .i_abort_seq        (abort_seq),
@@ -198,6 +200,7 @@ module tb_bmb_cmdq_abort;
     rd_error_valid = 1'b0;
     wr_resp_valid = 1'b0;
     status_valid = 1'b0;
+    abort_probe = 1'b0;
     abort_valid = 1'b0;
     err_clear = 1'b0;
     fetch_error = 1'b0;
@@ -249,7 +252,8 @@ module tb_bmb_cmdq_abort;
       end
     end
 
-    // APB writes are at least two cycles apart
+    // APB accesses to ABORT_CTRL are at least two cycles apart. Each one probes the set
+    // with ABORT_SEQ, and nothing lands in that cycle.
     if (!last_host && chance(15)) begin
       abort_valid = 1'b1;
       abort_clear = chance(500);
@@ -257,8 +261,14 @@ module tb_bmb_cmdq_abort;
       if (abort_clear && m_set.size() != 0 && chance(800)) begin
         abort_seq = m_set[rand_below(m_set.size())];
       end
+    end else if (!last_host && chance(15)) begin
+      abort_seq = (m_set.size() != 0 && chance(500)) ? m_set[rand_below(m_set.size())] :
+          random_seq();
+      abort_probe = 1'b1;
     end
-    last_host = abort_valid;
+    if (abort_valid) abort_probe = 1'b1;
+    if (abort_probe) land_valid = 1'b0;
+    last_host = abort_probe;
     if (chance(3)) err_clear = 1'b1;
     if (chance(1)) begin
       fetch_error = 1'b1;
@@ -394,7 +404,7 @@ module tb_bmb_cmdq_abort;
         break;
       end
     end
-    if (!land_valid && !abort_valid) begin
+    if (!land_valid && !abort_probe) begin
       for (int e = 0; e < QUEUE_DEPTH; e++) begin
         if (m_pending[e]) begin
           if (in_set(m_seq[e])) begin
@@ -460,7 +470,9 @@ module tb_bmb_cmdq_abort;
     logic [SEQ_W-1:0] probe = abort_seq;
     if (abort_count != 5'(m_set.size())) fail($sformatf("set count %0d, model %0d", abort_count, m_set.size()));
     if (abort_full != (m_set.size() == SET_SIZE)) fail("FULL differs");
-    if (abort_present != in_set(probe)) fail($sformatf("PRESENT %0b for %h", abort_present, probe));
+    if (abort_probe && abort_present != in_set(probe)) begin
+      fail($sformatf("PRESENT %0b for %h", abort_present, probe));
+    end
     if (err_valid != m_err_valid) fail($sformatf("err_valid %0b, model %0b", err_valid, m_err_valid));
     if (m_err_valid && (int'(err_code) != m_err_code || err_seq != m_err_seq ||
                         int'(err_index) != m_err_index)) begin
