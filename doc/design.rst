@@ -43,7 +43,7 @@ request.
        the consumer commands
      - cmdq, bwalk, kvbuf, rdma, qload, mac, smax, norm, kvapp, wdma
    * - bmb_bwalk
-     - Block-table walker with 4 lines of 16 page numbers and the pool range check
+     - Block-table walker with 2 lines of 16 page numbers and the pool range check
      - sched, rdma, cmdq
    * - bmb_rdma
      - AR arbitration, 24-ID pool, ID table, beat steering and per-entry read busy
@@ -567,7 +567,7 @@ Block-table walker
 
 bmb_bwalk turns each walk job (queue entry, first and last logical page, bt_ptr,
 pool_pages) into one translation per page, in order, through an 8-entry output FIFO.
-Its cache is 4 lines of 16 page numbers. A line is 64 bytes of block table, two beats,
+Its cache is 2 lines of 16 page numbers. A line is 64 bytes of block table, two beats,
 tagged with the queue entry and the line number (logical page / 16).
 
 The lookup side walks the job's lines. It hits a line with the same tag or claims a
@@ -578,7 +578,9 @@ of the line and beat 1 pages 8 to 15. The two beats go as one 2-beat read unless
 on two 4 KB pages, in which case they go as two 1-beat reads. A line's beats become
 usable together once every fill into it has finished. The lookup side runs at most two
 lines ahead of the emit side, and the emit side stops when the output FIFO is full,
-which bounds prefetch to the FIFO plus two lines.
+which bounds prefetch to the FIFO plus two lines. Two lines are therefore all the
+prefetch can use. More lines would only keep lines for a later tile that walks the same
+pages, and that tile reads them again at 2 beats per 16 pages.
 
 Each translation carries out_of_range when the page number is at or above pool_pages,
 or when the line's read returned an error. Lines of a queue entry are dropped when that
@@ -698,10 +700,14 @@ Descriptor fetches can return out of order, so an entry lands only when it and e
 earlier entry have both beats, and the older mask (16 bits per entry, which also gives
 sched its write-after-read rule) is made at that in-order landing. An event sets the
 flag and status of its entry if the flag is clear, and every entry whose older mask
-holds an aborted entry is aborted with ABORTED in the next cycle. A host ABORT compares
-ABORT_SEQ with every landed entry and bypasses into the check of an entry landing in
-the same cycle. A landing descriptor is checked against the aborted set and against
-older entries whose sequence still waits to enter the set. The aborted set is 16 flop
+holds an aborted entry is aborted with ABORTED in the next cycle. One seq_id per cycle
+is compared with every entry and every set member. It is ABORT_SEQ in the access cycle
+of any ABORT_CTRL read or write, so a host ABORT marks every landed entry of its sequence
+and a read gets PRESENT. Otherwise it is the seq_id of the entry that lands, or else
+that of a pending insertion. No entry lands in an ABORT_CTRL access cycle, which costs
+the landing one cycle and lets an entry that lands later see the new set. A landing
+descriptor is checked against the aborted set and against older entries whose sequence
+still waits to enter the set. The aborted set is 16 flop
 entries of a seq_id and a valid bit, with one insertion per cycle. A host ABORT takes
 that insertion first, and an error event leaves a pending flag on its entry that inserts
 in a later cycle. A descriptor with an insertion pending does not retire. The record
