@@ -166,11 +166,16 @@ appended rows written (a withdrawn append).
 Formal and mutants
 ------------------
 
-SymbiYosys proves the reorder buffer (ID pool, beat steering, burst credits, slot states)
-and the append hazard (no page read while a write to the page is owed) at full size. The
-same properties run as concurrent assertions in Verilator. Thirty one-line faults drawn
-across the units are kept in ``dv/mutants/mutants.tsv``, each with the test that should
-catch it.
+SymbiYosys proves the reorder buffer (ID pool, beat steering, burst credits, slot states,
+slot cancel, and that no beat lands in a slot owned by anyone but the issuer of its
+burst) and the slot pool with cancel and zero-burst slots, both unbounded by k-induction.
+The append hazard is checked over the sequencer, the pending-append table, the park queue
+and the burst stage with aborts and withdraws, as a bounded proof of depth 16: no page
+read while a write owed to it by its own or an older descriptor lacks its B, every table
+count accounted for, and no entry left when its descriptor retires. The same properties
+run as concurrent assertions in Verilator. Thirty one-line faults drawn across the units
+are kept in ``dv/mutants/mutants.tsv``, each with the test that should catch it. Rows
+whose line was rewritten left the table and later draws added new rows.
 
 Error tests
 -----------
