@@ -58,45 +58,54 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 ## Features
 
 - APB registers for the descriptor and completion rings, interrupt status and enable,
-  and idle status
+  idle status, the error record and sequence abort
 - Descriptor ring with up to 16 descriptors queued, completion records in ring order
 - Head dimension 64 or 128, grouped-query ratio from 1 to 16, tiles of up to 16 rows
 - Contexts up to 32,768 tokens in 16-token pages, with causal, sliding-window and tail
   masks, and empty rows written as zeros with an empty log-sum-exp mark
 - INT8 K and V with one BF16 scale per token, appended tokens quantized by absmax and
   written into the page the block table names
+- INT8 query rows with a 4-bit residual row, so scores carry the query to 1/32 of an INT8
+  step
 - Online softmax across pages with the deferred accumulator rescale, BF16 outputs and a
   base-2 FP32 log-sum-exp per row, bit-exact to the Numerics section
 - AXI4 read master with 24 IDs, any return order and beat interleaving, RREADY always
   high, and an 8-slot reorder buffer that hands pages to the array in order
+- Run-ahead reads: a page read that waits for its own append parks, and later reads of any
+  sequence go out past it
+- Tile overlap: the next tile's first QK may run ahead of the current tile's last PV
 - AXI4 write master on one ID with gap-free W bursts
 - Appends written before any read of their page by the same or a later descriptor, and
   held back while an earlier descriptor of the same sequence still has reads in flight
-- MALFORMED and PAGE_RANGE completion status
+- Errors and abort: an error response on any read or write of a descriptor, or an
+  out-of-range block-table entry, aborts that descriptor and the later ones of its
+  sequence with READ_ERROR, WRITE_ERROR, PAGE_RANGE or ABORTED, while other sequences run
+  on. The host can abort and clear sequences, and ring errors stop the fetch until the
+  host restarts the ring
 
 ## Measured results
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.9 % | `make test` (throughput_decode) |
-| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 42.2 % | `make test` (short_prefill) |
-| Accuracy, worst element error over 2,000 heads | at most 1.5 % | 3.17 % (missed) | `make accuracy` |
-| Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.042 % | `make accuracy` |
-| Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 1.08 % and 0.031 % | `make test` (accuracy_ci) |
-| SRAM macros | at most 40 KB | 36.9 KB in 48 macros | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 2.20 (missed): 79,803 um2 of logic, 36,341 um2 of it in the array | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +632 ps, no failing endpoint | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 37 passed, 0 failed | `make test` |
-| Mutants | every row killed, at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
-| Line and branch coverage of the RTL | at least 90 % | 99.7 % of line points, 100 % of branch points | `make coverage` |
-| Formal proofs | all proved | 4 proofs pass (3 unbounded, 1 bounded at depth 10), 3 cover runs reach every cover | `make formal` |
-| Protocol models | no error | both pass (852 and 11 states) | `make model` |
+| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.8 % | `make test` (throughput_decode) |
+| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 52.4 % (42.2 % before run-ahead reads and the overlap) | `make test` (short_prefill) |
+| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 49.4 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
+| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
+| Accuracy, worst element error over 2,000 heads | at most 1.5 % | {ACC_WORST} | `make accuracy` |
+| Accuracy, mean error over 2,000 heads | at most 0.25 % | {ACC_MEAN} | `make accuracy` |
+| Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
+| SRAM macros | at most 40 KB | {SRAM} | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | {RATIO} | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | {SLACK} | `make synth` (`make sta`) |
+| Unit and top-level tests | all pass | {TESTS} | `make test` |
+| Mutants | every row killed, at most 2 waived | {MUTANTS} | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % | {COVERAGE} | `make coverage` |
+| Formal proofs | all proved | 4 proofs pass (3 unbounded, the append hazard bounded at depth 16), 3 cover runs reach every cover | `make formal` |
+| Protocol models | no error | both pass (320,984 and 5,326 states), and seven rule-removal variants fail as they must | `make model` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
-quarter of the RTL's source lines. Of the 8 missed lines, 4 stop the descriptor fetch
-after a read error, which no test injects yet, and 4 read and write ABORT_SEQ and
-ABORT_CTRL, which no test touches until abort is built.
+quarter of the RTL's source lines.
 
 Code that no test can reach, such as the default arm of a case that lists every state, is
 left out of coverage in the RTL itself. It is placed between `/* verilator coverage_off */`
@@ -107,43 +116,33 @@ the report.
 The read-port use is R-channel beats over cycles, counted from the first read of a KV
 page to the last beat of a KV page read. The accuracy is the error of each output element
 against float64 attention over the dequantized K and V and the BF16 queries, as a share of
-the largest dequantized V magnitude of the row's visible keys.
+the largest dequantized V magnitude of the row's visible keys. The logic area and the
+SRAM total were measured on the synthesized netlist of the RTL as committed, and the
+slack before placement, so wires add no delay.
 
 ## Known issues
 
-- The worst accuracy error over 2,000 heads is 3.17 %, above the 1.5 % target. The
-  reference model alone gives the same figure, and against INT8-rounded queries the worst
-  error is 0.39 %, so the rounding of the query to INT8 is the cause. A residual query row
-  is the planned fix.
-- Sequence abort is not built. ABORT_SEQ and ABORT_CTRL are plain registers, the slot
-  pool's cancel port is tied off, and the READ_ERROR, WRITE_ERROR and ABORTED status codes
-  are never written.
-- Read errors on page, Q and append reads and write errors on output and append writes
-  are not reported. A block-table read error is reported as PAGE_RANGE.
-- An out-of-range block-table entry is reported as PAGE_RANGE and replaced by physical
-  page 0. For an append this writes the appended tokens into page 0 of the pool, which is
-  data corruption until abort is built.
-- Tiles do not overlap in the array, so every tile waits for the softmax after its last
-  QK and before the next tile's first PV. Short-context prefill runs the read port at
-  42 %.
-- bmb_sched handles items strictly in program order, so a page read that waits for its own
-  append blocks every later read. Decode of short contexts pays one write round trip per
-  descriptor.
-- The pending-append table keeps one entry per page, not per descriptor. That is safe only
-  because the sequencer finishes each item before it looks at the next. The issue-pipeline
-  model shows the livelock a sequencer that runs ahead would hit.
+{AREA_ISSUE}
+- Tiles with more than 8 rows broadcast 32 query rows per slice (INT8 and residual), so
+  the array sets the pace there: decode at G = 16 uses the read port about 65 % of the
+  time, and the long random mix (long_random) went from 85.0 % to 69.5 %.
+- The tile overlap rarely fires. The look-ahead takes the next tile's first QK only when
+  its Q buffer has been refilled and its slot is READY, which is seldom the case when the
+  last PV waits. Measured before the run-ahead reads were added, short_prefill gave
+  42.1 % both with the overlap switched off and with it on, and prefill_causal 58.0 % and
+  58.7 %. The gain to 52.4 % in short_prefill comes from the run-ahead reads.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
-- The combined proof of the read master and the slot pool is bounded at depth 10. Its
-  two halves are proved unbounded on their own.
-- The logic area outside the macros is 2.20 times the MAC array's, above the 2.0 target.
-  Without the array itself the rest of the logic is 1.20 times the array. The largest
-  blocks outside the array are the softmax (12,100 um2 with its lanes), the normalizer
-  (9,600 um2), the accumulator read-modify-write and the quantizer. `make synth` prints
-  the area of every unit with flops and other cells apart.
-- Timing has only been checked on the synthesized netlist, before placement, so wires add
-  no delay yet. The gate-level check of the netlist and place and route have not been
-  run.
+- The append-hazard proof over the sequencer, table, park queue and burst stage is
+  bounded at depth 16, not unbounded. The reorder-buffer and slot-pool proofs are
+  unbounded.
+- The pending-append count of one descriptor on one page holds up to 64, enough for the
+  16 tokens of a page. A block table that maps two logical pages of a descriptor's append
+  to one physical page, which is a host error, would overflow it, and the engine does not
+  check for it.
+- Timing has only been checked on the synthesized netlist, before placement. The
+  gate-level check of the netlist and place and route have not been run.
+{CI_ISSUE}
 
 ## Tools
 
