@@ -91,8 +91,8 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Read-port use, short-context prefill (32-token causal chunks with appends) | none | 52.4 % (42.2 % before run-ahead reads and the overlap) | `make test` (short_prefill) |
 | Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 49.4 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
 | Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
-| Accuracy, worst element error over 2,000 heads | at most 1.5 % | {ACC_WORST} | `make accuracy` |
-| Accuracy, mean error over 2,000 heads | at most 0.25 % | {ACC_MEAN} | `make accuracy` |
+| Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 % | `make accuracy` |
+| Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.0113 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
 | SRAM macros | at most 40 KB | {SRAM} | `make synth` |
 | Logic area outside macros over MAC array area | at most 2.0 | {RATIO} | `make synth` |
