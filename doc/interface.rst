@@ -485,7 +485,8 @@ read master's address queue and the bursts already held in the write master's bu
 can still appear on AXI after the abort. So some
 of its output rows, log-sum-exp values and appended tokens may have been written and
 the rest are not. The host must treat every output of an aborted descriptor as
-unknown, and every page it appends to as unknown until it rewrites that page. For a
+unknown, and every token slot it appends to (K row, V row and their two scales) as
+unknown until it rewrites it. Nothing else in the page or its scale line is written. For a
 PAGE_RANGE entry nothing is read from or written to any page for that entry, and no
 page stands in for it. Block-table beats that the walker requested before the abort
 may still be read, but no beat past the last page of the descriptor's context is ever
