@@ -87,19 +87,19 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.8 % | `make test` (throughput_decode) |
-| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 52.4 % (42.2 % before run-ahead reads and the overlap) | `make test` (short_prefill) |
-| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 49.4 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
-| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
+| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.7 % | `make test` (throughput_decode) |
+| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 60.5 % (42.2 % before run-ahead reads, the overlap and the quantizer rework) | `make test` (short_prefill) |
+| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 51.9 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
+| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.9 % | `make test` (decode_g16_d64, decode_g16_d128) |
 | Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 % | `make accuracy` |
 | Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.0113 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
-| SRAM macros | at most 40 KB | {SRAM} | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | {RATIO} | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | {SLACK} | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | {TESTS} | `make test` |
-| Mutants | every row killed, at most 2 waived | {MUTANTS} | `make mutants` |
-| Line and branch coverage of the RTL | at least 90 % | {COVERAGE} | `make coverage` |
+| SRAM macros | at most 40 KB | 38.8 KB in 60 macros | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | 1.99: 72,556 um2 of logic, 36,421 um2 of it in the array | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +582 ps, no failing endpoint | `make synth` (`make sta`) |
+| Unit and top-level tests | all pass | 64 passed, 0 failed (56 top-level, 8 unit) | `make test` |
+| Mutants | every row killed, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 4 proofs pass (3 unbounded, the append hazard bounded at depth 16), 3 cover runs reach every cover | `make formal` |
 | Protocol models | no error | both pass (320,984 and 5,326 states), and seven rule-removal variants fail as they must | `make model` |
 
@@ -120,9 +120,34 @@ the largest dequantized V magnitude of the row's visible keys. The logic area an
 SRAM total were measured on the synthesized netlist of the RTL as committed, and the
 slack before placement, so wires add no delay.
 
+## Area by unit
+
+Cell area in um2 after `make synth`, with flops apart from the other cells. Macros are the
+SRAM macros of the unit and do not count as logic.
+
+| Unit | Flops | Other cells | Logic | Macros |
+|---|---|---|---|---|
+| bmb_mac_array | 5,350 | 31,071 | 36,421 | 0 |
+| bmb_smax | 3,103 | 5,851 | 8,954 | 330 |
+| bmb_norm | 2,178 | 5,803 | 7,981 | 0 |
+| bmb_mac_acc | 711 | 3,569 | 4,279 | 3,669 |
+| bmb_sched | 1,672 | 2,340 | 4,012 | 0 |
+| bmb_qload with bmb_quant | 1,010 | 2,956 | 3,966 | 3,952 |
+| bmb_cmdq with bmb_cmdq_abort | 647 | 1,117 | 1,765 | 0 |
+| bmb_bwalk | 581 | 700 | 1,281 | 0 |
+| bmb_rdma | 505 | 542 | 1,047 | 0 |
+| bmb_wdma | 351 | 528 | 880 | 1,147 |
+| bmb_mac_score | 3 | 572 | 576 | 1,648 |
+| bmb_kvbuf | 38 | 530 | 569 | 13,657 |
+| bmb_kvapp | 142 | 320 | 462 | 0 |
+| bmb_csr | 58 | 92 | 150 | 0 |
+| bmb_mac_ctrl | 73 | 56 | 128 | 0 |
+| Top-level glue | 0 | 85 | 85 | 0 |
+| Total | 16,423 | 56,133 | 72,556 | 24,403 |
+
+
 ## Known issues
 
-{AREA_ISSUE}
 - Tiles with more than 8 rows broadcast 32 query rows per slice (INT8 and residual), so
   the array sets the pace there: decode at G = 16 uses the read port about 65 % of the
   time, and the long random mix (long_random) went from 85.0 % to 69.5 %.
@@ -130,7 +155,8 @@ slack before placement, so wires add no delay.
   its Q buffer has been refilled and its slot is READY, which is seldom the case when the
   last PV waits. Measured before the run-ahead reads were added, short_prefill gave
   42.1 % both with the overlap switched off and with it on, and prefill_causal 58.0 % and
-  58.7 %. The gain to 52.4 % in short_prefill comes from the run-ahead reads.
+  58.7 %. The gain to 60.5 % in short_prefill comes from the run-ahead reads and the
+  quantizer, which now hands query beats to the Q loader without its output FIFO.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
@@ -142,7 +168,6 @@ slack before placement, so wires add no delay.
   check for it.
 - Timing has only been checked on the synthesized netlist, before placement. The
   gate-level check of the netlist and place and route have not been run.
-{CI_ISSUE}
 
 ## Tools
 
