@@ -153,10 +153,11 @@ SRAM macros of the unit and do not count as logic.
   time, and the long random mix (long_random) went from 85.0 % to 69.5 %.
 - The tile overlap rarely fires. The look-ahead takes the next tile's first QK only when
   its Q buffer has been refilled and its slot is READY, which is seldom the case when the
-  last PV waits. Measured before the run-ahead reads were added, short_prefill gave
-  42.1 % both with the overlap switched off and with it on, and prefill_causal 58.0 % and
-  58.7 %. The gain to 60.5 % in short_prefill comes from the run-ahead reads and the
-  quantizer, which now hands query beats to the Q loader without its output FIFO.
+  last PV waits. In short_prefill 11 last PVs wait and 2 are overtaken, in
+  prefill_causal 9 and 3, and the effect on the read-port use is smaller than the spread
+  between seeds (Design, Page pipeline). The gain to 60.5 % in short_prefill comes from
+  the run-ahead reads and the quantizer, which now hands query beats to the Q loader
+  without its output FIFO.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
