@@ -326,12 +326,14 @@ scores after those of page n - 1, in program order. This runs continuously acros
 and descriptors, so smax works on the next tile's first page while the array finishes
 the current one.
 
-The look-ahead fires at most 5 times in a prefill run. Against a copy of the RTL
-without it, the suite's seeds give 60.5 % instead of 57.1 % of the read port in
-short_prefill and 59.6 % instead of 61.9 % in prefill_causal, and the other prefill tests
-and the decode throughput tests move by 0.4 points or less. Over seeds 1 to 20 of the
-first two cases the mean change is +0.5 and -1.0 points, well inside the spread of about
-10 points that the memory timing alone gives one case from seed to seed.
+The look-ahead costs 17.5 um2 of logic (18 flops) in bmb_mac_ctrl. In the prefill cases
+it fires at most 5 times a run, and against a copy of the RTL without it short_prefill
+gives 60.5 % against 57.1 % and prefill_causal 59.6 % against 61.9 % with the suite's
+seeds, which over seeds 1 to 20 average out to +0.5 and -1.0 points, well inside the
+spread of about 10 points between seeds. It pays in the long random mix, where it fires
+151 times and long_random reaches 69.5 % against 68.4 %, a gain that four more seeds
+repeat to within 0.1 points, while the read-port use of the decode throughput tests
+stays the same.
 
 Slot pool
 ---------
