@@ -307,33 +307,23 @@ later slices follow without a check.
      - P buffer ``bank`` is full, and for the tile's first PV every accumulator half the
        tile writes is free
 
-Tiles overlap in the array at their boundary. In the command stream the next tile's
-QK(0) still comes after the current tile's PV(n - 1), because every slot of a tile is
-allocated before the next tile's append chunks and Q rows, and that keeps slot order
-equal to program order. The phase controller looks one command ahead when it picks the next job to load into
-the shadow registers. When that job would be the last PV of a tile whose P buffer is
-not full yet, and the command behind it is the first QK of the next tile whose slot is
-READY, whose score bank is free and whose Q buffer holds its tile, that QK is loaded and
-run first and the PV follows it. A PV already loaded is never overtaken. A Q buffer holds
-the next tile only once qload has filled it again after the last QK of the tile before,
-so mac keeps a flag per buffer, set when the last QK of a tile starts on it and cleared
-when qload's ready for it rises, and every first QK of a tile checks it. The look-ahead
-takes a QK only when it can start at once, so the array never waits on a later item
-while it holds an earlier one, and a pool full of the next descriptor's append chunks
-cannot hang it (R2-6 in the Design review). The overtaking QK writes the score bank of
-page n - 2 of the current tile, which smax has already released, and smax takes its
-scores after those of page n - 1, in program order. This runs continuously across tiles
-and descriptors, so smax works on the next tile's first page while the array finishes
-the current one.
+Commands run in the array in the order they arrive, so the next tile's QK(0) follows the
+current tile's PV(n - 1). In the command stream it comes after that PV anyway, because
+every slot of a tile is allocated before the next tile's append chunks and Q rows, which
+keeps slot order equal to program order. QK(0) of the next tile can still load its first
+slice while PV(n - 1) computes. A Q buffer
+holds the next tile only once qload has filled it again after the last QK of the tile
+before, so mac keeps a flag per buffer, set when the last QK of a tile starts on it and
+cleared when qload's ready for it rises, and every first QK of a tile checks it.
 
-The look-ahead costs 17.5 um2 of logic (18 flops) in bmb_mac_ctrl. In the prefill cases
-it fires at most 5 times a run, and against a copy of the RTL without it short_prefill
-gives 60.5 % against 57.1 % and prefill_causal 59.6 % against 61.9 % with the suite's
-seeds, which over seeds 1 to 20 average out to +0.5 and -1.0 points, well inside the
-spread of about 10 points between seeds. It pays in the long random mix, where it fires
-151 times and long_random reaches 69.5 % against 68.4 %, a gain that four more seeds
-repeat to within 0.1 points, while the read-port use of the decode throughput tests
-stays the same.
+An earlier version let the next tile's first QK overtake a last PV whose P buffer was
+not full yet. We took it out because it did not pay in the cases it was meant for.
+Against a copy of the RTL without it, short_prefill and prefill_causal changed by +0.5
+and -1.0 points of read-port use on average over seeds 1 to 20, well inside the spread of
+about 10 points that memory timing alone gives one case between seeds, because it fired
+at most 5 times a run. Its one real gain was 1.1 points in the long random mix
+(long_random, 69.5 % against 68.4 %), and it cost 17.5 um2 of logic (18 flops) and four
+assertions of its own.
 
 Slot pool
 ---------

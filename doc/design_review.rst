@@ -139,11 +139,12 @@ the reviewed text, how the design answers it, and the test or run that covers it
      - With QK of the next tile before the last PV, slot order and array order differ at
        a tile boundary, and a pool full of the next descriptor's append rows hangs.
      - High
-     - Every slot of a tile is allocated before the next tile's items, and the next
-       tile's first QK overtakes the last PV only when its slot is READY and it can start
-       at once, so the array never waits on a later item while holding an earlier one.
+     - Every slot of a tile is allocated before the next tile's items, and the array
+       runs commands in the order they arrive, so it never waits on a later item while
+       holding an earlier one. A look-ahead that let the next tile's first QK overtake
+       the last PV was later removed (Design, Page pipeline).
      - prefill_chunks_d128, prefill_causal, short_prefill, mixed_dims, long_random, and
-       the overlap cases of tb_bmb_mac (with a slot that is not READY)
+       the slow-softmax tile cases of tb_bmb_mac (with a slot that is not READY)
    * - RV-1
      - A dropped or cancelled segment of an aborted descriptor never reaches its last
        beat, so the write-after-read count stays up and kvapp waits forever on a later
@@ -219,8 +220,9 @@ the reviewed text, how the design answers it, and the test or run that covers it
      - The look-ahead QK can read a Q buffer that still holds the tile before.
      - High
      - A per-buffer flag, set by the last QK of a tile and cleared when qload refills
-       the buffer, gates every first QK.
-     - tb_bmb_mac overlap cases, one_page_b2b
+       the buffer, gates every first QK. It stays now that the look-ahead is gone, as an
+       interlock that does not depend on how soon smax hands the buffer back.
+     - tb_bmb_mac tile cases, one_page_b2b
    * - RV-13
      - Several cancels are needed in one cycle on one cancel port.
      - Medium

@@ -4,8 +4,8 @@
 // stage is free and its phase may start. A QK job broadcasts every query row and
 // then its residual row, in 16 cycles for up to 8 rows and 32 cycles above, and a
 // PV job takes 16 cycles. Each broadcast row carries a tag down the pipeline to the
-// score and accumulator read-modify-writes. The next tile's first QK may overtake
-// the current tile's last PV when that PV's P buffer is not full yet.
+// score and accumulator read-modify-writes. Commands run in the order they arrive,
+// so a tile's first QK follows the last PV of the tile before.
 module bmb_mac_ctrl
   import bmb_pkg::*;
 #(
@@ -139,6 +139,7 @@ module bmb_mac_ctrl
   // Phase start and busy state
   logic                      start_ok;
   logic                      advance;
+  logic                      ld_free;
   logic                      take_cmd;
   logic        [        1:0] acc_need;
   logic        [        1:0] acc_busy_r;
@@ -146,18 +147,7 @@ module bmb_mac_ctrl
   logic        [        1:0] score_full_r;
   logic        [        1:0] acc_release;
 
-  // Tile overlap and Q buffer hand-over
-  logic                      ld_free;
-  logic                      take_ok;
-  logic                      park_take;
-  logic                      load_take;
-  logic                      park_decide;
-  logic                      next_can_start;
-  logic                      overtake;
-  logic                      park_load;
-  logic                      park_valid_r;
-  logic                      park_behind_r;
-  mac_cmd_t                  park_cmd_r;
+  // Q buffer hand-over
   logic        [        1:0] qbuf_ready_prev_r;
   logic        [        1:0] qbuf_spent_r;
   logic        [        1:0] qbuf_usable;
@@ -217,37 +207,9 @@ module bmb_mac_ctrl
     end
   end
 
-  // Tile overlap. The choice is made before the last PV of a tile loads anything.
-  // If its P buffer is not full, the PV is parked for a cycle, and the command
-  // behind it loads first when it is the next tile's first QK and could start
-  // at once. Otherwise the PV loads as usual.
+  // Command take
   assign ld_free = ld_state_r == LD_IDLE || (advance && ld_last_slice);
-  assign take_ok = ld_free && !park_valid_r && i_cmd_valid && i_slot_ready[i_cmd.slot];
-  assign park_take = take_ok && !i_cmd.qk && i_cmd.tile_last && !i_p_full[i_cmd.bank];
-  assign load_take = take_ok && !park_take;
-  assign park_decide = park_valid_r && !park_behind_r;
-  assign next_can_start = i_cmd_valid && i_cmd.qk && i_cmd.tile_first &&
-      i_slot_ready[i_cmd.slot] && !score_busy_r[i_cmd.bank] && qbuf_usable[i_cmd.qbuf];
-  assign overtake = park_decide && next_can_start;
-  assign park_load = (park_decide && !overtake) || (park_behind_r && advance && ld_last_slice);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      park_valid_r  <= 1'b0;
-      park_behind_r <= 1'b0;
-      park_cmd_r    <= '0;
-    end else if (park_take) begin
-      park_valid_r <= 1'b1;
-      park_cmd_r   <= i_cmd;
-    end else if (overtake) begin
-      park_behind_r <= 1'b1;
-    end else if (park_load) begin
-      park_valid_r  <= 1'b0;
-      park_behind_r <= 1'b0;
-    end
-  end
-
-  assign take_cmd = load_take || park_take || overtake;
+  assign take_cmd = ld_free && i_cmd_valid && i_slot_ready[i_cmd.slot];
   assign o_cmd_ready = take_cmd;
 
   always_comb begin
@@ -268,14 +230,9 @@ module bmb_mac_ctrl
       ld_state_nxt = LD_IDLE;
     end
 
-    if (load_take || overtake) begin
+    if (take_cmd) begin
       ld_state_nxt = LD_RUN;
       ld_cmd_nxt   = i_cmd;
-      ld_slice_nxt = '0;
-      ld_beat_nxt  = '0;
-    end else if (park_load) begin
-      ld_state_nxt = LD_RUN;
-      ld_cmd_nxt   = park_cmd_r;
       ld_slice_nxt = '0;
       ld_beat_nxt  = '0;
     end
@@ -490,26 +447,6 @@ module bmb_mac_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_score_valid |-> score_busy_r[o_score_bank] && !score_full_r[o_score_bank])
   else $error("bmb_mac_ctrl: score write to bank %0d that is not in use", o_score_bank);
-
-  a_overtake_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      overtake |-> !park_cmd_r.qk && park_cmd_r.tile_last && i_cmd.qk && i_cmd.tile_first)
-  else $error("bmb_mac_ctrl: overtake of a command other than a tile's last PV");
-
-  a_park_decides_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_decide |-> ld_state_r == LD_IDLE)
-  else $error("bmb_mac_ctrl: parked PV decided while the load stage is busy");
-
-  a_parked_behind_qk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      park_behind_r |-> park_valid_r && ld_state_r != LD_IDLE && ld_cmd_r.qk && !park_cmd_r.qk)
-  else $error("bmb_mac_ctrl: parked PV without the QK that overtook it");
-
-  a_overtake_start_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      park_behind_r && ld_slice_r == '0 |-> !score_busy_r[ld_cmd_r.bank] &&
-      qbuf_usable[ld_cmd_r.qbuf])
-  else $error("bmb_mac_ctrl: overtaking QK lost its score bank or Q buffer");
 
   a_first_qk_fresh_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

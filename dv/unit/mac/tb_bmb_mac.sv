@@ -155,8 +155,6 @@ module tb_bmb_mac;
   longint qk_start[MAX_PAGES];
   int qk_starts;
   int residual_rows;
-  int overtakes;
-  int overtakes_refused;
 
   bmb_mac u_dut (
       .i_clk                (clk),
@@ -453,8 +451,8 @@ module tb_bmb_mac;
     add_tile(1'b0, 16, 1, KIND_RANDOM, 0);
     add_tile(1'b0, 16, 1, KIND_RANDOM, 0);
 
-    // A slow smax holds each tile's last PV. The next tile's first QK overtakes it,
-    // except where that QK's slot is filled only after the tile before is done.
+    // A slow smax holds each tile's last PV, and some first QK slots fill only after
+    // the tile before is done
     add_tile(1'b0, 16, 2, KIND_RANDOM, SLOW_SMAX);
     add_tile(1'b0, 5, 1, KIND_RANDOM, SLOW_SMAX);
     add_tile(1'b1, 12, 2, KIND_RANDOM, SLOW_SMAX | LATE_SLOT);
@@ -694,20 +692,6 @@ module tb_bmb_mac;
       end
       qres_rd_data <= qres_mem[qres_rd_buf][qres_rd_row][qres_rd_slice];
       residual_rows++;
-    end
-  end
-
-  // Tile overlap: the next tile's first QK goes ahead of a waiting last PV, and
-  // cycles where it would have but for its slot
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (u_dut.u_ctrl.overtake) begin
-        overtakes++;
-      end
-      if (u_dut.u_ctrl.park_decide && cmd_valid && cmd.qk && cmd.tile_first &&
-          !slot_ready[cmd.slot] && !u_dut.u_ctrl.score_busy_r[cmd.bank] && qbuf_ready[cmd.qbuf]) begin
-        overtakes_refused++;
-      end
     end
   end
 
@@ -979,10 +963,6 @@ module tb_bmb_mac;
       fail($sformatf("%0d residual rows broadcast, expected %0d", residual_rows, broadcast_residuals
            ));
     end
-    if (overtakes == 0 || overtakes_refused == 0) begin
-      fail($sformatf(
-           "coverage hole: %0d overtakes, %0d refused for a slot", overtakes, overtakes_refused));
-    end
     foreach (slot_state[s]) begin
       if (slot_state[s] != SLOT_FREE) begin
         fail($sformatf("slot %0d not released", s));
@@ -994,8 +974,6 @@ module tb_bmb_mac;
 
     $display("tb_bmb_mac: %0d commands, %0d score rows, %0d accumulator words, %0d cycles",
              commands_taken, scores_checked, words_checked, cycle);
-    $display("tb_bmb_mac: %0d last PVs overtaken, %0d refused because the slot was not ready",
-             overtakes, overtakes_refused);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_bmb_mac: %0d errors", errors);
     end

@@ -73,7 +73,6 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
   high, and an 8-slot reorder buffer that hands pages to the array in order
 - Run-ahead reads: a page read that waits for its own append parks, and later reads of any
   sequence go out past it
-- Tile overlap: the next tile's first QK may run ahead of the current tile's last PV
 - AXI4 write master on one ID with gap-free W bursts
 - Appends written before any read of their page by the same or a later descriptor, and
   held back while an earlier descriptor of the same sequence still has reads in flight
@@ -151,14 +150,6 @@ SRAM macros of the unit and do not count as logic.
 - Tiles with more than 8 rows broadcast 32 query rows per slice (INT8 and residual), so
   the array sets the pace there: decode at G = 16 uses the read port about 65 % of the
   time, and the long random mix (long_random) went from 85.0 % to 69.5 %.
-- The tile overlap rarely fires in prefill. The look-ahead takes the next tile's first QK
-  only when its Q buffer has been refilled and its slot is READY, which is seldom the case
-  when the last PV waits. In short_prefill 11 last PVs wait and 2 are overtaken, in
-  prefill_causal 9 and 3, and the effect on the read-port use is smaller than the spread
-  between seeds. In long_random 151 of 257 are overtaken, for a gain of 1.1 points
-  (Design, Page pipeline). The gain to 60.5 % in short_prefill comes from the run-ahead
-  reads and the quantizer, which now hands query beats to the Q loader without its
-  output FIFO.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
