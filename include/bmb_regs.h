@@ -93,5 +93,6 @@
 #define BMB_ST_READ_ERROR           3u
 #define BMB_ST_WRITE_ERROR          4u
 #define BMB_ST_ABORTED              5u
+#define BMB_ST_PAGE_ALIAS           6u
 
 #endif /* BMB_REGS_H */

@@ -99,7 +99,8 @@ package bmb_pkg;
     ST_PAGE_RANGE = 8'd2,
     ST_READ_ERROR = 8'd3,
     ST_WRITE_ERROR = 8'd4,
-    ST_ABORTED = 8'd5
+    ST_ABORTED = 8'd5,
+    ST_PAGE_ALIAS = 8'd6
   } status_e;
 
   // Descriptor byte offsets in the 64-byte ring entry
