@@ -213,19 +213,20 @@ module bmb_cmdq_abort
   // lands after a CLEAR runs normally even with an aborted entry of its sequence queued.
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      logic page_range;
+      logic page_error;
       logic read_error;
       logic landing;
-      page_range = i_status_valid && i_status_qid == QID_W'(e) && i_status == ST_PAGE_RANGE;
+      page_error = i_status_valid && i_status_qid == QID_W'(e) &&
+          (i_status == ST_PAGE_RANGE || i_status == ST_PAGE_ALIAS);
       read_error = i_rd_error_valid && i_rd_error_qid == QID_W'(e);
       write_hit[e] = i_wr_resp_valid && i_wr_resp.error && i_wr_resp.qid == QID_W'(e) &&
           (i_wr_resp.src == SRC_NORM || i_wr_resp.src == SRC_KVAPP);
       landing = i_land_valid && i_land_qid == QID_W'(e);
 
       retire_hit[e] = i_retire_valid && i_head_qid == QID_W'(e);
-      error_hit[e] = page_range || read_error || write_hit[e];
+      error_hit[e] = page_error || read_error || write_hit[e];
       error_status[e] = read_error ? STATUS_W'(ST_READ_ERROR) :
-          write_hit[e] ? STATUS_W'(ST_WRITE_ERROR) : STATUS_W'(ST_PAGE_RANGE);
+          write_hit[e] ? STATUS_W'(ST_WRITE_ERROR) : STATUS_W'(i_status);
       abort_hit[e] = host_insert && host_entry_match[e] ||
           landed_r[e] && (older_r[e] & newly_aborted_r) != '0 || landing && land_abort;
       new_abort[e] = !aborted_r[e] && (error_hit[e] || abort_hit[e]);
@@ -315,14 +316,15 @@ module bmb_cmdq_abort
   // queue order, and the status order for one entry.
   assign read_new = i_rd_error_valid && !aborted_r[i_rd_error_qid];
   assign write_new = (write_hit & ~aborted_r) != '0;
-  assign page_new = i_status_valid && i_status == ST_PAGE_RANGE && !aborted_r[i_status_qid];
+  assign page_new = i_status_valid && (i_status == ST_PAGE_RANGE || i_status == ST_PAGE_ALIAS) &&
+      !aborted_r[i_status_qid];
   assign read_offset = i_rd_error_qid - i_head_qid;
   assign write_offset = i_wr_resp.qid - i_head_qid;
   assign page_offset = i_status_qid - i_head_qid;
 
   always_comb begin
     error_qid  = i_status_qid;
-    error_code = ERR_CODE_W'(ST_PAGE_RANGE);
+    error_code = ERR_CODE_W'(i_status);
     if (write_new && (!page_new || write_offset <= page_offset)) begin
       error_qid  = i_wr_resp.qid;
       error_code = ERR_CODE_W'(ST_WRITE_ERROR);
@@ -384,7 +386,7 @@ module bmb_cmdq_abort
   a_status_for_landed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_status_valid |-> landed_r[i_status_qid] &&
-      (i_status == ST_PAGE_RANGE || i_status == ST_MALFORMED))
+      (i_status inside {ST_PAGE_RANGE, ST_PAGE_ALIAS, ST_MALFORMED}))
   else $error("bmb_cmdq_abort: status %0d for entry %0d", i_status, i_status_qid);
 
   a_read_error_landed :
