@@ -104,6 +104,9 @@ module bmb_sched
   logic [PEND_INDEX_W-1:0] pend_hit_index;
   logic pend_free_any;
   logic [PEND_INDEX_W-1:0] pend_free_index;
+  logic [PEND_COUNT_W-1:0] pend_hit_count;
+  logic [PEND_INDEX_W-1:0] pend_tag_index;
+  logic [PEND_COUNT_W-1:0] pend_tag_count;
   logic pend_add_valid;
   logic [PEND_INDEX_W-1:0] pend_add_index;
   logic [PEND_PAGE_W-1:0] pend_add_page;
@@ -191,6 +194,9 @@ module bmb_sched
       .i_pend_hit_index (pend_hit_index),
       .i_pend_free_any  (pend_free_any),
       .i_pend_free_index(pend_free_index),
+      .i_pend_hit_count (pend_hit_count),
+      .o_pend_tag_index (pend_tag_index),
+      .i_pend_tag_count (pend_tag_count),
       .o_pend_add_valid (pend_add_valid),
       .o_pend_add_index (pend_add_index),
       .o_pend_add_page  (pend_add_page),
@@ -239,6 +245,9 @@ module bmb_sched
       .o_hit_index     (pend_hit_index),
       .o_free_any      (pend_free_any),
       .o_free_index    (pend_free_index),
+      .o_hit_count     (pend_hit_count),
+      .i_tag_index     (pend_tag_index),
+      .o_tag_count     (pend_tag_count),
       .i_add_valid     (pend_add_valid),
       .i_add_index     (pend_add_index),
       .i_add_page      (pend_add_page),

@@ -21,6 +21,11 @@ module bmb_sched_pend
     output logic [PEND_INDEX_W-1:0] o_hit_index,
     output logic                    o_free_any,
     output logic [PEND_INDEX_W-1:0] o_free_index,
+    output logic [PEND_COUNT_W-1:0] o_hit_count,
+
+    // Count of the entry a chunk already holds
+    input  logic [PEND_INDEX_W-1:0] i_tag_index,
+    output logic [PEND_COUNT_W-1:0] o_tag_count,
 
     // Add from an append chunk
     input logic                    i_add_valid,
@@ -78,11 +83,15 @@ module bmb_sched_pend
   always_comb begin
     o_hit_index  = '0;
     o_free_index = '0;
+    o_hit_count  = '0;
     for (int i = PEND_ENTRIES - 1; i >= 0; i--) begin
       if (hit[i]) o_hit_index = PEND_INDEX_W'(i);
       if (!o_live[i]) o_free_index = PEND_INDEX_W'(i);
+      o_hit_count = o_hit_count | (hit[i] ? count_r[i] : '0);
     end
   end
+
+  assign o_tag_count = count_r[i_tag_index];
 
   // Registered page compare
   always_ff @(posedge i_clk) begin
@@ -181,7 +190,7 @@ module bmb_sched_pend
       page_r[i_add_index] == i_add_page && qid_r[i_add_index] == i_own_qid)
   else $error("bmb_sched_pend: add of another page or entry to live entry %0d", i_add_index);
 
-  // One descriptor appends at most 16 tokens of 4 bursts to a page
+  // The sequencer turns away any add that would pass the limit
   a_add_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_add_valid |-> 9'(count_r[i_add_index]) + 9'(i_add_count) <= 9'(PEND_COUNT_MAX))

@@ -54,6 +54,7 @@ package bmb_sched_pkg;
     logic [3:0] page0_tokens;
     logic two_pages;
     logic new_page;
+    logic first;
     addr_t src_addr;
   } rec_chunk_t;
 

@@ -142,6 +142,7 @@ module bmb_sched_plan
     chunk_rec.page0_tokens = page0_tokens;
     chunk_rec.two_pages = chunk_tokens != page0_tokens;
     chunk_rec.new_page = chunk_first_r || chunk_pos_r[3:0] == '0;
+    chunk_rec.first = chunk_first_r;
     chunk_rec.src_addr = chunk_src_r;
   end
 

@@ -41,6 +41,9 @@ module bmb_sched_seq
     input  logic [PEND_INDEX_W-1:0] i_pend_hit_index,
     input  logic                    i_pend_free_any,
     input  logic [PEND_INDEX_W-1:0] i_pend_free_index,
+    input  logic [PEND_COUNT_W-1:0] i_pend_hit_count,
+    output logic [PEND_INDEX_W-1:0] o_pend_tag_index,
+    input  logic [PEND_COUNT_W-1:0] i_pend_tag_count,
     output logic                    o_pend_add_valid,
     output logic [PEND_INDEX_W-1:0] o_pend_add_index,
     output logic [ PEND_PAGE_W-1:0] o_pend_add_page,
@@ -136,8 +139,14 @@ module bmb_sched_seq
   logic [PEND_INDEX_W-1:0] enter_tag;
   logic enter_hold;
   logic [3:0] chunk_tokens;
+  logic [3:0] add_tokens;
   logic chunk_skip;
   logic chunk_fold;
+  logic fold_known;
+  logic page_repeat;
+  logic hit_full;
+  logic tag_full;
+  logic chunk_alias;
 
   // Tile and pages
   slot_t q_slot0_r;
@@ -186,6 +195,9 @@ module bmb_sched_seq
   logic last_step;
   logic xlat_abort;
   logic report_range;
+  logic alias_found;
+  logic alias_abort;
+  logic step_abort;
 
   assign rec_desc = rec_desc_t'(i_rec.payload[REC_DESC_W-1:0]);
   assign rec_chunk = rec_chunk_t'(i_rec.payload[REC_CHUNK_W-1:0]);
@@ -229,7 +241,21 @@ module bmb_sched_seq
   assign enter_tag = i_pend_hit ? i_pend_hit_index : i_pend_free_index;
   assign enter_hold = !i_pend_fresh || !(i_pend_hit || i_pend_free_any);
   assign chunk_skip = desc_abort_r || (rec_chunk.new_page && xlat_bad);
-  assign chunk_fold = desc_abort_r || xlat_bad;
+
+  // Append page checks. A new page whose number repeats the page before it in the append,
+  // or an add that would take its entry past PEND_COUNT_MAX, aborts with PAGE_ALIAS. Both
+  // chunk steps find the page and entry before them in phys1_r and tag1_r.
+  assign add_tokens = (state_r == S_CHUNK_PAGE1) ? chunk_tokens - rec_chunk.page0_tokens :
+      rec_chunk.page0_tokens;
+  assign page_repeat = xlat_page_r == phys1_r;
+  assign o_pend_tag_index = tag1_r;
+  assign hit_full = 8'(i_pend_hit_count) + 8'({add_tokens, 2'd0}) > 8'(PEND_COUNT_MAX);
+  assign tag_full = 8'(i_pend_tag_count) + 8'({add_tokens, 2'd0}) > 8'(PEND_COUNT_MAX);
+  assign chunk_alias = rec_chunk.new_page ? (!rec_chunk.first && page_repeat) || hit_full :
+      tag_full;
+  assign fold_known = desc_abort_r || xlat_bad || page_repeat;
+  assign chunk_fold = fold_known || hit_full;
+
   // A D128 tile of more than 8 rows takes two Q slots and the whole accumulator
   assign tile_full = desc_r.d128 && rec_tile.rows_m1[3];
   assign fetch_first = lpage_r == rec_tile.first_page;
@@ -285,6 +311,7 @@ module bmb_sched_seq
     want_add = 1'b0;
     hold = 1'b0;
     last_step = 1'b0;
+    alias_found = 1'b0;
     state_nxt = state_r;
 
     o_alloc_users = SLOT_USERS_W'(1);
@@ -296,7 +323,7 @@ module bmb_sched_seq
 
     o_pend_add_index = enter_tag;
     o_pend_add_page = xlat_page_r[PEND_PAGE_W-1:0];
-    o_pend_add_count = {rec_chunk.page0_tokens, 2'd0};
+    o_pend_add_count = {add_tokens, 2'd0};
 
     o_qload = '0;
     o_qload.slot0 = tile_full ? q_slot0_r : i_alloc_slot;
@@ -359,7 +386,7 @@ module bmb_sched_seq
             end
 
             // Append chunk, first page. A chunk not started when the abort is seen, or
-            // whose first page is bad, is skipped whole.
+            // whose first page is bad or aliased, is skipped whole.
             REC_CHUNK: begin
               need_xlat = rec_chunk.new_page && !desc_abort_r;
               consume_xlat = need_xlat;
@@ -367,14 +394,19 @@ module bmb_sched_seq
               if (chunk_skip) begin
                 last_step = 1'b1;
               end else begin
-                want_add = 1'b1;
                 if (rec_chunk.new_page) begin
-                  hold = enter_hold;
+                  hold = enter_hold && (rec_chunk.first || !page_repeat);
                 end else begin
                   o_pend_add_index = tag1_r;
                   o_pend_add_page = phys1_r[PEND_PAGE_W-1:0];
                 end
-                state_nxt = rec_chunk.two_pages ? S_CHUNK_PAGE1 : S_CHUNK_ISSUE;
+                if (chunk_alias) begin
+                  last_step   = 1'b1;
+                  alias_found = 1'b1;
+                end else begin
+                  want_add  = 1'b1;
+                  state_nxt = rec_chunk.two_pages ? S_CHUNK_PAGE1 : S_CHUNK_ISSUE;
+                end
               end
             end
 
@@ -426,15 +458,17 @@ module bmb_sched_seq
 
       // Append chunk, second page. Once the chunk has started, an abort folds the second
       // page's count into the first page's entry, so kvapp withdraws it all from tag0.
+      // A fold waits while that entry has no room, until earlier writes of ours drain it.
       S_CHUNK_PAGE1: begin
         need_xlat = !desc_abort_r;
         consume_xlat = need_xlat;
         use_xlat = need_xlat;
         want_add = 1'b1;
-        o_pend_add_count = {chunk_tokens - rec_chunk.page0_tokens, 2'd0};
+        alias_found = !desc_abort_r && !xlat_bad && (page_repeat || hit_full);
         if (chunk_fold) begin
           o_pend_add_index = tag0_r;
           o_pend_add_page = phys0_r[PEND_PAGE_W-1:0];
+          hold = tag_full || !(fold_known || i_pend_fresh);
         end else begin
           hold = enter_hold;
         end
@@ -548,6 +582,8 @@ module bmb_sched_seq
   // A page the step would use that is out of range or skipped aborts the descriptor here
   assign xlat_abort = fire && use_xlat && xlat_bad;
   assign report_range = xlat_abort && xlat_range_r && !xlat_skip_r;
+  assign alias_abort = fire && alias_found;
+  assign step_abort = xlat_abort || alias_abort;
 
   // Status
   always_comb begin
@@ -561,10 +597,13 @@ module bmb_sched_seq
     end else if (report_range) begin
       o_status_valid = 1'b1;
       o_status = ST_PAGE_RANGE;
+    end else if (alias_abort) begin
+      o_status_valid = 1'b1;
+      o_status = ST_PAGE_ALIAS;
     end
   end
 
-  // Abort flags. The step view is registered, and a bad translation counts at once.
+  // Abort flags. The step view is registered, and a bad or aliased page counts at once.
   // The view is held while a slot request waits, so the request keeps the bursts it
   // asked for and the burst stage cancels the slot when the abort shows there.
   always_ff @(posedge i_clk) begin
@@ -573,7 +612,7 @@ module bmb_sched_seq
       desc_abort_r  <= 1'b0;
     end else begin
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        if (xlat_abort && desc_r.qid == qid_t'(q)) begin
+        if (step_abort && desc_r.qid == qid_t'(q)) begin
           local_abort_r[q] <= 1'b1;
         end else if (i_retire_valid && i_retire_qid == qid_t'(q)) begin
           local_abort_r[q] <= 1'b0;
@@ -582,7 +621,7 @@ module bmb_sched_seq
       if (fire && state_r == S_FIRST && i_rec.kind == REC_DESC) begin
         desc_abort_r <= o_aborted[rec_desc.qid];
       end else if (!alloc_wait) begin
-        desc_abort_r <= o_aborted[desc_r.qid] || xlat_abort;
+        desc_abort_r <= o_aborted[desc_r.qid] || step_abort;
       end
     end
   end
@@ -705,6 +744,28 @@ module bmb_sched_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       report_range |-> !local_abort_r[desc_r.qid])
   else $error("bmb_sched_seq: second PAGE_RANGE for entry %0d", desc_r.qid);
+
+  a_chunk_page0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_CHUNK_PAGE1 |-> phys1_r == phys0_r && tag1_r == tag0_r)
+  else $error("bmb_sched_seq: second chunk step lost the first page");
+
+  a_alias_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alias_abort |-> !local_abort_r[desc_r.qid] && !desc_abort_r)
+  else $error("bmb_sched_seq: PAGE_ALIAS for entry %0d after its abort", desc_r.qid);
+
+  a_alias_no_add :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pend_add_valid && state_r == S_FIRST && rec_chunk.new_page && !rec_chunk.first |->
+      xlat_page_r != phys1_r)
+  else $error("bmb_sched_seq: page %0d entered twice in a row", xlat_page_r);
+
+  a_alias_no_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kvapp_valid && !o_kvapp.desc_end && !o_kvapp.aborted && rec_chunk.two_pages |->
+      o_kvapp.page0 != o_kvapp.page1)
+  else $error("bmb_sched_seq: two-page chunk pushed onto one page %0d", o_kvapp.page0);
 
   a_xlat_in_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -68,6 +68,9 @@ module bmb_pend_formal
   logic       [PEND_INDEX_W-1:0] pend_hit_index;
   logic                          pend_free_any;
   logic       [PEND_INDEX_W-1:0] pend_free_index;
+  logic       [PEND_COUNT_W-1:0] pend_hit_count;
+  logic       [PEND_INDEX_W-1:0] pend_tag_index;
+  logic       [PEND_COUNT_W-1:0] pend_tag_count;
   logic                          pend_add_valid;
   logic       [PEND_INDEX_W-1:0] pend_add_index;
   logic       [ PEND_PAGE_W-1:0] pend_add_page;
@@ -99,6 +102,8 @@ module bmb_pend_formal
   qid_t                          next_qid_r;
   qid_t                          head_r;
   logic                          retire;
+  logic                          status_valid;
+  status_e                       status;
 
   always_comb begin
     xlat = '0;
@@ -133,6 +138,9 @@ module bmb_pend_formal
       .i_pend_hit_index (pend_hit_index),
       .i_pend_free_any  (pend_free_any),
       .i_pend_free_index(pend_free_index),
+      .i_pend_hit_count (pend_hit_count),
+      .o_pend_tag_index (pend_tag_index),
+      .i_pend_tag_count (pend_tag_count),
       .o_pend_add_valid (pend_add_valid),
       .o_pend_add_index (pend_add_index),
       .o_pend_add_page  (pend_add_page),
@@ -163,9 +171,9 @@ module bmb_pend_formal
       .o_kvapp_valid    (kvapp_valid),
       .i_kvapp_ready    (cmd_room_r[4]),
       .o_kvapp          (kvapp),
-      .o_status_valid   (),
+      .o_status_valid   (status_valid),
       .o_status_qid     (),
-      .o_status         ()
+      .o_status         (status)
   );
 
   bmb_sched_pend u_pend (
@@ -181,6 +189,9 @@ module bmb_pend_formal
       .o_hit_index     (pend_hit_index),
       .o_free_any      (pend_free_any),
       .o_free_index    (pend_free_index),
+      .o_hit_count     (pend_hit_count),
+      .i_tag_index     (pend_tag_index),
+      .o_tag_count     (pend_tag_count),
       .i_add_valid     (pend_add_valid),
       .i_add_index     (pend_add_index),
       .i_add_page      (pend_add_page),
@@ -307,6 +318,7 @@ module bmb_pend_formal
     chunk_rec.page0_tokens = page0_tokens;
     chunk_rec.two_pages = chunk_tokens != page0_tokens;
     chunk_rec.new_page = first_chunk_r || chunk_pos[3:0] == '0;
+    chunk_rec.first = first_chunk_r;
     chunk_rec.src_addr = addr_t'(1) << SIDE_BIT;
 
     tile_rec = '0;
@@ -542,6 +554,7 @@ module bmb_pend_formal
       c_withdraw : cover (withdraw_valid);
       c_withdraw_with_b : cover (withdraw_valid && kvapp_b && i_b_tag == i_wd_tag);
       c_retire_aborted_append : cover (retire && abort_r[head_r] && withdrawn_r[head_r]);
+      c_alias_abort : cover (status_valid && status == ST_PAGE_ALIAS);
     end
   end
 `else
