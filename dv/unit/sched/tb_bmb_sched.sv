@@ -47,6 +47,7 @@ module tb_bmb_sched;
     int page_items;
     int abort_mode;
     bit xlat_aborted;
+    longint hold_phys;
   } tb_desc_t;
 
   typedef struct {
@@ -358,6 +359,22 @@ module tb_bmb_sched;
     return seq_phys[seq][lpage];
   endfunction
 
+  // Block table of a sequence from a list: -1 is a fresh page, -2 one out of range, and
+  // any other value repeats the page of that logical page
+  function automatic void map_pages(int seq, int spec[]);
+    foreach (spec[lp]) begin
+      longint p;
+      if (spec[lp] == -1) begin
+        void'(phys_of(seq, lp));
+        continue;
+      end
+      p = (spec[lp] == -2) ? POOL_PAGES + 9 : seq_phys[seq][spec[lp]];
+      seq_phys[seq][lp] = p;
+      bt_word[bt_ptr_of(seq)+4*longint'(lp)] = p;
+      bt_first_desc[bt_ptr_of(seq)+4*longint'(lp)] = 0;
+    end
+  endfunction
+
   // Reference model: items and commands of one descriptor in program order
   function automatic bit is_malformed(desc_t d);
     if (d.flags[7:2] != 0) return 1'b1;
@@ -409,11 +426,19 @@ module tb_bmb_sched;
     descs[di].xlat_aborted = 1'b1;
   endfunction
 
+  // A repeated page or a full table entry aborts with PAGE_ALIAS
+  function automatic void alias_abort(int di, ref bit aborted);
+    if (!aborted && descs[di].status == ST_OK) descs[di].status = ST_PAGE_ALIAS;
+    aborted = 1'b1;
+    descs[di].xlat_aborted = 1'b1;
+  endfunction
+
   function automatic void build_expected(int di);
     desc_t d;
     int dim, g, tq, tiles, chunk, qid;
     bit aborted;
     longint last_p1;
+    int held;
     norm_cmd_t  nc;
     kvapp_cmd_t kc;
     d   = descs[di].d;
@@ -422,6 +447,7 @@ module tb_bmb_sched;
     g   = int'(d.group);
     aborted = 1'b0;
     last_p1 = 0;
+    held = 0;
 
     if (is_malformed(d)) begin
       descs[di].status = ST_MALFORMED;
@@ -449,11 +475,13 @@ module tb_bmb_sched;
         if (lo <= hi) for (longint lp = lo / 16; lp <= hi / 16; lp++) xlat_qids.push_back(qid);
       end
 
-      // Append chunks. A chunk whose first page is bad is skipped, and a bad second page
-      // folds the chunk into an aborted one on its first page.
+      // Append chunks. A chunk whose first page is bad, or repeats the page before it, is
+      // skipped, and a bad or repeated second page folds the chunk into an aborted one on
+      // its first page. B responses to the held page never return before the status, so
+      // its entry counts every token added to it.
       chunk = (dim == 64) ? 8 : 4;
       for (int i = 0; i < int'(d.app_count); i += chunk) begin
-        int n, pos, it;
+        int n, n0, pos, it;
         bit new_page, two, fold;
         longint p0, p1;
         exp_kvapp_t ek;
@@ -461,6 +489,7 @@ module tb_bmb_sched;
         pos = int'(d.ctx_len) - int'(d.app_count) + i;
         new_page = i == 0 || pos % 16 == 0;
         two = (pos + n - 1) / 16 != pos / 16;
+        n0 = two ? 16 - pos % 16 : n;
         p0 = translate(di, pos / 16);
         p1 = translate(di, (pos + n - 1) / 16);
         if (aborted) continue;
@@ -468,10 +497,21 @@ module tb_bmb_sched;
           xlat_abort(di, p0, aborted);
           continue;
         end
+        if (new_page && i != 0 && p0 == last_p1) begin
+          alias_abort(di, aborted);
+          continue;
+        end
         if (!new_page) p0 = last_p1;
+        if (p0 == descs[di].hold_phys && held + n0 > 16) begin
+          alias_abort(di, aborted);
+          continue;
+        end
         fold = 1'b0;
         if (two && xlat_bad(di, p1)) begin
           xlat_abort(di, p1, aborted);
+          fold = 1'b1;
+        end else if (two && (p1 == p0 || p1 == descs[di].hold_phys && held + n - n0 > 16)) begin
+          alias_abort(di, aborted);
           fold = 1'b1;
         end
         if (!two || fold) p1 = p0;
@@ -496,6 +536,7 @@ module tb_bmb_sched;
             longint p;
             p = ((pos + t) / 16 == pos / 16) ? p0 : p1;
             app_total[p] = (app_total.exists(p) ? app_total[p] : 0) + 1;
+            if (p == descs[di].hold_phys) held++;
           end
         end
       end
@@ -753,6 +794,7 @@ module tb_bmb_sched;
     t.page_items = 0;
     t.abort_mode = ABORT_NONE;
     t.xlat_aborted = 1'b0;
+    t.hold_phys = -1;
     descs.push_back(t);
   endfunction
 
@@ -766,6 +808,7 @@ module tb_bmb_sched;
     t.page_items = 0;
     t.abort_mode = ABORT_NONE;
     t.xlat_aborted = 1'b0;
+    t.hold_phys = -1;
     descs.push_back(t);
   endfunction
 
@@ -856,6 +899,35 @@ module tb_bmb_sched;
     bt_first_desc[bt_ptr_of(24)+8] = 0;
     seq_phys[24][2] = POOL_PAGES + 7;
     add_desc(24, 1'b1, 1'b1, 1, 1, 39, 40, 3, 0);
+
+    // Appends whose block table repeats a page. Two logical pages in a row on one page abort
+    // at the chunk that opens the second, or fold a two-page chunk (D = 128 from position 14).
+    map_pages(70, '{-1, 0});
+    add_desc(70, 1'b0, 1'b1, 1, 1, 31, 32, 32, 0);
+    map_pages(71, '{-1, 0});
+    add_desc(71, 1'b1, 1'b1, 8, 1, 19, 20, 6, 0);
+
+    // The first event in page order wins: a repeat before an out-of-range page gives
+    // PAGE_ALIAS, and an out-of-range page before its repeat gives PAGE_RANGE
+    map_pages(72, '{-1, 0, -2});
+    add_desc(72, 1'b0, 1'b1, 1, 1, 47, 48, 48, 0);
+    map_pages(73, '{-1, -2, 1});
+    add_desc(73, 1'b0, 1'b1, 1, 1, 47, 48, 48, 0);
+
+    // A page that comes back after another one shares its table entry. Here it never holds
+    // more than 16 tokens, so both logical pages are written into it and read back.
+    map_pages(74, '{-1, -1, 0});
+    add_desc(74, 1'b0, 1'b1, 1, 1, 46, 47, 32, 0);
+
+    // The same with the entry full: B responses to the page are held, so its entry sits at
+    // 64 when the page comes back. The add is turned away at the chunk that opens it, or at
+    // the second page of a chunk, which then folds onto an entry that must drain first.
+    map_pages(75, '{-1, -1, 0});
+    add_desc(75, 1'b0, 1'b1, 1, 1, 47, 48, 48, 0);
+    descs[descs.size()-1].hold_phys = seq_phys[75][0];
+    map_pages(76, '{-1, -1, -1, 1});
+    add_desc(76, 1'b0, 1'b1, 1, 1, 63, 64, 63, 0, 1'b1);
+    descs[descs.size()-1].hold_phys = seq_phys[76][1];
 
     // A translation marked skip closes the tile at page 1 without a report
     add_desc(25, 1'b1, 1'b1, 8, 1, 40, 41, 0, 0);
@@ -952,6 +1024,12 @@ module tb_bmb_sched;
   int cov_two_q_slots = 0;
   int cov_no_pages = 0;
   int cov_page_range = 0;
+  int cov_page_alias = 0;
+  int cov_alias_first = 0;
+  int cov_alias_second = 0;
+  int cov_backstop = 0;
+  int cov_backstop_second = 0;
+  int cov_fold_wait = 0;
   int cov_war_wait = 0;
   int cov_parked = 0;
   int cov_pass_other = 0;
@@ -1327,9 +1405,36 @@ module tb_bmb_sched;
     end
   endtask
 
+  // Nothing of a descriptor may be left in the table when it retires. The alias checks are
+  // sampled here too, where the step's inputs for the next edge have settled.
+  always @(negedge clk) begin
+    if (rst_n && u_sched.u_seq.alias_abort) begin
+      if (u_sched.u_seq.page_repeat) begin
+        if (u_sched.u_seq.want_add) cov_alias_second++;
+        else cov_alias_first++;
+      end else begin
+        if (u_sched.u_seq.want_add) cov_backstop_second++;
+        else cov_backstop++;
+      end
+    end
+    if (rst_n && u_sched.u_seq.alias_found && u_sched.u_seq.want_add && u_sched.u_seq.hold &&
+        u_sched.u_seq.tag_full) begin
+      cov_fold_wait++;
+    end
+    if (rst_n && i_retire_valid) begin
+      for (int i = 0; i < bmb_sched_pkg::PEND_ENTRIES; i++) begin
+        if (u_sched.u_pend.count_r[i] != 0 && u_sched.u_pend.qid_r[i] == i_retire_qid) begin
+          fail($sformatf("entry %0d retires with %0d left in table entry %0d", i_retire_qid,
+                         u_sched.u_pend.count_r[i], i));
+        end
+      end
+    end
+  end
+
   // Main cycle loop
   initial begin
     bit ok;
+    int b_next;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 80;
     if (!$value$plusargs("latency=%d", latency_max)) latency_max = 60;
@@ -1427,6 +1532,10 @@ module tb_bmb_sched;
         status_got[di]  = o_status;
         if (o_status == ST_PAGE_RANGE) begin
           cov_page_range++;
+          abort_r[o_status_qid] = 1'b1;
+        end
+        if (o_status == ST_PAGE_ALIAS) begin
+          cov_page_alias++;
           abort_r[o_status_qid] = 1'b1;
         end
       end
@@ -1576,12 +1685,21 @@ module tb_bmb_sched;
       run_kvapp();
       run_writes();
 
-      // B responses, in order, and withdraws, which wait a while for a B to the same entry
+      // B responses, in order except those to a held page, and withdraws, which wait a
+      // while for a B to the same entry
       i_wr_resp_valid <= 1'b0;
       i_withdraw_valid <= 1'b0;
+      b_next = -1;
+      foreach (bresps[i]) begin
+        if (bresps[i].due > cycle) break;
+        if (bresps[i].phys != descs[bresps[i].desc].hold_phys || status_seen[bresps[i].desc]) begin
+          b_next = i;
+          break;
+        end
+      end
       if (withdraws.size() != 0) begin
         bit same_b, b_later;
-        same_b  = bresps.size() != 0 && bresps[0].due <= cycle && bresps[0].tag == withdraws[0].tag;
+        same_b  = b_next >= 0 && bresps[b_next].tag == withdraws[0].tag;
         b_later = 1'b0;
         foreach (bresps[i]) if (bresps[i].tag == withdraws[0].tag) b_later = 1'b1;
         if (same_b || !b_later || withdraws[0].patience == 0) begin
@@ -1599,11 +1717,12 @@ module tb_bmb_sched;
           withdraws[0].patience--;
         end
       end
-      if (bresps.size() != 0 && bresps[0].due <= cycle) begin
+      if (b_next >= 0) begin
         bresp_t b;
         string key;
         wr_resp_t r;
-        b = bresps.pop_front();
+        b = bresps[b_next];
+        bresps.delete(b_next);
         r = '0;
         r.src = SRC_KVAPP;
         r.qid = qid_t'(b.qid);
@@ -1789,6 +1908,9 @@ module tb_bmb_sched;
              cov_walk_split, cov_two_page_chunk, cov_two_q_slots);
     $display("tb_bmb_sched: coverage: tiles without pages %0d, page range reports %0d",
              cov_no_pages, cov_page_range);
+    $display("tb_bmb_sched: coverage: page alias reports %0d, repeats %0d and %0d, full %0d and %0d",
+             cov_page_alias, cov_alias_first, cov_alias_second, cov_backstop, cov_backstop_second);
+    $display("tb_bmb_sched: coverage: cycles a fold waits for its entry %0d", cov_fold_wait);
     $display("tb_bmb_sched: coverage: parked %0d, passed another sequence %0d, same %0d",
              cov_parked, cov_pass_other, cov_pass_same);
     $display("tb_bmb_sched: coverage: appends while a read is parked %0d, closing steps %0d",
@@ -1803,7 +1925,8 @@ module tb_bmb_sched;
         cov_two_page_chunk == 0 || cov_two_q_slots == 0 || cov_no_pages == 0 || cov_page_range == 0 ||
         cov_parked == 0 || cov_pass_other == 0 || cov_append_while_parked == 0 ||
         cov_cancel_partial == 0 || cov_cancel_parked == 0 || cov_closing == 0 ||
-        cov_withdraw_with_b == 0) begin
+        cov_withdraw_with_b == 0 || cov_alias_first == 0 || cov_alias_second == 0 ||
+        cov_backstop == 0 || cov_backstop_second == 0 || cov_fold_wait == 0) begin
       fail("a directed case was not reached");
     end
     $display("tb_bmb_sched: %0d cycles, %0d read bursts, %0d errors", cycle, sched_requests,
