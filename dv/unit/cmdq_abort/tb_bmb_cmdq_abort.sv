@@ -17,6 +17,7 @@ module tb_bmb_cmdq_abort;
   localparam int READ_ERROR = int'(ST_READ_ERROR);
   localparam int WRITE_ERROR = int'(ST_WRITE_ERROR);
   localparam int ABORTED = int'(ST_ABORTED);
+  localparam int PAGE_ALIAS = int'(ST_PAGE_ALIAS);
 
   logic clk;
   logic rst_n = 1'b0;
@@ -173,6 +174,9 @@ module tb_bmb_cmdq_abort;
   int full_waits = 0;
   int errors_recorded = 0;
   int records_aborted = 0;
+  int alias_records = 0;
+  int alias_errors = 0;
+  int alias_lost = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -246,8 +250,19 @@ module tb_bmb_cmdq_abort;
         if (!m_page_sent[e]) begin
           status_valid = 1'b1;
           status_qid = qid_t'(e);
-          status = chance(500) ? ST_PAGE_RANGE : ST_MALFORMED;
+          status = chance(500) ? ST_MALFORMED : chance(500) ? ST_PAGE_RANGE : ST_PAGE_ALIAS;
           m_page_sent[e] = 1'b1;
+
+          // A read or write error on the same entry in the same cycle must win
+          if (status != ST_MALFORMED && chance(150)) begin
+            rd_error_valid = 1'b1;
+            rd_error_qid = qid_t'(e);
+          end else if (status != ST_MALFORMED && chance(150)) begin
+            wr_resp_valid = 1'b1;
+            wr_resp.qid = qid_t'(e);
+            wr_resp.src = SRC_KVAPP;
+            wr_resp.error = 1'b1;
+          end
         end
       end
     end
@@ -327,7 +342,12 @@ module tb_bmb_cmdq_abort;
       if (rd_error_valid && int'(rd_error_qid) == e) st = READ_ERROR;
       else if (wr_resp_valid && wr_resp.error && int'(wr_resp.qid) == e &&
                (wr_resp.src == SRC_NORM || wr_resp.src == SRC_KVAPP)) st = WRITE_ERROR;
-      else if (status_valid && int'(status_qid) == e && status == ST_PAGE_RANGE) st = PAGE_RANGE;
+      else if (status_valid && int'(status_qid) == e &&
+               (status == ST_PAGE_RANGE || status == ST_PAGE_ALIAS)) st = int'(status);
+      if (status_valid && int'(status_qid) == e && status == ST_PAGE_ALIAS && st != PAGE_ALIAS &&
+          !m_aborted[e]) begin
+        alias_lost++;
+      end
       if (st == 0 && m_landed[e]) begin
         if (host_insert && m_seq[e] == abort_seq) st = ABORTED;
         for (int o = 0; o < QUEUE_DEPTH; o++) begin
@@ -369,6 +389,7 @@ module tb_bmb_cmdq_abort;
       if (new_abort[e]) fail($sformatf("record of entry %0d issued in the cycle of its abort", e));
       m_record_abort[e] = expected >= PAGE_RANGE;
       records_aborted += int'(expected >= PAGE_RANGE);
+      alias_records += int'(expected == PAGE_ALIAS);
     end
     if (retire_valid && retire_abort != m_record_abort[hq]) begin
       fail($sformatf("entry %0d retire abort %0b, expected %0b", hq, retire_abort, m_record_abort[hq]));
@@ -383,6 +404,7 @@ module tb_bmb_cmdq_abort;
         m_err_seq = m_seq[rec_qid];
         m_err_index = (ring_of_head + rec_offset) & RING_MASK;
         errors_recorded++;
+        alias_errors += int'(rec_code == PAGE_ALIAS);
       end else if (cpl_error && retire_valid) begin
         m_err_valid = 1'b1;
         m_err_code = int'(ERR_CPL);
@@ -525,8 +547,11 @@ module tb_bmb_cmdq_abort;
              host_aborts, refused, clears, landing_aborts, spread_aborts);
     $display("coverage: %0d waits on a full set, %0d errors recorded, %0d aborted records",
              full_waits, errors_recorded, records_aborted);
+    $display("coverage: %0d PAGE_ALIAS records, %0d first errors, %0d lost to a read or write error",
+             alias_records, alias_errors, alias_lost);
     if (host_aborts == 0 || refused == 0 || clears == 0 || landing_aborts == 0 ||
-        spread_aborts == 0 || full_waits == 0 || errors_recorded == 0 || records_aborted == 0) begin
+        spread_aborts == 0 || full_waits == 0 || errors_recorded == 0 || records_aborted == 0 ||
+        alias_records == 0 || alias_errors == 0 || alias_lost == 0) begin
       fail("a coverage target was not reached");
     end
     if (errors != 0) $fatal(1, "FAIL tb_bmb_cmdq_abort: %0d errors", errors);
