@@ -596,13 +596,15 @@ Appends and hazards
 
 An append chunk enters the pending-append table before its kvapp command is pushed. The
 table (bmb_sched_pend) has 16 entries, each a physical page, the queue entry of the
-descriptor that appends to it, and an 8-bit count. A chunk adds 4 per token to the entry
+descriptor that appends to it, and a 7-bit count. A chunk adds 4 per token to the entry
 that already holds its page and its own queue entry, or to a free entry, and the entry
 index goes to kvapp as the write tag of that page. Two descriptors appending to one page
 hold two entries. kvapp writes each token as four
 bursts (K row, K scale, V row, V scale), and every B response with source SRC_KVAPP takes
 one off the entry named by its tag. The scale writes are single beats with a 2-byte
-strobe. One descriptor adds at most 16 tokens to one page, so a count never exceeds 64.
+strobe. A well-formed append adds at most 16 tokens of one descriptor to one page, so a
+count stays at or below 64 (PEND_COUNT_MAX). The sequencer enforces this for any block
+table, as described under Count limit below.
 
 A read of a page by queue entry q is blocked by every entry with the same page whose
 queue entry is q or older than q in queue order, and by no other. Entries of later
@@ -643,6 +645,50 @@ allows, while its write side drains the previous chunk with both page addresses 
 out. A row burst is requested only once its first quantized beat is waiting, so wdma is
 never held by data still in the quantizer. A desc_end command reports the descriptor's
 appends done to cmdq after every earlier write has been accepted by wdma.
+
+Count limit
+~~~~~~~~~~~
+
+A block table that maps two logical pages of one append to one physical page puts both
+pages' tokens on one entry, and the count could wrap. A wrapped count either frees a read
+before its append is written or never drains, and an entry that never drains stops the
+queue for every sequence. So the sequencer checks every add, and a chunk that fails
+aborts its descriptor with PAGE_ALIAS.
+
+- Repeated page. The chunk steps keep the append's last page in ``phys1_r`` and its
+  entry in ``tag1_r`` (the second-page step finds the chunk's first page there too). A
+  step that opens a page other than the append's first compares the full 32-bit page
+  number with ``phys1_r``. The check sits beside the PAGE_RANGE check of the same
+  translation and acts the same way. A first-page step skips its chunk, and a
+  second-page step folds it, so kvapp withdraws the chunk's count.
+- Full entry. An add that would take its entry above 64 is turned away with PAGE_ALIAS
+  in the same way. bmb_sched_pend hands the sequencer the two counts it may add to,
+  listed below. This catches logical pages that come back after other pages and pages
+  that share a 28-bit key, but only while enough of their writes are outstanding.
+- Fold. A fold adds the second page's count to the first page's entry, and that add
+  could pass 64 as well. We let the fold wait while the entry has no room. The
+  descriptor is being aborted by then, so the entry holds only its own earlier tokens,
+  whose writes or withdraws drain it, and the whole chunk needs at most 32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port of bmb_sched_pend
+     - Meaning
+   * - ``o_hit_count``
+     - Count of the entry that holds the looked-up page for the sequencer's queue
+       entry, 0 without a hit, valid while ``o_fresh`` is high
+   * - ``i_tag_index``, ``o_tag_count``
+     - Count of the entry a chunk already holds (``tag1_r``), for a chunk that stays on
+       its page and for a fold
+
+For example, an append at D = 64 of positions 0 to 47 with entries A, B, A fills the
+entry (A, q) with 64 from its first 16 tokens. The chunk at position 32 opens page A
+again and would add 32. If the entry still holds more than 32 by then, the chunk is
+skipped and the descriptor completes with PAGE_ALIAS. Otherwise the chunk adds to the
+entry (or takes a new one once it has drained), and positions 32 to 47 are written into
+page A.
 
 Descriptor queue and retirement
 -------------------------------
@@ -694,6 +740,9 @@ Error events reach cmdq as pulses with the queue entry:
    * - sched
      - A translation at or above pool_pages
      - PAGE_RANGE
+   * - sched
+     - An append page that repeats the page before it, or an add past the count limit
+     - PAGE_ALIAS
    * - csr
      - A host ABORT of ABORT_SEQ (a CLEAR only leaves the set)
      - ABORTED
@@ -733,7 +782,8 @@ The units act on the flag of the queue entry they are working for:
   usual. Translations carry their queue entry, and sched drops every translation of an
   aborted entry without waiting for any. An out-of-range translation
   aborts its descriptor inside sched at once, so the page number is never used for an
-  address, and sched raises PAGE_RANGE. Commands to kvapp carry an aborted bit, set
+  address, and sched raises PAGE_RANGE. A repeated append page or an add past the count
+  limit aborts it in the same step with PAGE_ALIAS (see Appends and hazards). Commands to kvapp carry an aborted bit, set
   when the descriptor is already aborted as the command is pushed.
 - The burst stage checks the flag before every burst. For an aborted descriptor it drops
   the rest of the segment and cancels the slot with the count of bursts already issued.

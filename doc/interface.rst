@@ -199,7 +199,7 @@ ignore writes.
      - W1C
      - Bit 0 CPL (a record was written), bit 1 RING_ERR (a descriptor fetch or a
        completion-record write returned an error), bit 2 SEQ_ABORT (a record with
-       status PAGE_RANGE, READ_ERROR, WRITE_ERROR or ABORTED was written)
+       status PAGE_RANGE, READ_ERROR, WRITE_ERROR, ABORTED or PAGE_ALIAS was written)
    * - 0x03C
      - INT_ENABLE
      - RW
@@ -405,6 +405,9 @@ The completion record is written as one beat with all strobes set.
    * - 5
      - ABORTED
      - Aborted by the host, or because its sequence was aborted
+   * - 6
+     - PAGE_ALIAS
+     - The block table maps two logical pages of the append to one physical page
 
 Ordering
 --------
@@ -461,6 +464,11 @@ completion record carries the status of that event:
        above pool_pages (other entries in the same block-table beats are not checked)
      - PAGE_RANGE
      - This one and every later one of its sequence
+   * - A logical page of the append range has the same block-table entry as the logical
+       page before it, or too many appended tokens wait on one page (see Repeated
+       append pages)
+     - PAGE_ALIAS
+     - This one and every later one of its sequence
    * - The host writes ABORT for the sequence
      - ABORTED
      - Every queued descriptor of the sequence whose record has not been written
@@ -475,7 +483,7 @@ same sequence, so those complete as if nothing had happened. A descriptor that i
 already aborted keeps its first status, whatever happens to it afterwards, and its
 status is also fixed once its completion record has been issued. When several events
 reach one descriptor in the same cycle, READ_ERROR wins over WRITE_ERROR, which wins over
-PAGE_RANGE, which wins over ABORTED. Descriptors
+PAGE_RANGE and PAGE_ALIAS, which win over ABORTED. Descriptors
 of other sequences are never affected and stay bit-exact.
 
 A descriptor that is aborted issues no further read or write of its own. Reads and
@@ -488,7 +496,8 @@ the rest are not. The host must treat every output of an aborted descriptor as
 unknown, and every token slot it appends to (K row, V row and their two scales) as
 unknown until it rewrites it. Nothing else in the page or its scale line is written. For a
 PAGE_RANGE entry nothing is read from or written to any page for that entry, and no
-page stands in for it. Block-table beats that the walker requested before the abort
+page stands in for it. For PAGE_ALIAS the tokens of the repeated page are not written
+either. Block-table beats that the walker requested before the abort
 may still be read, but no beat past the last page of the descriptor's context is ever
 read.
 
@@ -496,6 +505,31 @@ An aborted descriptor keeps its queue entry until every read it issued has retur
 and every write it issued has its B response. Its completion record is then written in
 ring order like any other. Every page within the context of an aborted descriptor is
 read at most once per tile, and none beyond it.
+
+Repeated append pages
+~~~~~~~~~~~~~~~~~~~~~
+
+The append range of a descriptor is the logical pages that hold its appended positions,
+from (ctx_len - app_count) / 16 to (ctx_len - 1) / 16. The engine checks them in logical
+order as it reaches each one, before any token of that page is written. A page whose
+entry is at or above pool_pages gives PAGE_RANGE. Otherwise, a page after the first whose
+entry equals the entry of the page before it, compared on all 32 bits, gives PAGE_ALIAS.
+The first page that fails decides the status, and later pages are not checked.
+
+For example, take app_count = 48 at positions 0 to 47, so pages 0 to 2 are appended to.
+With entries 7, 7, 9 the status is PAGE_ALIAS, and positions 0 to 15 may have been
+written to page 7. With entries 7, 7 and an out-of-range third entry it is still
+PAGE_ALIAS, because page 1 fails first. With 7, an out-of-range entry and the same
+entry again it is PAGE_RANGE.
+
+Equal entries for logical pages that are not next to each other are also a host error,
+and the engine does not check them. The tokens of both logical pages are then written
+into the one physical page in position order. The engine can keep the writes of at most
+16 tokens of one descriptor outstanding on one page, and entries that agree in their
+low 28 bits count as one page for this limit. An append that would go past it aborts
+the descriptor with PAGE_ALIAS there instead. Whether this happens depends on how fast
+the earlier writes to that page complete, so with such a block table either status can
+be reported.
 
 Aborted set
 ~~~~~~~~~~~
