@@ -87,7 +87,7 @@ module bmb_sched_pend
     for (int i = PEND_ENTRIES - 1; i >= 0; i--) begin
       if (hit[i]) o_hit_index = PEND_INDEX_W'(i);
       if (!o_live[i]) o_free_index = PEND_INDEX_W'(i);
-      o_hit_count = o_hit_count | (hit[i] ? count_r[i] : '0);
+      o_hit_count = o_hit_count | ((match_r[i] && own[i]) ? count_r[i] : '0);
     end
   end
 

@@ -585,23 +585,19 @@ module bmb_sched_seq
   assign alias_abort = fire && alias_found;
   assign step_abort = xlat_abort || alias_abort;
 
-  // Status
+  // Status. Only the valid waits for the step to fire, so the entry and code reach cmdq
+  // early. Both are meaningless while the valid is low.
   always_comb begin
-    o_status_valid = 1'b0;
     o_status_qid = desc_r.qid;
-    o_status = ST_OK;
-    if (fire && state_r == S_FIRST && i_rec.kind == REC_DESC && rec_desc.malformed) begin
-      o_status_valid = 1'b1;
+    o_status = (use_xlat && xlat_bad) ? ST_PAGE_RANGE : ST_PAGE_ALIAS;
+    if (state_r == S_FIRST && i_rec.kind == REC_DESC) begin
       o_status_qid = rec_desc.qid;
       o_status = ST_MALFORMED;
-    end else if (report_range) begin
-      o_status_valid = 1'b1;
-      o_status = ST_PAGE_RANGE;
-    end else if (alias_abort) begin
-      o_status_valid = 1'b1;
-      o_status = ST_PAGE_ALIAS;
     end
   end
+
+  assign o_status_valid = report_range || alias_abort ||
+      (fire && state_r == S_FIRST && i_rec.kind == REC_DESC && rec_desc.malformed);
 
   // Abort flags. The step view is registered, and a bad or aliased page counts at once.
   // The view is held while a slot request waits, so the request keeps the bursts it
@@ -749,6 +745,12 @@ module bmb_sched_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == S_CHUNK_PAGE1 |-> phys1_r == phys0_r && tag1_r == tag0_r)
   else $error("bmb_sched_seq: second chunk step lost the first page");
+
+  a_status_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_status_valid |-> o_status == (report_range ? ST_PAGE_RANGE :
+      alias_abort ? ST_PAGE_ALIAS : ST_MALFORMED))
+  else $error("bmb_sched_seq: status %0d for entry %0d", o_status, o_status_qid);
 
   a_alias_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
