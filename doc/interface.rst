@@ -528,8 +528,8 @@ into the one physical page in position order. The engine can keep the writes of 
 16 tokens of one descriptor outstanding on one page, and entries that agree in their
 low 28 bits count as one page for this limit. An append that would go past it aborts
 the descriptor with PAGE_ALIAS there instead. Whether this happens depends on how fast
-the earlier writes to that page complete, so with such a block table either status can
-be reported.
+the earlier writes to that page complete, so with such a block table the descriptor can
+complete with OK or with PAGE_ALIAS.
 
 Aborted set
 ~~~~~~~~~~~
