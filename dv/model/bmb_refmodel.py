@@ -14,6 +14,9 @@ DESC_BYTES = 64
 CPL_BYTES = 32
 BEAT = 32
 CHUNK = 4096
+BT_BEAT_PAGES = 8
+BT_LINE_PAGES = 16
+WALK_LINES = 4
 
 ST_OK = 0
 ST_MALFORMED = 1
@@ -21,9 +24,11 @@ ST_PAGE_RANGE = 2
 ST_READ_ERROR = 3
 ST_WRITE_ERROR = 4
 ST_ABORTED = 5
+ST_PAGE_ALIAS = 6
 ERR_FETCH = 8
 ERR_CPL = 9
-STATUS_NAMES = ["OK", "MALFORMED", "PAGE_RANGE", "READ_ERROR", "WRITE_ERROR", "ABORTED"]
+STATUS_NAMES = ["OK", "MALFORMED", "PAGE_RANGE", "READ_ERROR", "WRITE_ERROR", "ABORTED", "PAGE_ALIAS"]
+STOP_STATUSES = {ST_PAGE_RANGE, ST_READ_ERROR, ST_WRITE_ERROR, ST_ABORTED, ST_PAGE_ALIAS}
 
 RESP_SLVERR = 2
 RESP_DECERR = 3
@@ -211,6 +216,9 @@ class Footprint:
     kv: Counter = field(default_factory=Counter)
     bt_extent: int = 0
     range_sure: bool = False
+    alias_sure: bool = False
+    walk_jobs: list = field(default_factory=list)
+    bt_beats: tuple = (0, 0)
     forbid: list = field(default_factory=list)
     regions: list = field(default_factory=list)
     slots: list = field(default_factory=list)
@@ -330,6 +338,18 @@ def footprint(mem, index, desc):
         fp.regions += fp.slots[-4:]
         fp.pages.add(base)
 
+    # The first bad or repeated entry of the append range, in logical order, decides
+    if desc["app_count"]:
+        first = app_pos >> 4
+        job = range(first, ((desc["ctx_len"] - 1) >> 4) + 1)
+        fp.walk_jobs.append(job)
+        for logical in job:
+            if bad(logical):
+                break
+            if logical > first and entry(logical) == entry(logical - 1):
+                fp.alias_sure = True
+                break
+
     # tiles
     per_tile = MAX_ROWS // desc["group"]
     token = 0
@@ -338,7 +358,10 @@ def footprint(mem, index, desc):
         rows = desc["group"] * (last - token + 1)
         row0 = desc["group"] * token
         fp.reads_sure |= beats_of(desc["q_ptr"] + 2 * d * row0, 2 * d * rows)
-        for logical in tile_page_range(desc, token, last):
+        pages = tile_page_range(desc, token, last)
+        if pages:
+            fp.walk_jobs.append(pages)
+        for logical in pages:
             needed.add(logical)
             if bad(logical):
                 continue
@@ -362,6 +385,14 @@ def footprint(mem, index, desc):
             base, scales = page_addr(entry(logical))
             fp.forbid += [(base, 32 * d), (scales, 64)]
     fp.reads_maybe -= fp.reads_sure
+    fp.range_sure &= not fp.alias_sure
+
+    # The walker reads each beat of the jobs once while they fit in its lines, and otherwise at
+    # least once and at most once per job that needs it
+    job_beats = [{logical // BT_BEAT_PAGES for logical in job} for job in fp.walk_jobs]
+    lines = {logical // BT_LINE_PAGES for job in fp.walk_jobs for logical in job}
+    least = len(set().union(*job_beats))
+    fp.bt_beats = (least, least if len(lines) <= WALK_LINES else sum(len(beats) for beats in job_beats))
     return fp
 
 
@@ -380,6 +411,8 @@ def decide(footprints, faults, plan):
         events = []
         if fp.range_sure:
             events.append((ST_PAGE_RANGE, True))
+        if fp.alias_sure:
+            events.append((ST_PAGE_ALIAS, True))
         if faults.read_hit(fp.reads_sure):
             events.append((ST_READ_ERROR, True))
         elif faults.read_hit(fp.reads_maybe):

@@ -177,6 +177,8 @@ class CaseBuilder:
         self.fill_pages()
         self.place_ring()
         self.place_descriptors()
+        for entry in self.case.get("forced_entries", []):
+            self.force_entry(entry["seq"], entry["logical"], entry.get("page"), entry.get("like"))
         for entry in self.case.get("bad_entries", []):
             self.bad_entry(entry["seq"], entry["logical"], entry.get("value"))
         for fault in self.case.get("faults", []):
@@ -216,6 +218,7 @@ class CaseBuilder:
                 seq.pages = [int(free.pop()) for _ in range(seq.need_pages)]
                 bt_bytes = -(-4 * seq.need_pages // 32) * 32
                 seq.bt_ptr = self.alloc.take(bt_bytes, 32)
+                seq.bt_bytes = bt_bytes
                 table = np.full(bt_bytes // 4, 0xFFFFFFFF, dtype="<u4")
                 table[:seq.need_pages] = seq.pages
                 self.mem.write(seq.bt_ptr, table.tobytes())
@@ -330,6 +333,14 @@ class CaseBuilder:
         self.mem.write(fields["q_ptr"], to_bf16(queries).astype("<u2").tobytes())
 
     # Errors and host actions
+
+    def force_entry(self, seq_id, logical, page=None, like=None):
+        """Block-table entry set to a page number, or to the page of logical page LIKE."""
+        seq = self.seqs[seq_id]
+        if (page is None) == (like is None):
+            raise ValueError(f"forced entry of sequence {seq_id} needs exactly one of page and like")
+        value = seq.pages[like] if like is not None else page
+        self.mem.write(seq.bt_ptr + 4 * logical, int(value).to_bytes(4, "little"))
 
     def bad_entry(self, seq_id, logical, value=None):
         seq = self.seqs[seq_id]
@@ -585,6 +596,15 @@ def write_case(builder, result, outdir):
         for addr, size in sorted(extent.items()):
             out.write(f"BT {addr:010x} {-(-size // 32) * 32:x}\n")
 
+        # block-table beats each descriptor reads if it completes OK, against its sequence's table
+        tables = {seq.bt_ptr: seq.bt_bytes for seq in builder.seqs.values()}
+        for k, fp in enumerate(result.footprints):
+            bt = builder.fields[k]["bt_ptr"]
+            if bt not in tables:
+                continue
+            least, most = fp.bt_beats
+            out.write(f"WALK {k:x} {bt:010x} {tables[bt]:x} {least:x} {most:x}\n")
+
     with open(outdir / "faults.txt", "w") as out:
         for line in builder.fault_lines:
             out.write(line + "\n")
@@ -607,8 +627,7 @@ def write_case(builder, result, outdir):
             out.write(f"ERROR {code:x} {seq:x} {index:x}\n")
         out.write(f"ERROR_CERTAIN {int(result.error_certain):x}\n")
         out.write(f"RING_FAULT {int(builder.faults.fetch_index >= 0 or builder.faults.cpl_index >= 0):x}\n")
-        stops = {ref.ST_PAGE_RANGE, ref.ST_READ_ERROR, ref.ST_WRITE_ERROR, ref.ST_ABORTED}
-        error_case = bool(builder.fault_lines or builder.host_lines or any(s & stops for s in result.status_sets))
+        error_case = bool(builder.fault_lines or builder.host_lines or any(s & ref.STOP_STATUSES for s in result.status_sets))
         out.write(f"ERROR_CASE {int(error_case):x}\n")
 
 
