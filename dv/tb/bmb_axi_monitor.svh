@@ -29,6 +29,7 @@ class bmb_axi_monitor;
   bmb_axi_burst rd_open[$];
   int unsigned rd_pending[beat_t];
   int unsigned kv_seen[beat_t];
+  longint unsigned bt_seen[axi_addr_t];
   longint unsigned r_beats;
 
   // writes, in AW order until their B
@@ -89,6 +90,7 @@ class bmb_axi_monitor;
     rd_open.delete();
     rd_pending.delete();
     kv_seen.delete();
+    bt_seen.delete();
     r_beats = 0;
     wr_open.delete();
     wr_pending.delete();
@@ -194,6 +196,8 @@ class bmb_axi_monitor;
 
     for (axi_addr_t a = start; a < stop; a += BEAT_BYTES) begin
       beat_t b = a[AXI_ADDR_W-1:5];
+      axi_addr_t table_base;
+      if (tc.walk_table_of(a, table_base)) bt_seen[table_base] = (bt_seen.exists(table_base) ? bt_seen[table_base] : 0) + 1;
       rd_pending[b] = (rd_pending.exists(b) ? rd_pending[b] : 0) + 1;
       if (wr_pending.exists(b))
         bmb_report::fail($sformatf("DR-1: AR %010h reads beat %010h while a write to it waits for its B", start, a));
@@ -469,7 +473,46 @@ class bmb_axi_monitor;
       end
     end
     if (differ != 0) bmb_report::fail($sformatf("%0d KV-pool beats read the wrong number of times, first: %s", differ, first));
+    check_walks();
     sb.final_check();
+  endfunction
+
+  // Block-table beats per table against the sum over its descriptors
+  function void check_walks();
+    foreach (tc.walk_tables[base]) begin
+      longint unsigned seen = bt_seen.exists(base) ? bt_seen[base] : 0;
+      longint unsigned least;
+      longint unsigned most;
+      bit open;
+      tc.walk_bounds(base, least, most, open);
+      if (seen < least || (!open && seen > most))
+        bmb_report::fail($sformatf("block table %010h: %0d beats read, expected %s (all tables: %s)", base, seen,
+                                   bound_text(least, most, open), walk_summary()));
+    end
+  endfunction
+
+  function string bound_text(longint unsigned least, longint unsigned most, bit open);
+    if (open) return $sformatf("%0d+", least);
+    if (least == most) return $sformatf("%0d", least);
+    return $sformatf("%0d-%0d", least, most);
+  endfunction
+
+  function string walk_summary();
+    longint unsigned seen = 0;
+    longint unsigned least = 0;
+    longint unsigned most = 0;
+    bit open = 0;
+    foreach (tc.walk_tables[base]) begin
+      longint unsigned table_least;
+      longint unsigned table_most;
+      bit table_open;
+      tc.walk_bounds(base, table_least, table_most, table_open);
+      seen += bt_seen.exists(base) ? bt_seen[base] : 0;
+      least += table_least;
+      most += table_most;
+      open |= table_open;
+    end
+    return $sformatf("bt_beats=%0d/%s", seen, bound_text(least, most, open));
   endfunction
 
   function string utilization();
@@ -479,8 +522,8 @@ class bmb_axi_monitor;
       beats = window_beats_through - window_beats_before;
       cycles = window_last - window_first + 1;
     end
-    return $sformatf("util %s beats=%0d cycles=%0d util=%.1f%%", tc.name, beats, cycles,
-                     cycles == 0 ? 0.0 : 100.0 * real'(beats) / real'(cycles));
+    return $sformatf("util %s beats=%0d cycles=%0d util=%.1f%% %s", tc.name, beats, cycles,
+                     cycles == 0 ? 0.0 : 100.0 * real'(beats) / real'(cycles), walk_summary());
   endfunction
 
   function real utilization_pct();

@@ -498,7 +498,7 @@ class bmb_host;
     foreach (tc.errors[i]) if (tc.errors[i].code == code && tc.errors[i].seq == seq && tc.errors[i].index == k) known = 1;
     if (!known)
       bmb_report::fail($sformatf("ERR_STATUS %08h ERR_INDEX %0d names an error the model does not allow", err, err_index));
-    if (code inside {CPL_PAGE_RANGE, CPL_READ_ERROR, CPL_WRITE_ERROR} && tc.final_status[k] != STATUS_UNKNOWN &&
+    if (code inside {CPL_PAGE_RANGE, CPL_READ_ERROR, CPL_WRITE_ERROR, CPL_PAGE_ALIAS} && tc.final_status[k] != STATUS_UNKNOWN &&
         tc.final_status[k] != code)
       bmb_report::fail($sformatf("ERR_STATUS code %0d for descriptor %0d, whose record has status %0d", code, k, tc.final_status[k]));
   endfunction

@@ -57,6 +57,8 @@ class bmb_case;
   int unsigned page_bytes[axi_addr_t];
   int unsigned page_owner[axi_addr_t];
   seq_range_t app_sources[$];
+  walk_t walks[$];
+  axi_addr_t walk_tables[axi_addr_t];
 
   // faults.txt: beat -> (response, count), count 0 for every access
   logic [1:0] read_fault_resp[beat_t];
@@ -317,6 +319,15 @@ class bmb_case;
           if (key == "POOL") pools.push_back('{base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0]});
           else tables.push_back('{base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0]});
         end
+        "WALK": begin
+          logic [63:0] least;
+          logic [63:0] most;
+          if ($sscanf(line, "%s %h %h %h %h %h", key, owner, addr, bytes, least, most) != 6)
+            bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
+          walks.push_back('{desc: owner[31:0], base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0],
+                            least: least[31:0], most: most[31:0]});
+          walk_tables[addr[AXI_ADDR_W-1:0]] = addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0];
+        end
         "KV": begin
           if ($sscanf(line, "%s %h %h %h %h", key, addr, bytes, count, owner) != 5) bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
           kv_ranges.push_back('{desc: owner[31:0], base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0], count: count[31:0]});
@@ -451,6 +462,38 @@ class bmb_case;
         beat_t b = a[AXI_ADDR_W-1:5];
         least[b] = (least.exists(b) ? least[b] : 0) + kv_ranges[i].count;
       end
+    end
+  endfunction
+
+  // Table that holds a block-table beat, 0 when none does
+  function bit walk_table_of(axi_addr_t addr, output axi_addr_t base);
+    foreach (walk_tables[b]) begin
+      if (addr >= b && addr < walk_tables[b]) begin
+        base = b;
+        return 1;
+      end
+    end
+    base = '0;
+    return 0;
+  endfunction
+
+  // Beats a table must see from its descriptors' final statuses. Malformed descriptors read
+  // nothing, and an aborted one only gets the context bound, so it lifts the upper limit.
+  function void walk_bounds(axi_addr_t base, output longint unsigned least, output longint unsigned most, output bit open);
+    least = 0;
+    most = 0;
+    open = 0;
+    foreach (walks[i]) begin
+      int unsigned status;
+      if (walks[i].base != base) continue;
+      status = final_status.exists(walks[i].desc) ? final_status[walks[i].desc] : STATUS_UNKNOWN;
+      if (status == CPL_MALFORMED) continue;
+      if (status != CPL_OK) begin
+        open = 1;
+        continue;
+      end
+      least += walks[i].least;
+      most += walks[i].most;
     end
   endfunction
 

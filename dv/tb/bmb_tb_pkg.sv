@@ -78,12 +78,13 @@ package bmb_tb_pkg;
   localparam int CPL_READ_ERROR = 3;
   localparam int CPL_WRITE_ERROR = 4;
   localparam int CPL_ABORTED = 5;
+  localparam int CPL_PAGE_ALIAS = 6;
   localparam int ERR_FETCH = 8;
   localparam int ERR_CPL = 9;
   localparam int STATUS_UNKNOWN = 255;
 
   function automatic bit stops_sequence(int unsigned status);
-    return status inside {CPL_PAGE_RANGE, CPL_READ_ERROR, CPL_WRITE_ERROR, CPL_ABORTED};
+    return status inside {CPL_PAGE_RANGE, CPL_READ_ERROR, CPL_WRITE_ERROR, CPL_ABORTED, CPL_PAGE_ALIAS};
   endfunction
 
   // One host step from host.txt
@@ -114,6 +115,15 @@ package bmb_tb_pkg;
     axi_addr_t base;
     axi_addr_t limit;
   } seq_range_t;
+
+  // Block-table beats one descriptor reads from its table when it completes OK
+  typedef struct {
+    int unsigned desc;
+    axi_addr_t base;
+    axi_addr_t limit;
+    int unsigned least;
+    int unsigned most;
+  } walk_t;
 
   `include "bmb_tb_report.svh"
   `include "bmb_tb_case.svh"
