@@ -24,6 +24,9 @@ on and random initial state. A Python host model (``dv/model/gen_case.py``) buil
 case from a JSON file in ``dv/tests/cases``: the descriptor ring, block tables with random
 page placement, KV pages and scale lines, queries and append rows. It runs the reference
 model and writes the initial memory, the expected bytes and the expected page reads.
+A case can set block-table entries after the random placement, out of range with
+``bad_entries`` or to a chosen page with ``forced_entries``, which takes a page number
+(``page``) or the page of another logical page of the sequence (``like``).
 
 .. list-table::
    :header-rows: 1
@@ -56,20 +59,37 @@ model and writes the initial memory, the expected bytes and the expected page re
      - At most 24 reads outstanding, every R beat for an open ID, every KV-pool beat read
        exactly as often as the tiles of the descriptors that complete OK need and at most
        once per tile for an aborted one, none other, no read or write of a page whose
-       block-table entry is out of range, no block-table beat past the last page, no read of
-       a beat with an append write still waiting for its B (DR-1), no write to a beat with a
-       read outstanding, completion records in ring order and only after the B of every
+       block-table entry is out of range, no block-table beat past the last page, the
+       block-table beats of each table as the walker rule allows (below), no read of a beat
+       with an append write still waiting for its B (DR-1), no write to a beat with a read
+       outstanding, completion records in ring order and only after the B of every
        write of their descriptor, AXI burst rules, RREADY and BREADY high out of reset,
        nothing accepted or driven during reset
    * - Sequence rules
-     - Once a record of a sequence carries PAGE_RANGE, READ_ERROR, WRITE_ERROR or ABORTED, no
-       later descriptor of it completes OK until the host clears it. A descriptor whose fetch
+     - Once a record of a sequence carries PAGE_RANGE, PAGE_ALIAS, READ_ERROR, WRITE_ERROR or
+       ABORTED, no later descriptor of it completes OK until the host clears it. A descriptor whose fetch
        returned after the host's ABORT of its sequence must not complete OK
    * - Reset
      - ``+reset_at`` or a host action resets the block in mid-traffic, checks the ports during
        reset and an APB access in the first cycle after it, then runs the whole case again
    * - Watchdog
      - A run fails after a set number of cycles without any AXI handshake
+
+The monitor also counts the block-table beats read from each table (ARLEN + 1 per AR
+inside it) and compares the count at the end with the sum the model gives for the
+descriptors on that table. A descriptor's walk jobs are its append range and the page
+range of each tile that has pages. When its jobs touch at most four lines of 16 logical
+pages, the model expects every beat that holds a page of a job exactly once. With more
+lines it expects each such beat at least once and at most once per job that needs it. A
+malformed descriptor adds nothing. For an aborted descriptor, or one whose record write
+failed, only the context bound applies, so it adds nothing to the lower limit and lifts
+the upper one. A table is therefore checked exactly when every descriptor on it completes
+OK within four lines. Each result line shows the count and the expectation beside
+``util=``, as ``bt_beats=12/12`` for an exact check, ``bt_beats=30/24-31`` for bounds and
+``bt_beats=14/12+`` when an aborted descriptor left only the lower one. For example a
+decode at ctx_len = 3000 appends on line 11 and reads lines 0 to 11, which is more than
+four lines, so it may read the beat of its appended page twice and is checked against
+24 to 25 beats.
 
 A case directory holds the initial memory, the exact bytes (``expect.hex``), the bytes whose
 check depends on a status (``cond.hex``), the appended bytes the host restores before a CLEAR
@@ -142,6 +162,9 @@ settings. Each runs one case.
      - Ring errors and the host's restart
    * - err_random_1, err_random_2, err_random_3
      - Random mixes with errors, out-of-range entries and a host abort
+   * - alias_adjacent, alias_far_ok
+     - Block-table entries that map two logical pages of one append to one physical page,
+       next to each other (PAGE_ALIAS) and apart (OK)
 
 Unit testbenches cover the hardest units in more detail: the read master with the slot
 pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel), the
@@ -239,6 +262,19 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
      - DECERR on the completion-record write of descriptor 2 of 24. The descriptors
        already fetched complete, and the host restarts the rings at the first one not
        fetched
+   * - alias_adjacent, alias_adjacent_bp
+     - An append of positions 30 to 33 whose logical page 2 has the entry of page 1, among
+       decodes and prefills of three other sequences. It must complete PAGE_ALIAS and the
+       next step of its sequence ABORTED. A D = 128 prefill of another sequence does the
+       same on pages 5 and 6 with nothing behind it. The host checks the aborted set,
+       restores the touched slots and clears the first sequence, whose later steps read
+       the shared page for both logical pages and must run OK and bit-exact. The _bp run
+       adds backpressure, a latency of 1 to 8 cycles and slow B responses
+   * - alias_far_ok
+     - Appends of 28 tokens whose first and last logical pages share one physical page,
+       at D = 64 and D = 128, with 12 of the descriptor's tokens on the shared page. Both
+       complete OK, the later page's tokens land in the shared page in position order, and
+       every output and memory byte is exact
    * - err_random_1 to err_random_3
      - 60 random descriptors over 8 sequences (the long_random mix) with 5 random faults
        (a read or write beat, SLVERR or DECERR, or an out-of-range entry) and one host
