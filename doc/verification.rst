@@ -67,8 +67,9 @@ A case can set block-table entries after the random placement, out of range with
        nothing accepted or driven during reset
    * - Sequence rules
      - Once a record of a sequence carries PAGE_RANGE, PAGE_ALIAS, READ_ERROR, WRITE_ERROR or
-       ABORTED, no later descriptor of it completes OK until the host clears it. A descriptor whose fetch
-       returned after the host's ABORT of its sequence must not complete OK
+       ABORTED, no later descriptor of it completes OK until the host clears it. A
+       descriptor whose fetch returned after the host's ABORT of its sequence must not
+       complete OK
    * - Reset
      - ``+reset_at`` or a host action resets the block in mid-traffic, checks the ports during
        reset and an APB access in the first cycle after it, then runs the whole case again
@@ -273,8 +274,9 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
    * - alias_far_ok
      - Appends of 28 tokens whose first and last logical pages share one physical page,
        at D = 64 and D = 128, with 12 of the descriptor's tokens on the shared page. Both
-       complete OK, the later page's tokens land in the shared page in position order, and
-       every output and memory byte is exact
+       complete OK, the tokens of both logical pages land in their slots of the shared page,
+       and every output and memory byte is exact. More than 16 tokens on one page is left
+       out, because the outcome then depends on write timing
    * - err_random_1 to err_random_3
      - 60 random descriptors over 8 sequences (the long_random mix) with 5 random faults
        (a read or write beat, SLVERR or DECERR, or an out-of-range entry) and one host
