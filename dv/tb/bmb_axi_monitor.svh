@@ -473,8 +473,8 @@ class bmb_axi_monitor;
       end
     end
     if (differ != 0) bmb_report::fail($sformatf("%0d KV-pool beats read the wrong number of times, first: %s", differ, first));
-    check_walks();
     sb.final_check();
+    check_walks();
   endfunction
 
   // Block-table beats per table against the sum over its descriptors
