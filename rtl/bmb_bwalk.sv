@@ -1,9 +1,8 @@
-// Block-table walker with a 2-line translation cache (16 page numbers per line).
+// Block-table walker with a 4-line translation cache of 16 page numbers per line.
 // The lookup side takes the lines of the current job in order, hits or claims a line,
-// and fetches only the beats the job needs. It runs one line ahead of the emit side,
-// which reads the entries in job order into the output FIFO and checks the pool
-// range. Lines are tagged with the queue entry and dropped when that entry retires.
-// Jobs and queued lines of an aborted entry are dropped without a read or a translation.
+// and fetches only the beats the job needs that the line does not hold yet. The emit side
+// follows up to two lines behind, translates in job order and checks the pool range.
+// Lines stay with their queue entry until it retires, so later jobs of the descriptor hit.
 module bmb_bwalk
   import bmb_pkg::*;
 (
@@ -38,17 +37,14 @@ module bmb_bwalk
     output logic [QUEUE_DEPTH-1:0] o_walk_busy
 );
 
-  localparam int LINES = 2;
-  localparam int LINE_W = 1;
+  localparam int LINES = 4;
+  localparam int LINE_W = 2;
   localparam int LINE_ENTRIES = 16;
   localparam int BEAT_ENTRIES = 8;
-  localparam int TAG_W = PAGE_W - 4;
+  localparam int TAG_W = $clog2(MAX_CONTEXT / (PAGE_TOKENS * LINE_ENTRIES));
   localparam int BEAT_ADDR_W = AXI_ADDR_W - 5;
   localparam int FILLS_W = 2;
   localparam int LOOKAHEAD = 2;
-  localparam int OUT_DEPTH = 8;
-  localparam int OUT_PTR_W = 3;
-  localparam int OUT_COUNT_W = 4;
 
   typedef struct packed {
     qid_t qid;
@@ -66,11 +62,14 @@ module bmb_bwalk
   logic [1:0] beat_pending_r[LINES];
   logic [FILLS_W-1:0] fills_r[LINES];
   logic [LINES-1:0] error_r;
+  logic [LINES-1:0] older_r[LINES];
   page_t entry_r[LINES][LINE_ENTRIES];
 
   // Lookup side
   logic started_r;
   logic [TAG_W-1:0] next_line_r;
+  logic [TAG_W-1:0] job_first_line;
+  logic [TAG_W-1:0] job_last_line;
   logic [TAG_W-1:0] look_line;
   logic [3:0] look_first;
   logic [3:0] look_last;
@@ -80,10 +79,11 @@ module bmb_bwalk
   logic look_hit;
   logic [LINE_W-1:0] hit_line;
   logic [LINES-1:0] queued;
+  logic [LINES-1:0] idle;
+  logic [LINES-1:0] keep;
   logic [LINES-1:0] candidate;
   logic victim_any;
   logic [LINE_W-1:0] victim;
-  logic [LINE_W-1:0] victim_ptr_r;
   logic [LINE_W-1:0] look_index;
   logic [1:0] fetch_beats;
   logic look_drop;
@@ -118,43 +118,35 @@ module bmb_bwalk
   logic emit_ready;
   logic emit_fire;
 
-  // Output FIFO
-  walk_xlat_t out_r[OUT_DEPTH];
-  logic [OUT_PTR_W-1:0] out_rd_r;
-  logic [OUT_PTR_W-1:0] out_wr_r;
-  logic [OUT_COUNT_W-1:0] out_count_r;
+  // Output register
+  logic out_valid_r;
+  walk_xlat_t out_r;
   logic out_room;
-  logic out_pop;
 
   logic [FILLS_W-1:0] fills_add;
-  logic [LINE_W-1:0] beat_line;
-  logic [LINE_W-1:0] done_line;
-
-  // rdma carries a wider line index than two lines need
-  assign beat_line = i_walk_beat_line[LINE_W-1:0];
-  assign done_line = i_walk_done_line[LINE_W-1:0];
 
   // Lookup of the job's next line
-  assign look_line  = started_r ? next_line_r : i_job.first_page[PAGE_W-1:4];
+  assign job_first_line = i_job.first_page[4+:TAG_W];
+  assign job_last_line = i_job.last_page[4+:TAG_W];
+  assign look_line = started_r ? next_line_r : job_first_line;
   assign look_first = started_r ? 4'd0 : i_job.first_page[3:0];
-  assign look_final = look_line == i_job.last_page[PAGE_W-1:4];
-  assign look_last  = look_final ? i_job.last_page[3:0] : 4'hf;
+  assign look_final = look_line == job_last_line;
+  assign look_last = look_final ? i_job.last_page[3:0] : 4'hf;
   assign look_beats = {look_last[3], !look_first[3]};
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
-      hit[l] = tag_valid_r[l] && !error_r[l] && tag_qid_r[l] == i_job.qid &&
-          tag_page_r[l] == look_line;
+      keep[l] = tag_valid_r[l] && !error_r[l] && tag_qid_r[l] == i_job.qid;
+      hit[l] = keep[l] && tag_page_r[l] == look_line;
       queued[l] = 1'b0;
       for (int k = 0; k < LOOKAHEAD; k++) begin
         if (lq_valid_r[k] && lq_r[k].line == LINE_W'(l)) queued[l] = 1'b1;
       end
-      candidate[l] = !queued[l] && fills_r[l] == '0;
+      idle[l] = !queued[l] && fills_r[l] == '0;
     end
   end
 
-  assign look_hit   = |hit;
-  assign victim_any = |candidate;
+  assign look_hit = |hit;
 
   always_comb begin
     hit_line = '0;
@@ -163,19 +155,26 @@ module bmb_bwalk
     end
   end
 
-  // Victim: a free line first, else round-robin among lines that are neither queued nor filling
+  // Victim choice
+  // Any line the job's own entry does not hold is taken before one of its own, and the
+  // lookup waits for such a line while it is still filling or queued. A descriptor that
+  // touches at most four lines then never loses a line that a later job will use.
   always_comb begin
-    logic found;
-    victim = victim_ptr_r;
-    found  = 1'b0;
-    for (int k = 0; k < LINES; k++) begin
-      if (!found && candidate[victim_ptr_r+LINE_W'(k)]) begin
-        victim = victim_ptr_r + LINE_W'(k);
-        found  = 1'b1;
+    if (|(~keep)) begin
+      candidate = idle & ~keep;
+    end else begin
+      for (int l = 0; l < LINES; l++) begin
+        candidate[l] = idle[l] && (older_r[l] & idle & ~(LINES'(1) << l)) == (idle & ~(LINES'(1) << l));
       end
     end
+  end
+
+  assign victim_any = |candidate;
+
+  always_comb begin
+    victim = '0;
     for (int l = LINES - 1; l >= 0; l--) begin
-      if (candidate[l] && !tag_valid_r[l]) victim = LINE_W'(l);
+      if (candidate[l]) victim = LINE_W'(l);
     end
   end
 
@@ -194,15 +193,27 @@ module bmb_bwalk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      started_r <= 1'b0;
+      started_r   <= 1'b0;
       next_line_r <= '0;
-      victim_ptr_r <= '0;
     end else if (look_drop) begin
       started_r <= 1'b0;
     end else if (look_fire) begin
       started_r   <= !look_final;
       next_line_r <= look_line + TAG_W'(1);
-      if (!look_hit) victim_ptr_r <= victim + LINE_W'(1);
+    end
+  end
+
+  // Recency order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < LINES; l++) begin
+        older_r[l] <= LINES'(~((2 << l) - 1));
+      end
+    end else if (look_fire) begin
+      for (int l = 0; l < LINES; l++) begin
+        older_r[l][look_index] <= LINE_W'(l) != look_index;
+        if (LINE_W'(l) == look_index) older_r[l] <= '0;
+      end
     end
   end
 
@@ -273,7 +284,7 @@ module bmb_bwalk
 
         claim = look_fire && !look_hit && victim == LINE_W'(l);
         add = look_fire && look_index == LINE_W'(l);
-        done = i_walk_done_valid && done_line == LINE_W'(l);
+        done = i_walk_done_valid && i_walk_done_line == LINE_W'(l);
 
         fills_nxt = fills_r[l] + (add ? fills_add : '0) - (done ? FILLS_W'(1) : '0);
         pending_nxt = (claim ? 2'b00 : beat_pending_r[l]) | (add ? fetch_beats : 2'b00);
@@ -306,7 +317,7 @@ module bmb_bwalk
   always_ff @(posedge i_clk) begin
     if (i_walk_beat_valid) begin
       for (int k = 0; k < BEAT_ENTRIES; k++) begin
-        entry_r[beat_line][{
+        entry_r[i_walk_beat_line][{
           i_walk_beat_word[0], 3'(k)
         }] <= i_walk_beat_data[k*PAGE_W+:PAGE_W];
       end
@@ -364,36 +375,30 @@ module bmb_bwalk
     end
   end
 
-  // Output FIFO
-  assign out_room = out_count_r != OUT_COUNT_W'(OUT_DEPTH);
-  assign o_xlat_valid = out_count_r != '0;
-  assign o_xlat = out_r[out_rd_r];
-  assign out_pop = o_xlat_valid && i_xlat_ready;
+  // Output register
+  assign out_room = !out_valid_r || i_xlat_ready;
+  assign o_xlat_valid = out_valid_r;
+  assign o_xlat = out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_rd_r <= '0;
-      out_wr_r <= '0;
-      out_count_r <= '0;
-    end else begin
-      if (emit_fire) out_wr_r <= out_wr_r + OUT_PTR_W'(1);
-      if (out_pop) out_rd_r <= out_rd_r + OUT_PTR_W'(1);
-      if (emit_fire && !out_pop) out_count_r <= out_count_r + OUT_COUNT_W'(1);
-      else if (out_pop && !emit_fire) out_count_r <= out_count_r - OUT_COUNT_W'(1);
+      out_valid_r <= 1'b0;
+    end else if (out_room) begin
+      out_valid_r <= emit_fire;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (emit_fire) begin
-      out_r[out_wr_r].qid <= lq_head.qid;
-      out_r[out_wr_r].page <= emit_page;
-      out_r[out_wr_r].out_of_range <= !error_r[lq_head.line] && emit_page >= lq_head.pool_pages;
-      out_r[out_wr_r].skip <= error_r[lq_head.line];
+      out_r.qid <= lq_head.qid;
+      out_r.page <= emit_page;
+      out_r.out_of_range <= !error_r[lq_head.line] && emit_page >= lq_head.pool_pages;
+      out_r.skip <= error_r[lq_head.line];
     end
   end
 
   // Busy per queue entry
-  // Queued lines and waiting translations count too, so an entry never retires while
+  // Queued lines and the waiting translation count too, so an entry never retires while
   // something tagged with it could still reach sched after the entry is reused.
   always_comb begin
     o_walk_busy = '0;
@@ -403,9 +408,7 @@ module bmb_bwalk
     for (int k = 0; k < LOOKAHEAD; k++) begin
       if (lq_valid_r[k]) o_walk_busy[lq_r[k].qid] = 1'b1;
     end
-    for (int k = 0; k < OUT_DEPTH; k++) begin
-      if (OUT_COUNT_W'(OUT_PTR_W'(k) - out_rd_r) < out_count_r) o_walk_busy[out_r[k].qid] = 1'b1;
-    end
+    if (out_valid_r) o_walk_busy[out_r.qid] = 1'b1;
   end
 
   // Assertions
@@ -421,6 +424,11 @@ module bmb_bwalk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_job_valid |-> i_job.first_page <= i_job.last_page)
   else $error("bmb_bwalk: job with first page past last page");
+
+  a_job_in_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid |-> 32'(i_job.last_page) < MAX_CONTEXT / PAGE_TOKENS)
+  else $error("bmb_bwalk: job page %0d beyond the longest context", i_job.last_page);
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -445,31 +453,51 @@ module bmb_bwalk
       i_retire_valid |-> !o_walk_busy[i_retire_qid])
   else $error("bmb_bwalk: entry %0d retired while busy", i_retire_qid);
 
-  a_victim_not_filling :
+  a_victim_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       look_fire && !look_hit |-> fills_r[victim] == '0 && !queued[victim])
   else $error("bmb_bwalk: line %0d evicted while filling or queued", victim);
+
+  a_victim_not_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_fire && !look_hit && keep[victim] |-> &keep)
+  else
+    $error("bmb_bwalk: line %0d of the job's entry evicted while another line was spare", victim);
 
   a_hit_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit))
   else $error("bmb_bwalk: two lines hold the same tag");
 
+  a_hit_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_fire && look_hit |-> tag_valid_r[hit_line] && !error_r[hit_line] &&
+      tag_qid_r[hit_line] == i_job.qid && tag_page_r[hit_line] == look_line)
+  else $error("bmb_bwalk: hit on line %0d of another entry", hit_line);
+
+  a_fetch_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_fire |->
+      (!fetch_beats[0] || 32'({look_line, 4'd7}) >= i_job.first_page &&
+       32'({look_line, 4'd0}) <= i_job.last_page) &&
+      (!fetch_beats[1] || 32'({look_line, 4'd15}) >= i_job.first_page &&
+       32'({look_line, 4'd8}) <= i_job.last_page))
+  else $error("bmb_bwalk: block-table beat requested outside the job");
+
+  a_lookup_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid && started_r |-> next_line_r > job_first_line && next_line_r <= job_last_line)
+  else $error("bmb_bwalk: lookup of line %0d outside the job", next_line_r);
+
   a_beat_to_filling_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_beat_valid |-> fills_r[beat_line] != '0 &&
-      beat_pending_r[beat_line][i_walk_beat_word[0]])
+      i_walk_beat_valid |-> fills_r[i_walk_beat_line] != '0 &&
+      beat_pending_r[i_walk_beat_line][i_walk_beat_word[0]])
   else $error("bmb_bwalk: block-table beat for line %0d that is not filling", i_walk_beat_line);
 
   a_done_to_filling_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_done_valid |-> fills_r[done_line] != '0)
+      i_walk_done_valid |-> fills_r[i_walk_done_line] != '0)
   else $error("bmb_bwalk: fill done for idle line %0d", i_walk_done_line);
-
-  a_line_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!i_walk_beat_valid || 32'(i_walk_beat_line) < LINES) &&
-      (!i_walk_done_valid || 32'(i_walk_done_line) < LINES))
-  else $error("bmb_bwalk: block-table line index beyond the cache");
 
   a_beat_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -487,11 +515,30 @@ module bmb_bwalk
         i_retire_valid && tag_valid_r[l] && tag_qid_r[l] == i_retire_qid |->
         fills_r[l] == '0 && !queued[l])
     else $error("bmb_bwalk: line %0d dropped while in use", l);
-  end
 
-  a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_count_r) <= OUT_DEPTH)
-  else $error("bmb_bwalk: output FIFO overflow");
+    a_retire_drops_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_retire_valid && tag_qid_r[l] == i_retire_qid |=>
+        !(tag_valid_r[l] && tag_qid_r[l] == $past(
+        i_retire_qid
+    )))
+    else $error("bmb_bwalk: line %0d kept after its entry retired", l);
+
+    // Prefetch stays within the lines waiting to be emitted, except for the fills of an
+    // aborted entry, whose lines leave the queue at once.
+    a_fill_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fills_r[l] != '0 |-> queued[l] || i_abort[tag_qid_r[l]])
+    else $error("bmb_bwalk: line %0d filling with nothing to emit", l);
+
+    for (genvar m = l + 1; m < LINES; m++) begin : g_pair
+      a_order_total :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          older_r[l][m] != older_r[m][l] && !older_r[l][l])
+      else $error("bmb_bwalk: recency order of lines %0d and %0d broken", l, m);
+    end
+
+  end
 `endif
 
 endmodule

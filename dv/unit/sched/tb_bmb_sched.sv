@@ -1752,7 +1752,7 @@ module tb_bmb_sched;
                  flights.size());
         $display(
             "stall: plan state %0d job_v %0d job_r %0d bwalk lq %b out %0d req %0d started %0d",
-            u_sched.u_plan.state_r, job_valid, job_ready, u_bwalk.lq_valid_r, u_bwalk.out_count_r,
+            u_sched.u_plan.state_r, job_valid, job_ready, u_bwalk.lq_valid_r, u_bwalk.out_valid_r,
             u_bwalk.req_valid_r, u_bwalk.started_r);
         $display("stall: job %p pages %0d taken %0d", job, jobs_pages, xlats_taken);
         $display("stall: slots busy %p uses q%0d m%0d s%0d kvapp %0d writes %0d", slot_busy,
