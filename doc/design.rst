@@ -43,7 +43,7 @@ request.
        the consumer commands
      - cmdq, bwalk, kvbuf, rdma, qload, mac, smax, norm, kvapp, wdma
    * - bmb_bwalk
-     - Block-table walker with 2 lines of 16 page numbers and the pool range check
+     - Block-table walker with 4 lines of 16 page numbers and the pool range check
      - sched, rdma, cmdq
    * - bmb_rdma
      - AR arbitration, 24-ID pool, ID table, beat steering and per-entry read busy
@@ -121,10 +121,14 @@ map to ASAP7 fake macros in the synthesis build.
      - 1R1W 64 x 320 bits, the 256 data bits and 32 strobes of a beat (the last 32
        bits are unused)
      - 5 x fakeregfile_64x64
+   * - Block-table lines
+     - bwalk
+     - 1R1W 32 x 256 bits, word 2l + b for beat b of line l (words 8 to 31 unused)
+     - 6 x fakeregfile_32x46
 
-That is 38.8 KB of macros. The descriptor store and the scale lines share one macro,
+That is 39.9 KB of macros. The descriptor store and the scale lines share one macro,
 because each used only part of it, and the 2 KB that frees pays for the residual store
-of the query rows. The Q scales, the block-table lines and the smax row state are flops.
+of the query rows. The Q scales and the smax row state are flops.
 
 smax writes a P row into its RAM in one piece when the row's accumulator control comes
 out of the row stage, seven cycles after the row's last weights. Rows issue at most one
@@ -570,21 +574,43 @@ Block-table walker
 ------------------
 
 bmb_bwalk turns each walk job (queue entry, first and last logical page, bt_ptr,
-pool_pages) into one translation per page, in order, through an 8-entry output FIFO.
-Its cache is 2 lines of 16 page numbers. A line is 64 bytes of block table, two beats,
-tagged with the queue entry and the line number (logical page / 16).
+pool_pages) into one translation per page, in order. Its cache is 4 lines of 16 page
+numbers, 64 entries in all. A line is 64 bytes of block table, two beats, tagged with the
+queue entry and the line number (logical page / 16). The page numbers sit in a 1R1W RAM
+with one block-table beat per word, and the tags, beat flags and fill counts are flops.
 
 The lookup side walks the job's lines. It hits a line with the same tag or claims a
-victim (a free line first, otherwise round-robin among lines that are neither filling
-nor waiting to be emitted). It requests only the beats that hold pages of the job, so it
-never reads a beat before the first page or past the last one. Beat 0 holds pages 0 to 7
-of the line and beat 1 pages 8 to 15. The two beats go as one 2-beat read unless they sit
-on two 4 KB pages, in which case they go as two 1-beat reads. A line's beats become
-usable together once every fill into it has finished. The lookup side runs at most two
-lines ahead of the emit side, and the emit side stops when the output FIFO is full,
-which bounds prefetch to the FIFO plus two lines. Two lines are therefore all the
-prefetch can use. More lines would only keep lines for a later tile that walks the same
-pages, and that tile reads them again at 2 beats per 16 pages.
+victim, and it requests only the beats that hold pages of the job and that the line
+neither holds nor is already fetching. It never reads a beat before the first page or
+past the last one. Beat 0 holds pages 0 to 7 of the line and beat 1 pages 8 to 15. The
+two beats go as one 2-beat read unless they sit on two 4 KB pages, in which case they go
+as two 1-beat reads. A line's beats become usable together once every fill into it has
+finished. The emit side reads the looked-up lines from the RAM in job order, one entry per
+cycle, and hands each translation to sched through a two-entry output FIFO. The lookup
+side runs at most two lines ahead of the emit side, so prefetch is bounded to two lines
+and never passes the job's last page.
+
+Lines stay with their queue entry until it retires, so a later job of the same
+descriptor hits the lines an earlier one fetched. Walk jobs arrive in program order (the
+append-range job, one job per tile, then the next descriptor), so the jobs of one
+descriptor are consecutive. We choose the victim in this order:
+
+1. Any line that is not a good line of the job's own queue entry, which means a free
+   line, a line of another entry or a line whose read failed. If every such line is
+   still filling or waiting to be emitted, the lookup waits for one.
+2. When all four lines belong to the job's entry, the least recently looked-up one.
+
+A line that is filling or waiting to be emitted is never claimed. A descriptor whose
+jobs touch at most four lines therefore never loses a line it has fetched. For example,
+a 48-token prefill chunk with 16-row tiles over a 1,024-token context (64 pages) sends an
+append job and three tile jobs, and it reads the 8 beats of its block table once, not
+once per tile. The rule that verification checks is:
+
+   Over one descriptor that is not aborted and whose walk jobs touch at most four
+   lines (a line is 16 logical pages, aligned), every 32-byte block-table beat that
+   holds a page of one of its jobs is read exactly once. A descriptor whose jobs touch
+   more lines reads each such beat at least once and at most once per job that needs
+   it. No beat outside the jobs' pages is ever read.
 
 Each translation carries out_of_range when the page number is at or above pool_pages,
 or when the line's read returned an error. Lines of a queue entry are dropped when that

@@ -1,8 +1,9 @@
 // Block-table walker with a 4-line translation cache of 16 page numbers per line.
 // The lookup side takes the lines of the current job in order, hits or claims a line,
 // and fetches only the beats the job needs that the line does not hold yet. The emit side
-// follows up to two lines behind, translates in job order and checks the pool range.
-// Lines stay with their queue entry until it retires, so later jobs of the descriptor hit.
+// follows up to two lines behind, reads the entries from the line RAM in job order and
+// checks the pool range. Lines stay with their queue entry until it retires, so later
+// jobs of the descriptor hit.
 module bmb_bwalk
   import bmb_pkg::*;
 (
@@ -40,11 +41,16 @@ module bmb_bwalk
   localparam int LINES = 4;
   localparam int LINE_W = 2;
   localparam int LINE_ENTRIES = 16;
-  localparam int BEAT_ENTRIES = 8;
   localparam int TAG_W = $clog2(MAX_CONTEXT / (PAGE_TOKENS * LINE_ENTRIES));
   localparam int BEAT_ADDR_W = AXI_ADDR_W - 5;
   localparam int FILLS_W = 2;
   localparam int LOOKAHEAD = 2;
+  localparam int OUT_DEPTH = 2;
+
+  // The line RAM is declared 32 deep so that it maps onto one row of fakeregfile_32x46
+  // tiles. Word 2l + b holds beat b of line l, and words 8 to 31 are never used.
+  localparam int RAM_DEPTH = 32;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
 
   typedef struct packed {
     qid_t qid;
@@ -63,7 +69,6 @@ module bmb_bwalk
   logic [FILLS_W-1:0] fills_r[LINES];
   logic [LINES-1:0] error_r;
   logic [LINES-1:0] older_r[LINES];
-  page_t entry_r[LINES][LINE_ENTRIES];
 
   // Lookup side
   logic started_r;
@@ -81,6 +86,7 @@ module bmb_bwalk
   logic [LINES-1:0] queued;
   logic [LINES-1:0] idle;
   logic [LINES-1:0] keep;
+  logic [LINES-1:0] oldest;
   logic [LINES-1:0] candidate;
   logic victim_any;
   logic [LINE_W-1:0] victim;
@@ -113,15 +119,28 @@ module bmb_bwalk
   logic emit_started_r;
   logic [3:0] emit_index_r;
   logic [3:0] emit_index;
-  page_t emit_page;
   logic emit_drop;
   logic emit_ready;
   logic emit_fire;
 
-  // Output register
-  logic out_valid_r;
-  walk_xlat_t out_r;
+  // Line RAM and its read stage
+  logic [RAM_ADDR_W-1:0] ram_raddr;
+  logic [AXI_DATA_W-1:0] ram_rdata;
+  logic read_valid_r;
+  qid_t read_qid_r;
+  logic [2:0] read_entry_r;
+  page_t read_pool_r;
+  logic read_skip_r;
+  logic read_move;
+  page_t read_page;
+
+  // Output FIFO
+  walk_xlat_t out_r[OUT_DEPTH];
+  logic [OUT_DEPTH-1:0] out_valid_r;
+  logic out_rd_r;
+  logic out_wr_r;
   logic out_room;
+  logic out_pop;
 
   logic [FILLS_W-1:0] fills_add;
 
@@ -160,13 +179,12 @@ module bmb_bwalk
   // lookup waits for such a line while it is still filling or queued. A descriptor that
   // touches at most four lines then never loses a line that a later job will use.
   always_comb begin
-    if (|(~keep)) begin
-      candidate = idle & ~keep;
-    end else begin
-      for (int l = 0; l < LINES; l++) begin
-        candidate[l] = idle[l] && (older_r[l] & idle & ~(LINES'(1) << l)) == (idle & ~(LINES'(1) << l));
-      end
+    for (int l = 0; l < LINES; l++) begin
+      logic [LINES-1:0] others;
+      others = idle & ~(LINES'(1) << l);
+      oldest[l] = idle[l] && (older_r[l] & others) == others;
     end
+    candidate = |(~keep) ? idle & ~keep : oldest;
   end
 
   assign victim_any = |candidate;
@@ -203,7 +221,7 @@ module bmb_bwalk
     end
   end
 
-  // Recency order
+  // Recency order, older_r[l][m] set when line l was last looked up before line m
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int l = 0; l < LINES; l++) begin
@@ -313,16 +331,21 @@ module bmb_bwalk
     end
   end
 
-  // Entry data
-  always_ff @(posedge i_clk) begin
-    if (i_walk_beat_valid) begin
-      for (int k = 0; k < BEAT_ENTRIES; k++) begin
-        entry_r[i_walk_beat_line][{
-          i_walk_beat_word[0], 3'(k)
-        }] <= i_walk_beat_data[k*PAGE_W+:PAGE_W];
-      end
-    end
-  end
+  // Line RAM
+  assign ram_raddr = RAM_ADDR_W'({lq_head.line, emit_index[3]});
+
+  bmb_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(AXI_DATA_W)
+  ) u_lines (
+      .i_clk  (i_clk),
+      .i_re   (emit_fire),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata),
+      .i_we   (i_walk_beat_valid),
+      .i_waddr(RAM_ADDR_W'({i_walk_beat_line, i_walk_beat_word[0]})),
+      .i_wdata(i_walk_beat_data)
+  );
 
   // Line queue between lookup and emit
   assign lq_head = lq_r[lq_head_r];
@@ -357,10 +380,10 @@ module bmb_bwalk
   // Emit in job order
   // A queued line of an aborted entry leaves at once, and its fill still completes.
   assign emit_index = emit_started_r ? emit_index_r : lq_head.first;
-  assign emit_page = entry_r[lq_head.line][emit_index];
   assign emit_drop = lq_valid_r[lq_head_r] && i_abort[lq_head.qid];
   assign emit_ready = lq_valid_r[lq_head_r] && beat_valid_r[lq_head.line][emit_index[3]];
-  assign emit_fire = emit_ready && out_room && !emit_drop;
+  assign read_move = read_valid_r && out_room;
+  assign emit_fire = emit_ready && !emit_drop && (!read_valid_r || read_move);
   assign lq_pop = emit_drop || emit_fire && emit_index == lq_head.last;
 
   always_ff @(posedge i_clk) begin
@@ -375,30 +398,64 @@ module bmb_bwalk
     end
   end
 
-  // Output register
-  assign out_room = !out_valid_r || i_xlat_ready;
-  assign o_xlat_valid = out_valid_r;
-  assign o_xlat = out_r;
-
+  // Read stage
+  // The line can leave the queue as its last entry is read, so the read stage keeps
+  // what the output register needs from it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (out_room) begin
-      out_valid_r <= emit_fire;
+      read_valid_r <= 1'b0;
+    end else if (emit_fire || read_move) begin
+      read_valid_r <= emit_fire;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (emit_fire) begin
-      out_r.qid <= lq_head.qid;
-      out_r.page <= emit_page;
-      out_r.out_of_range <= !error_r[lq_head.line] && emit_page >= lq_head.pool_pages;
-      out_r.skip <= error_r[lq_head.line];
+      read_qid_r   <= lq_head.qid;
+      read_entry_r <= emit_index[2:0];
+      read_pool_r  <= lq_head.pool_pages;
+      read_skip_r  <= error_r[lq_head.line];
+    end
+  end
+
+  assign read_page = ram_rdata[read_entry_r*PAGE_W+:PAGE_W];
+
+  // Output FIFO
+  // Room is taken from the registered flags only, so sched's ready never reaches the RAM
+  // read or the emit side in the same cycle.
+  assign out_room = !(&out_valid_r);
+  assign o_xlat_valid = out_valid_r[out_rd_r];
+  assign o_xlat = out_r[out_rd_r];
+  assign out_pop = o_xlat_valid && i_xlat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= '0;
+      out_rd_r <= 1'b0;
+      out_wr_r <= 1'b0;
+    end else begin
+      if (read_move) begin
+        out_valid_r[out_wr_r] <= 1'b1;
+        out_wr_r <= !out_wr_r;
+      end
+      if (out_pop) begin
+        out_valid_r[out_rd_r] <= 1'b0;
+        out_rd_r <= !out_rd_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_move) begin
+      out_r[out_wr_r].qid <= read_qid_r;
+      out_r[out_wr_r].page <= read_page;
+      out_r[out_wr_r].out_of_range <= !read_skip_r && read_page >= read_pool_r;
+      out_r[out_wr_r].skip <= read_skip_r;
     end
   end
 
   // Busy per queue entry
-  // Queued lines and the waiting translation count too, so an entry never retires while
+  // Queued lines and the translations being read or waiting count too, so an entry never retires while
   // something tagged with it could still reach sched after the entry is reused.
   always_comb begin
     o_walk_busy = '0;
@@ -408,7 +465,10 @@ module bmb_bwalk
     for (int k = 0; k < LOOKAHEAD; k++) begin
       if (lq_valid_r[k]) o_walk_busy[lq_r[k].qid] = 1'b1;
     end
-    if (out_valid_r) o_walk_busy[out_r.qid] = 1'b1;
+    if (read_valid_r) o_walk_busy[read_qid_r] = 1'b1;
+    for (int k = 0; k < OUT_DEPTH; k++) begin
+      if (out_valid_r[k]) o_walk_busy[out_r[k].qid] = 1'b1;
+    end
   end
 
   // Assertions
@@ -498,6 +558,13 @@ module bmb_bwalk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_walk_done_valid |-> fills_r[i_walk_done_line] != '0)
   else $error("bmb_bwalk: fill done for idle line %0d", i_walk_done_line);
+
+  a_read_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit_fire |-> !i_walk_beat_valid || ram_raddr != RAM_ADDR_W'({
+      i_walk_beat_line, i_walk_beat_word[0]
+  }))
+  else $error("bmb_bwalk: line RAM read of a beat being written");
 
   a_beat_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

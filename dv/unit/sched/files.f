@@ -1,4 +1,5 @@
 $RTL/bmb_pkg.sv
+$RTL/common/bmb_ram_1r1w.sv
 $RTL/bmb_sched_pkg.sv
 $RTL/bmb_sched_fifo.sv
 $RTL/bmb_sched_plan.sv
