@@ -1,9 +1,9 @@
-// Block-table walker with a 2-line translation cache (16 page numbers per line).
+// Block-table walker with a 4-line translation cache of 16 page numbers per line.
 // The lookup side takes the lines of the current job in order, hits or claims a line,
-// and fetches only the beats the job needs. It runs one line ahead of the emit side,
-// which reads the entries in job order into the output FIFO and checks the pool
-// range. Lines are tagged with the queue entry and dropped when that entry retires.
-// Jobs and queued lines of an aborted entry are dropped without a read or a translation.
+// and fetches only the beats the job needs that the line does not hold yet. The emit side
+// follows up to two lines behind, reads the entries from the line RAM in job order and
+// checks the pool range. Lines stay with their queue entry until it retires, so later
+// jobs of the descriptor hit.
 module bmb_bwalk
   import bmb_pkg::*;
 (
@@ -38,17 +38,19 @@ module bmb_bwalk
     output logic [QUEUE_DEPTH-1:0] o_walk_busy
 );
 
-  localparam int LINES = 2;
-  localparam int LINE_W = 1;
+  localparam int LINES = 4;
+  localparam int LINE_W = 2;
   localparam int LINE_ENTRIES = 16;
-  localparam int BEAT_ENTRIES = 8;
-  localparam int TAG_W = PAGE_W - 4;
+  localparam int TAG_W = $clog2(MAX_CONTEXT / (PAGE_TOKENS * LINE_ENTRIES));
   localparam int BEAT_ADDR_W = AXI_ADDR_W - 5;
   localparam int FILLS_W = 2;
   localparam int LOOKAHEAD = 2;
-  localparam int OUT_DEPTH = 8;
-  localparam int OUT_PTR_W = 3;
-  localparam int OUT_COUNT_W = 4;
+  localparam int OUT_DEPTH = 2;
+
+  // The line RAM is declared 32 deep so that it maps onto one row of fakeregfile_32x46
+  // tiles. Word 2l + b holds beat b of line l, and words 8 to 31 are never used.
+  localparam int RAM_DEPTH = 32;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
 
   typedef struct packed {
     qid_t qid;
@@ -66,11 +68,13 @@ module bmb_bwalk
   logic [1:0] beat_pending_r[LINES];
   logic [FILLS_W-1:0] fills_r[LINES];
   logic [LINES-1:0] error_r;
-  page_t entry_r[LINES][LINE_ENTRIES];
+  logic [LINES-1:0] older_r[LINES];
 
   // Lookup side
   logic started_r;
   logic [TAG_W-1:0] next_line_r;
+  logic [TAG_W-1:0] job_first_line;
+  logic [TAG_W-1:0] job_last_line;
   logic [TAG_W-1:0] look_line;
   logic [3:0] look_first;
   logic [3:0] look_last;
@@ -80,10 +84,12 @@ module bmb_bwalk
   logic look_hit;
   logic [LINE_W-1:0] hit_line;
   logic [LINES-1:0] queued;
+  logic [LINES-1:0] idle;
+  logic [LINES-1:0] keep;
+  logic [LINES-1:0] oldest;
   logic [LINES-1:0] candidate;
   logic victim_any;
   logic [LINE_W-1:0] victim;
-  logic [LINE_W-1:0] victim_ptr_r;
   logic [LINE_W-1:0] look_index;
   logic [1:0] fetch_beats;
   logic look_drop;
@@ -113,48 +119,53 @@ module bmb_bwalk
   logic emit_started_r;
   logic [3:0] emit_index_r;
   logic [3:0] emit_index;
-  page_t emit_page;
   logic emit_drop;
   logic emit_ready;
   logic emit_fire;
 
+  // Line RAM and its read stage
+  logic [RAM_ADDR_W-1:0] ram_raddr;
+  logic [AXI_DATA_W-1:0] ram_rdata;
+  logic read_valid_r;
+  qid_t read_qid_r;
+  logic [2:0] read_entry_r;
+  page_t read_pool_r;
+  logic read_skip_r;
+  logic read_move;
+  page_t read_page;
+
   // Output FIFO
   walk_xlat_t out_r[OUT_DEPTH];
-  logic [OUT_PTR_W-1:0] out_rd_r;
-  logic [OUT_PTR_W-1:0] out_wr_r;
-  logic [OUT_COUNT_W-1:0] out_count_r;
+  logic [OUT_DEPTH-1:0] out_valid_r;
+  logic out_rd_r;
+  logic out_wr_r;
   logic out_room;
   logic out_pop;
 
   logic [FILLS_W-1:0] fills_add;
-  logic [LINE_W-1:0] beat_line;
-  logic [LINE_W-1:0] done_line;
-
-  // rdma carries a wider line index than two lines need
-  assign beat_line = i_walk_beat_line[LINE_W-1:0];
-  assign done_line = i_walk_done_line[LINE_W-1:0];
 
   // Lookup of the job's next line
-  assign look_line  = started_r ? next_line_r : i_job.first_page[PAGE_W-1:4];
+  assign job_first_line = i_job.first_page[4+:TAG_W];
+  assign job_last_line = i_job.last_page[4+:TAG_W];
+  assign look_line = started_r ? next_line_r : job_first_line;
   assign look_first = started_r ? 4'd0 : i_job.first_page[3:0];
-  assign look_final = look_line == i_job.last_page[PAGE_W-1:4];
-  assign look_last  = look_final ? i_job.last_page[3:0] : 4'hf;
+  assign look_final = look_line == job_last_line;
+  assign look_last = look_final ? i_job.last_page[3:0] : 4'hf;
   assign look_beats = {look_last[3], !look_first[3]};
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
-      hit[l] = tag_valid_r[l] && !error_r[l] && tag_qid_r[l] == i_job.qid &&
-          tag_page_r[l] == look_line;
+      keep[l] = tag_valid_r[l] && !error_r[l] && tag_qid_r[l] == i_job.qid;
+      hit[l] = keep[l] && tag_page_r[l] == look_line;
       queued[l] = 1'b0;
       for (int k = 0; k < LOOKAHEAD; k++) begin
         if (lq_valid_r[k] && lq_r[k].line == LINE_W'(l)) queued[l] = 1'b1;
       end
-      candidate[l] = !queued[l] && fills_r[l] == '0;
+      idle[l] = !queued[l] && fills_r[l] == '0;
     end
   end
 
-  assign look_hit   = |hit;
-  assign victim_any = |candidate;
+  assign look_hit = |hit;
 
   always_comb begin
     hit_line = '0;
@@ -163,19 +174,25 @@ module bmb_bwalk
     end
   end
 
-  // Victim: a free line first, else round-robin among lines that are neither queued nor filling
+  // Victim choice
+  // Any line the job's own entry does not hold is taken before one of its own, and the
+  // lookup waits for such a line while it is still filling or queued. A descriptor that
+  // touches at most four lines then never loses a line that a later job will use.
   always_comb begin
-    logic found;
-    victim = victim_ptr_r;
-    found  = 1'b0;
-    for (int k = 0; k < LINES; k++) begin
-      if (!found && candidate[victim_ptr_r+LINE_W'(k)]) begin
-        victim = victim_ptr_r + LINE_W'(k);
-        found  = 1'b1;
-      end
+    for (int l = 0; l < LINES; l++) begin
+      logic [LINES-1:0] others;
+      others = idle & ~(LINES'(1) << l);
+      oldest[l] = idle[l] && (older_r[l] & others) == others;
     end
+    candidate = |(~keep) ? idle & ~keep : oldest;
+  end
+
+  assign victim_any = |candidate;
+
+  always_comb begin
+    victim = '0;
     for (int l = LINES - 1; l >= 0; l--) begin
-      if (candidate[l] && !tag_valid_r[l]) victim = LINE_W'(l);
+      if (candidate[l]) victim = LINE_W'(l);
     end
   end
 
@@ -194,15 +211,27 @@ module bmb_bwalk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      started_r <= 1'b0;
+      started_r   <= 1'b0;
       next_line_r <= '0;
-      victim_ptr_r <= '0;
     end else if (look_drop) begin
       started_r <= 1'b0;
     end else if (look_fire) begin
       started_r   <= !look_final;
       next_line_r <= look_line + TAG_W'(1);
-      if (!look_hit) victim_ptr_r <= victim + LINE_W'(1);
+    end
+  end
+
+  // Recency order, older_r[l][m] set when line l was last looked up before line m
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < LINES; l++) begin
+        older_r[l] <= LINES'(~((2 << l) - 1));
+      end
+    end else if (look_fire) begin
+      for (int l = 0; l < LINES; l++) begin
+        older_r[l][look_index] <= LINE_W'(l) != look_index;
+        if (LINE_W'(l) == look_index) older_r[l] <= '0;
+      end
     end
   end
 
@@ -273,7 +302,7 @@ module bmb_bwalk
 
         claim = look_fire && !look_hit && victim == LINE_W'(l);
         add = look_fire && look_index == LINE_W'(l);
-        done = i_walk_done_valid && done_line == LINE_W'(l);
+        done = i_walk_done_valid && i_walk_done_line == LINE_W'(l);
 
         fills_nxt = fills_r[l] + (add ? fills_add : '0) - (done ? FILLS_W'(1) : '0);
         pending_nxt = (claim ? 2'b00 : beat_pending_r[l]) | (add ? fetch_beats : 2'b00);
@@ -302,16 +331,21 @@ module bmb_bwalk
     end
   end
 
-  // Entry data
-  always_ff @(posedge i_clk) begin
-    if (i_walk_beat_valid) begin
-      for (int k = 0; k < BEAT_ENTRIES; k++) begin
-        entry_r[beat_line][{
-          i_walk_beat_word[0], 3'(k)
-        }] <= i_walk_beat_data[k*PAGE_W+:PAGE_W];
-      end
-    end
-  end
+  // Line RAM
+  assign ram_raddr = RAM_ADDR_W'({lq_head.line, emit_index[3]});
+
+  bmb_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(AXI_DATA_W)
+  ) u_lines (
+      .i_clk  (i_clk),
+      .i_re   (emit_fire),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata),
+      .i_we   (i_walk_beat_valid),
+      .i_waddr(RAM_ADDR_W'({i_walk_beat_line, i_walk_beat_word[0]})),
+      .i_wdata(i_walk_beat_data)
+  );
 
   // Line queue between lookup and emit
   assign lq_head = lq_r[lq_head_r];
@@ -346,10 +380,10 @@ module bmb_bwalk
   // Emit in job order
   // A queued line of an aborted entry leaves at once, and its fill still completes.
   assign emit_index = emit_started_r ? emit_index_r : lq_head.first;
-  assign emit_page = entry_r[lq_head.line][emit_index];
   assign emit_drop = lq_valid_r[lq_head_r] && i_abort[lq_head.qid];
   assign emit_ready = lq_valid_r[lq_head_r] && beat_valid_r[lq_head.line][emit_index[3]];
-  assign emit_fire = emit_ready && out_room && !emit_drop;
+  assign read_move = read_valid_r && out_room;
+  assign emit_fire = emit_ready && !emit_drop && (!read_valid_r || read_move);
   assign lq_pop = emit_drop || emit_fire && emit_index == lq_head.last;
 
   always_ff @(posedge i_clk) begin
@@ -364,36 +398,64 @@ module bmb_bwalk
     end
   end
 
-  // Output FIFO
-  assign out_room = out_count_r != OUT_COUNT_W'(OUT_DEPTH);
-  assign o_xlat_valid = out_count_r != '0;
-  assign o_xlat = out_r[out_rd_r];
-  assign out_pop = o_xlat_valid && i_xlat_ready;
-
+  // Read stage
+  // The line can leave the queue as its last entry is read, so the read stage keeps
+  // what the output register needs from it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_rd_r <= '0;
-      out_wr_r <= '0;
-      out_count_r <= '0;
-    end else begin
-      if (emit_fire) out_wr_r <= out_wr_r + OUT_PTR_W'(1);
-      if (out_pop) out_rd_r <= out_rd_r + OUT_PTR_W'(1);
-      if (emit_fire && !out_pop) out_count_r <= out_count_r + OUT_COUNT_W'(1);
-      else if (out_pop && !emit_fire) out_count_r <= out_count_r - OUT_COUNT_W'(1);
+      read_valid_r <= 1'b0;
+    end else if (emit_fire || read_move) begin
+      read_valid_r <= emit_fire;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (emit_fire) begin
-      out_r[out_wr_r].qid <= lq_head.qid;
-      out_r[out_wr_r].page <= emit_page;
-      out_r[out_wr_r].out_of_range <= !error_r[lq_head.line] && emit_page >= lq_head.pool_pages;
-      out_r[out_wr_r].skip <= error_r[lq_head.line];
+      read_qid_r   <= lq_head.qid;
+      read_entry_r <= emit_index[2:0];
+      read_pool_r  <= lq_head.pool_pages;
+      read_skip_r  <= error_r[lq_head.line];
+    end
+  end
+
+  assign read_page = ram_rdata[read_entry_r*PAGE_W+:PAGE_W];
+
+  // Output FIFO
+  // Room is taken from the registered flags only, so sched's ready never reaches the RAM
+  // read or the emit side in the same cycle.
+  assign out_room = !(&out_valid_r);
+  assign o_xlat_valid = out_valid_r[out_rd_r];
+  assign o_xlat = out_r[out_rd_r];
+  assign out_pop = o_xlat_valid && i_xlat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= '0;
+      out_rd_r <= 1'b0;
+      out_wr_r <= 1'b0;
+    end else begin
+      if (read_move) begin
+        out_valid_r[out_wr_r] <= 1'b1;
+        out_wr_r <= !out_wr_r;
+      end
+      if (out_pop) begin
+        out_valid_r[out_rd_r] <= 1'b0;
+        out_rd_r <= !out_rd_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_move) begin
+      out_r[out_wr_r].qid <= read_qid_r;
+      out_r[out_wr_r].page <= read_page;
+      out_r[out_wr_r].out_of_range <= !read_skip_r && read_page >= read_pool_r;
+      out_r[out_wr_r].skip <= read_skip_r;
     end
   end
 
   // Busy per queue entry
-  // Queued lines and waiting translations count too, so an entry never retires while
+  // Queued lines and the translations being read or waiting count too, so an entry never retires while
   // something tagged with it could still reach sched after the entry is reused.
   always_comb begin
     o_walk_busy = '0;
@@ -403,8 +465,9 @@ module bmb_bwalk
     for (int k = 0; k < LOOKAHEAD; k++) begin
       if (lq_valid_r[k]) o_walk_busy[lq_r[k].qid] = 1'b1;
     end
+    if (read_valid_r) o_walk_busy[read_qid_r] = 1'b1;
     for (int k = 0; k < OUT_DEPTH; k++) begin
-      if (OUT_COUNT_W'(OUT_PTR_W'(k) - out_rd_r) < out_count_r) o_walk_busy[out_r[k].qid] = 1'b1;
+      if (out_valid_r[k]) o_walk_busy[out_r[k].qid] = 1'b1;
     end
   end
 
@@ -421,6 +484,11 @@ module bmb_bwalk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_job_valid |-> i_job.first_page <= i_job.last_page)
   else $error("bmb_bwalk: job with first page past last page");
+
+  a_job_in_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid |-> 32'(i_job.last_page) < MAX_CONTEXT / PAGE_TOKENS)
+  else $error("bmb_bwalk: job page %0d beyond the longest context", i_job.last_page);
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -445,31 +513,58 @@ module bmb_bwalk
       i_retire_valid |-> !o_walk_busy[i_retire_qid])
   else $error("bmb_bwalk: entry %0d retired while busy", i_retire_qid);
 
-  a_victim_not_filling :
+  a_victim_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       look_fire && !look_hit |-> fills_r[victim] == '0 && !queued[victim])
   else $error("bmb_bwalk: line %0d evicted while filling or queued", victim);
+
+  a_victim_not_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_fire && !look_hit && keep[victim] |-> &keep)
+  else
+    $error("bmb_bwalk: line %0d of the job's entry evicted while another line was spare", victim);
 
   a_hit_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit))
   else $error("bmb_bwalk: two lines hold the same tag");
 
+  a_hit_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_fire && look_hit |-> tag_valid_r[hit_line] && !error_r[hit_line] &&
+      tag_qid_r[hit_line] == i_job.qid && tag_page_r[hit_line] == look_line)
+  else $error("bmb_bwalk: hit on line %0d of another entry", hit_line);
+
+  a_fetch_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_fire |->
+      (!fetch_beats[0] || 32'({look_line, 4'd7}) >= i_job.first_page &&
+       32'({look_line, 4'd0}) <= i_job.last_page) &&
+      (!fetch_beats[1] || 32'({look_line, 4'd15}) >= i_job.first_page &&
+       32'({look_line, 4'd8}) <= i_job.last_page))
+  else $error("bmb_bwalk: block-table beat requested outside the job");
+
+  a_lookup_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid && started_r |-> next_line_r > job_first_line && next_line_r <= job_last_line)
+  else $error("bmb_bwalk: lookup of line %0d outside the job", next_line_r);
+
   a_beat_to_filling_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_beat_valid |-> fills_r[beat_line] != '0 &&
-      beat_pending_r[beat_line][i_walk_beat_word[0]])
+      i_walk_beat_valid |-> fills_r[i_walk_beat_line] != '0 &&
+      beat_pending_r[i_walk_beat_line][i_walk_beat_word[0]])
   else $error("bmb_bwalk: block-table beat for line %0d that is not filling", i_walk_beat_line);
 
   a_done_to_filling_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_done_valid |-> fills_r[done_line] != '0)
+      i_walk_done_valid |-> fills_r[i_walk_done_line] != '0)
   else $error("bmb_bwalk: fill done for idle line %0d", i_walk_done_line);
 
-  a_line_index :
+  a_read_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!i_walk_beat_valid || 32'(i_walk_beat_line) < LINES) &&
-      (!i_walk_done_valid || 32'(i_walk_done_line) < LINES))
-  else $error("bmb_bwalk: block-table line index beyond the cache");
+      emit_fire |-> !i_walk_beat_valid || ram_raddr != RAM_ADDR_W'({
+      i_walk_beat_line, i_walk_beat_word[0]
+  }))
+  else $error("bmb_bwalk: line RAM read of a beat being written");
 
   a_beat_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -487,11 +582,30 @@ module bmb_bwalk
         i_retire_valid && tag_valid_r[l] && tag_qid_r[l] == i_retire_qid |->
         fills_r[l] == '0 && !queued[l])
     else $error("bmb_bwalk: line %0d dropped while in use", l);
-  end
 
-  a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_count_r) <= OUT_DEPTH)
-  else $error("bmb_bwalk: output FIFO overflow");
+    a_retire_drops_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_retire_valid && tag_qid_r[l] == i_retire_qid |=>
+        !(tag_valid_r[l] && tag_qid_r[l] == $past(
+        i_retire_qid
+    )))
+    else $error("bmb_bwalk: line %0d kept after its entry retired", l);
+
+    // Prefetch stays within the lines waiting to be emitted, except for the fills of an
+    // aborted entry, whose lines leave the queue at once.
+    a_fill_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fills_r[l] != '0 |-> queued[l] || i_abort[tag_qid_r[l]])
+    else $error("bmb_bwalk: line %0d filling with nothing to emit", l);
+
+    for (genvar m = l + 1; m < LINES; m++) begin : g_pair
+      a_order_total :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          older_r[l][m] != older_r[m][l] && !older_r[l][l])
+      else $error("bmb_bwalk: recency order of lines %0d and %0d broken", l, m);
+    end
+
+  end
 `endif
 
 endmodule
