@@ -136,6 +136,10 @@ settings. Each runs one case.
    * - prefill_chunks_d128
      - Two causal prefill chunks of one sequence at D = 128, the second appending 32
        tokens (R2-6)
+   * - prefill_long_context
+     - Causal prefill chunks of 32 and 24 tokens over contexts of 63 and 64 pages, so 8
+       and 3 tiles walk the same four lines of block table and must read each beat once
+       (16 beats in all, against 90 with a two-line cache)
    * - malformed
      - Malformed descriptors among good ones
    * - long_random
