@@ -126,7 +126,10 @@ map to ASAP7 fake macros in the synthesis build.
      - 1R1W 32 x 256 bits, word 2l + b for beat b of line l (words 8 to 31 unused)
      - 6 x fakeregfile_32x46
 
-That is 39.9 KB of macros. The descriptor store and the scale lines share one macro,
+That is 40,848 bytes of macros, 39.9 KB with the KB of 1,024 bytes that the slot and
+store sizes above use, against the budget of 40 KB. The block-table lines use a quarter
+of their six macros, because fakeregfile_32x46 is the smallest 1R1W macro of the
+platform and one beat per word lets a line fill at the read port's rate. The descriptor store and the scale lines share one macro,
 because each used only part of it, and the 2 KB that frees pays for the residual store
 of the query rows. The Q scales and the smax row state are flops.
 
@@ -611,6 +614,12 @@ once per tile. The rule that verification checks is:
    more lines reads each such beat at least once and at most once per job that needs
    it. No beat outside the jobs' pages is ever read.
 
+Descriptors of one sequence usually share a block table, and at the ports their reads
+cannot be told apart. The testbench therefore checks the sum over the descriptors on one
+table, exactly when every one of them completed OK within four lines, and only the lower
+bound once one of them was aborted, because an aborted descriptor may stop after any
+number of its beats.
+
 Each translation carries out_of_range when the page number is at or above pool_pages,
 or when the line's read returned an error. Lines of a queue entry are dropped when that
 entry retires. Two descriptors never share a line, even for the same sequence, so a block
@@ -908,10 +917,10 @@ top-level tests, and the README gives the figure.
 
 At a tile boundary the last PV waits for smax to finish the tile's last page, roughly
 5R + 29 - D / 2 cycles when that is positive (about 6 cycles from the last QK row to a
-full score bank and about 5 cycles of scale reads, on top of the stages above). The
-next tile's first QK fills that wait when its slot is already READY, which is the usual
-case in prefill and in decode with reads running ahead. These figures are estimates from
-the stage counts. The README gives the measured read-port use of short-context cases.
+full score bank and about 5 cycles of scale reads, on top of the stages above). The array
+is idle for that time, because the next tile's first QK follows the last PV. In the
+read-port target case (D = 128, R = 8) that is about 5 cycles per tile of 256 pages. These
+figures are estimates from the stage counts. The README gives the measured read-port use of short-context cases.
 
 norm adds a second boundary cost. It handles one tile at a time. It takes the tile's row
 states from smax only after it has written the previous tile, and smax starts no page of
