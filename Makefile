@@ -6,7 +6,7 @@ SIM_LIST := rtl/bmb_sim.f
 SYN_LIST := rtl/bmb_syn.f
 MACRO_LIST := rtl/bmb_macros.f
 
-.PHONY: lint test elab model mutants formal coverage synth sta accuracy tables clean
+.PHONY: lint test elab model mutants formal coverage synth sta gls gls-x accuracy tables clean
 
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module bmb_top -f $(SIM_LIST)
@@ -45,6 +45,30 @@ synth:
 # Slow-corner setup check of the netlist that make synth left in BUILD
 sta:
 	$(FLOW) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta run
+
+# Netlist checks of the bmb_top netlist that make synth left in BUILD
+GLS_NETLIST = $(BUILD)/synth/results/asap7/bmb/base/1_2_yosys.v
+GLS_TESTS ?= four_sequences
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
+ASAP7_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+# Verilator does not take the UDP tables of the PDK models, so the cells are rebuilt
+# from their Liberty functions. The netlist is large, so Verilator runs at -j 2.
+gls:
+	@test -f $(GLS_NETLIST) || (echo "no netlist at $(GLS_NETLIST), run make synth first"; false)
+	mkdir -p $(BUILD)/gls/netlist
+	yosys -q -l $(BUILD)/gls/cells.log -p '$(foreach lib,$(ASAP7_LIBS),read_liberty -ignore_miss_func $(lib); ) opt_clean; write_verilog -noattr $(BUILD)/gls/cells.v'
+	printf '%s\n' --flatten $(abspath dv/gls/bmb_gls.vlt rtl/bmb_pkg.sv $(BUILD)/gls/cells.v $(GLS_NETLIST) $(wildcard rtl/macros/*.sv)) > $(BUILD)/gls/netlist/bmb_sim.f
+	python3 dv/run_tests.py --rtl $(BUILD)/gls/netlist --build $(BUILD)/gls/tb --only $(GLS_TESTS) --jobs 2
+
+# Icarus starts every flop and macro output at X, which Verilator cannot
+gls-x:
+	@test -f $(GLS_NETLIST) || (echo "no netlist at $(GLS_NETLIST), run make synth first"; false)
+	mkdir -p $(BUILD)/gls
+	iverilog -g2012 -s tb_bmb_gls_x -o $(BUILD)/gls/tb_x.vvp $(ASAP7_MODELS) rtl/bmb_pkg.sv $(GLS_NETLIST) \
+	  rtl/macros/*.sv dv/gls/tb_bmb_gls_x.sv > $(BUILD)/gls/tb_x_build.log 2>&1 || (grep -i error $(BUILD)/gls/tb_x_build.log | head; false)
+	vvp -n $(BUILD)/gls/tb_x.vvp
 
 accuracy:
 	python3 dv/run_tests.py --build $(BUILD)/tb --only accuracy_full
