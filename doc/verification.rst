@@ -247,3 +247,41 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
 Tests of this list that fail on the current engine are kept in
 ``dv/tests/known_failures.txt`` with the reason. The other top-level tests use the same
 testbench and model.
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlist that ``make synth`` writes for bmb_top at full size (the
+hierarchical netlist before placement, with the SRAM macros as black boxes). Neither runs
+in CI, and both take the netlist from the ``BUILD`` folder of a finished ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Target
+     - Simulator
+     - What it checks
+   * - ``make gls``
+     - Verilator
+     - The top-level testbench, scoreboard and reference model run against the netlist
+       in place of the RTL, with random initial state as in the RTL tests. It runs
+       four_sequences unless ``GLS_TESTS`` names other tests (a comma list)
+   * - ``make gls-x``
+     - Icarus
+     - ``dv/gls/tb_bmb_gls_x.sv`` starts the netlist with every flop and macro output at
+       X, holds reset for 8 cycles, then runs 300 idle cycles, writes INT_ENABLE, reads
+       back INT_ENABLE, VERSION and STATUS (IDLE set) and idles for 50 more cycles. From
+       the first cycle after reset it fails on any X or Z on o_arvalid, o_rready,
+       o_awvalid, o_wvalid, o_bready, o_pready, o_pslverr or o_irq, sampled on every
+       falling edge
+
+Both use the SRAM macro models in ``rtl/macros``, which do not initialize their outputs.
+
+Icarus uses the PDK's own cell models. Verilator does not take their UDP tables, so
+``make gls`` has Yosys rebuild the cells from the functions in the PDK's Liberty files
+into the build folder. Verilator then inlines every cell through ``--flatten``, with the
+cells marked ``no_inline`` in ``dv/gls/bmb_gls.vlt``. Without that mark the inliner walks
+all instances of a cell type for each instance, and on this netlist it had not finished
+after an hour. The netlist holds about 570,000 cells (45,000 flops), half of them in
+bmb_mac_array, so the Verilator build needs several GB of memory and runs at ``-j 2``.
