@@ -32,6 +32,8 @@ class bmb_axi_mem;
   int unsigned ar_stall_pct = 0;
   int unsigned w_stall_pct = 0;
   int unsigned b_delay_max = 0;
+  int unsigned w_hold_max = 0;
+  int unsigned w_hold_pct = 1;
 
   // SLVERR injection, off while limit <= base and beat number 0
   axi_addr_t rd_err_base = '0;
@@ -55,6 +57,7 @@ class bmb_axi_mem;
   data_t w_data[$];
   strb_t w_strb[$];
   longint unsigned r_beats;
+  int unsigned w_hold_left;
   bit in_reset;
 
   function new(virtual bmb_axi_if vif, bmb_case tc);
@@ -70,6 +73,8 @@ class bmb_axi_mem;
     void'($value$plusargs("arbp=%d", ar_stall_pct));
     void'($value$plusargs("wbp=%d", w_stall_pct));
     void'($value$plusargs("bdelay=%d", b_delay_max));
+    void'($value$plusargs("whold=%d", w_hold_max));
+    void'($value$plusargs("whold_pct=%d", w_hold_pct));
     void'($value$plusargs("rd_err_base=%h", rd_err_base));
     void'($value$plusargs("rd_err_limit=%h", rd_err_limit));
     void'($value$plusargs("rd_err_beat=%d", rd_err_beat));
@@ -128,6 +133,7 @@ class bmb_axi_mem;
     r_current = null;
     b_current = null;
     r_beats = 0;
+    w_hold_left = 0;
     r_fault = 0;
     b_fault = 0;
     failed_writes.delete();
@@ -136,6 +142,8 @@ class bmb_axi_mem;
   endfunction
 
   function void tick(longint unsigned now);
+    bit w_stall;
+
     if (!vif.rst_n) begin
       if (!in_reset) restart();
       in_reset = 1;
@@ -169,9 +177,19 @@ class bmb_axi_mem;
     // next cycle
     vif.arready <= !chance(ar_stall_pct);
     vif.awready <= !chance(w_stall_pct);
-    vif.wready <= !chance(w_stall_pct);
+    w_stall = chance(w_stall_pct);
+    vif.wready <= !(hold_w() || w_stall);
     if (!(vif.rvalid && !vif.rready)) drive_r(now);
     if (!(vif.bvalid && !vif.bready)) drive_b(now);
+  endfunction
+
+  // Long WREADY-low stretches of 1 to w_hold_max cycles, each starting with a chance of
+  // w_hold_pct per cycle. Draws nothing while off, so runs without +whold keep their stimulus.
+  function bit hold_w();
+    if (w_hold_max == 0) return 0;
+    if (w_hold_left != 0) w_hold_left--;
+    else if (chance(w_hold_pct)) w_hold_left = $urandom_range(w_hold_max, 1);
+    return w_hold_left != 0;
   endfunction
 
   // Any ready burst may go next, one beat at a time, but bursts of one ID stay in order
