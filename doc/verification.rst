@@ -37,8 +37,10 @@ A case can set block-table entries after the random placement, out of range with
    * - AXI memory
      - Read latency uniform over a range (150 to 300 cycles by default), return out of
        order across IDs with interleaved beats, random RVALID gaps, backpressure on AR, AW
-       and W, and random B delay. A case can make one beat answer SLVERR or DECERR,
-       on every read of it or on the first n. The beat is named by address, so the error
+       and W, and random B delay. WREADY can also be held low for long stretches
+       (``+whold`` gives the longest stretch in cycles and ``+whold_pct`` the chance per
+       cycle that one starts, 1 % by default). A case can make one beat answer SLVERR
+       or DECERR, on every read of it or on the first n. The beat is named by address, so the error
        lands at its index inside whatever burst covers it. A write whose burst covers a
        chosen beat gets an error B and does not land in memory
    * - APB driver and host
@@ -140,6 +142,13 @@ settings. Each runs one case.
      - Causal prefill chunks of 32 and 24 tokens over contexts of 63 and 64 pages, so 8
        and 3 tiles walk the same four lines of block table and must read each beat once
        (16 beats in all, against 90 with a two-line cache)
+   * - empty_tiles_qbuf
+     - Four groups of five one-tile decodes at D = 64, 128 and mixed, where the third
+       and fourth tiles see no key (W = 10, ctx_len = 100, q_pos = 200) and sit between
+       paged tiles on the alternating Q buffers (DR-3). The write port is held for long
+       stretches with slow B responses, so norm cannot finish the first tile's outputs
+       while the later tiles are loaded. A second run has read latency of 1 to 8 cycles,
+       so reads run far ahead
    * - malformed
      - Malformed descriptors among good ones
    * - long_random
