@@ -143,12 +143,14 @@ settings. Each runs one case.
        and 3 tiles walk the same four lines of block table and must read each beat once
        (16 beats in all, against 90 with a two-line cache)
    * - empty_tiles_qbuf
-     - Four groups of five one-tile decodes at D = 64, 128 and mixed, where the third
+     - Eight groups of five one-tile decodes at D = 64, 128 and mixed, where the third
        and fourth tiles see no key (W = 10, ctx_len = 100, q_pos = 200) and sit between
        paged tiles on the alternating Q buffers (DR-3). The write port is held for long
        stretches with slow B responses, so norm cannot finish the first tile's outputs
-       while the later tiles are loaded. A second run has read latency of 1 to 8 cycles,
-       so reads run far ahead
+       while the later tiles are loaded. In the last four groups the second and fifth
+       tiles are small, so the fifth tile's pages often arrive before the first tile's
+       outputs are written. A second run has read latency of 1 to 8 cycles, so reads
+       run far ahead
    * - malformed
      - Malformed descriptors among good ones
    * - long_random
