@@ -6,8 +6,9 @@ and the plan. A second reading of the plan added the cases R2-1 to R2-6. The lat
 changes to the architecture (sequence abort, run-ahead reads with per-descriptor
 pending-append entries, tile overlap and the residual query row) were reviewed the same
 way before their RTL, by a reviewer who had only the requirements and the changed
-specification, which added RV-1 to RV-16. Each row gives the failing case as it held for
-the reviewed text, how the design answers it, and the test or run that covers it.
+specification, which added RV-1 to RV-16. A later design review added RV-17. Each row
+gives the failing case as it held for the reviewed text, how the design answers it, and
+the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -246,3 +247,15 @@ the reviewed text, how the design answers it, and the test or run that covers it
      - bwalk emits nothing more for an aborted entry, and sched drops translations by
        queue entry.
      - tb_bmb_sched, err_random tests
+   * - RV-17
+     - A tile without pages pushes no mac command, yet qload's fill of its Q buffer
+       clears the flag set by the last QK of the tile two before. With norm held by the
+       write port, the next tile on that buffer starts its first QK on the empty tile's
+       queries and the outputs are wrong with status OK.
+     - High
+     - bmb_sched_seq pushes mac one no_pages marker per tile without pages, in the step
+       of its smax no_pages command. mac takes the marker on a ready buffer that is not
+       spent and sets the flag, so every fill is spent by one tile in command order
+       (Design, Page pipeline).
+     - tb_bmb_mac tiles without pages (fails without the marker), tb_bmb_sched tiles
+       without pages, the marker assertions of bmb_mac_ctrl
