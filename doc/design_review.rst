@@ -6,7 +6,8 @@ and the plan. A second reading of the plan added the cases R2-1 to R2-6. The lat
 changes to the architecture (sequence abort, run-ahead reads with per-descriptor
 pending-append entries, tile overlap and the residual query row) were reviewed the same
 way before their RTL, by a reviewer who had only the requirements and the changed
-specification, which added RV-1 to RV-16. A later design review added RV-17. Each row
+specification, which added RV-1 to RV-16. A code review of the RTL found RV-18 to RV-20,
+and a design review of the changes that answer them found RV-17 and RV-21 to RV-28. Each row
 gives the failing case as it held for the reviewed text, how the design answers it, and
 the test or run that covers it.
 
@@ -258,4 +259,81 @@ the test or run that covers it.
        spent and sets the flag, so every fill is spent by one tile in command order
        (Design, Page pipeline).
      - tb_bmb_mac tiles without pages (fails without the marker), tb_bmb_sched tiles
-       without pages, the marker assertions of bmb_mac_ctrl
+       without pages, the marker assertions of bmb_mac_ctrl, and empty_tiles_qbuf and
+       empty_tiles_qbuf_fast at the top level (which also passed without the marker)
+   * - RV-18
+     - The walker cache held two lines, so every tile of a prefill chunk over a context of
+       up to 64 pages read its block table again (prefill_long_context read 90 beats where
+       16 hold its pages).
+     - Medium
+     - 64 entries in 4 lines, kept for the later jobs of their descriptor, with the
+       victim order and the read-once rule of Design, Block-table walker. The page
+       numbers sit in a 1R1W RAM, so the flops do not grow.
+     - prefill_long_context (16 of 16 beats), and the block-table beat check of every
+       top-level test
+   * - RV-19
+     - A block table that maps two logical pages of one append to one physical page puts
+       more than 16 tokens on one pending-append entry, and the 7-bit count wraps. A
+       read can then pass its append, or the entry never drains and the queue stops for
+       every sequence.
+     - High
+     - Consecutive logical pages with equal entries abort the descriptor with PAGE_ALIAS
+       (status 6), and an add that would take an entry past 64 aborts it the same way,
+       so a count never wraps (Interface, Repeated append pages).
+     - alias_adjacent, alias_adjacent_bp, alias_far_ok, the repeated-page and full-entry
+       cases of tb_bmb_sched and tb_bmb_cmdq_abort, a_add_no_overflow
+   * - RV-20
+     - The look-ahead that let the next tile's first QK overtake the last PV fired at
+       most 5 times in a prefill run and gave no gain there beyond the spread between
+       seeds.
+     - Low
+     - Removed from bmb_mac_ctrl, with the measurement in Design, Page pipeline.
+     - Whole suite bit-exact, R2-6
+   * - RV-21
+     - The pending-append table keyed pages by their low 28 bits, so at D = 64 two
+       distinct pages 2^28 apart shared an entry, and a correct append of more than 16
+       tokens across them could end with PAGE_ALIAS or OK depending on write timing.
+     - Medium
+     - The key is the page's 2 KB address granule (29 bits), so two keys are equal only
+       for two pages in the same memory.
+     - tb_bmb_sched case of two pages that differ in bit 28
+   * - RV-22
+     - Interface said that no token of a repeated page is written, which a count-limit
+       abort contradicts when earlier chunks of that page were already written.
+     - Medium
+     - The text and the Design example now say which chunks may be written.
+     - The scoreboard treats every token slot of an aborted append as unknown
+   * - RV-23
+     - The error record and SEQ_ABORT text did not list PAGE_ALIAS.
+     - Medium
+     - Added, as the RTL already records it.
+     - alias_adjacent checks ERR_STATUS and SEQ_ABORT
+   * - RV-24
+     - The append range formula was not empty for app_count = 0, so a later page's
+       entry could seem to give PAGE_RANGE.
+     - Medium
+     - Interface says the range is empty and no append walk job is sent.
+     - Decode tests without appends in accuracy_ci and long_random
+   * - RV-25
+     - PAGE_RANGE and PAGE_ALIAS can be found in one step with no rule for which wins.
+     - Low
+     - PAGE_RANGE wins and an out-of-range page is never added.
+     - tb_bmb_sched out-of-range and repeated page in one append
+   * - RV-26
+     - The macros total 40,848 bytes, above 40 KB if a KB is 1,000 bytes.
+     - Medium
+     - None in the RTL. The project counts a KB as 1,024 bytes, as for its 2 KB slots,
+       and Design, Storage gives the byte count.
+     - make synth
+   * - RV-27
+     - Throughput still said the next tile's first QK fills the wait at a tile boundary.
+     - Low
+     - Corrected, with the idle time stated.
+     - None needed
+   * - RV-28
+     - The walker rule cannot be told apart at the ports for descriptors that share one
+       block table.
+     - Low
+     - Design says the testbench checks the sum per table, and only a lower bound once
+       a descriptor on it was aborted.
+     - The block-table beat check
