@@ -9,15 +9,16 @@ package bmb_sched_pkg;
   // Logical pages of a context of at most 32768 tokens
   localparam int LPAGE_W = 11;
 
-  // Pending-append table. Pages are compared on the bits that reach a 40-bit address at
-  // D = 128, so two pages that differ only above them share a key and at worst wait longer.
+  // Pending-append table. The key is the page number within the 40-bit address space, 29
+  // bits at D = 64 and 28 at D = 128, so two pages of one head size share a key only when
+  // they share memory.
   localparam int PEND_ENTRIES = 16;
   localparam int PEND_INDEX_W = 4;
   localparam int PEND_COUNT_MAX = 64;
   localparam int PEND_COUNT_W = 7;
   localparam int PEND_ADD_W = 6;
   localparam int WITHDRAW_W = 2;
-  localparam int PEND_PAGE_W = AXI_ADDR_W - 12;
+  localparam int PEND_PAGE_W = AXI_ADDR_W - 11;
 
   // Park queue for page segments that wait on appends
   localparam int PARK_DEPTH = 4;
@@ -111,6 +112,15 @@ package bmb_sched_pkg;
     last_beat = {1'b0, beats_m1} + (SEG_BEATS_W + 1)'(beat_offset);
     return SLOT_BURSTS_W'(last_beat >> 4) + SLOT_BURSTS_W'(1) + SLOT_BURSTS_W'(scale);
   endfunction
+
+  // Table key of a page. Bit 28 is cleared at D = 128, where it lies beyond the 40-bit
+  // address. The key stays a page number rather than an address granule, because the
+  // testbench and the read ordering treat a D = 64 and a D = 128 page of one number as one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PEND_PAGE_W-1:0] pend_key(input page_t page, input logic d128);
+    return {page[PEND_PAGE_W-1] && !d128, page[PEND_PAGE_W-2:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Command FIFO entries keep only the bits a command can carry. A well-formed descriptor
   // has ctx_len at most MAX_CONTEXT, aligned bases and output rows, and append positions

@@ -229,8 +229,11 @@ module bmb_sched_seq
     end
   end
 
-  assign o_lookup_page = xlat_page_r[PEND_PAGE_W-1:0];
-  assign o_lookup_load = o_xlat_ready && xlat_load;
+  // The key depends on desc_r.d128, so a new descriptor makes the compare stale as a new
+  // translation does.
+  assign o_lookup_page = pend_key(xlat_page_r, desc_r.d128);
+  assign o_lookup_load = (o_xlat_ready && xlat_load) ||
+      (fire && state_r == S_FIRST && i_rec.kind == REC_DESC);
   assign o_own_qid = desc_r.qid;
 
   // Aborted entries
@@ -322,7 +325,7 @@ module bmb_sched_seq
     o_seg_mask = '0;
 
     o_pend_add_index = enter_tag;
-    o_pend_add_page = xlat_page_r[PEND_PAGE_W-1:0];
+    o_pend_add_page = pend_key(xlat_page_r, desc_r.d128);
     o_pend_add_count = {add_tokens, 2'd0};
 
     o_qload = '0;
@@ -398,7 +401,7 @@ module bmb_sched_seq
                   hold = enter_hold && (rec_chunk.first || !page_repeat);
                 end else begin
                   o_pend_add_index = tag1_r;
-                  o_pend_add_page = phys1_r[PEND_PAGE_W-1:0];
+                  o_pend_add_page  = pend_key(phys1_r, desc_r.d128);
                 end
                 if (chunk_alias) begin
                   last_step   = 1'b1;
@@ -467,7 +470,7 @@ module bmb_sched_seq
         alias_found = !desc_abort_r && !xlat_bad && (page_repeat || hit_full);
         if (chunk_fold) begin
           o_pend_add_index = tag0_r;
-          o_pend_add_page = phys0_r[PEND_PAGE_W-1:0];
+          o_pend_add_page = pend_key(phys0_r, desc_r.d128);
           hold = tag_full || !(fold_known || i_pend_fresh);
         end else begin
           hold = enter_hold;

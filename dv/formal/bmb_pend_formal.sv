@@ -468,7 +468,8 @@ module bmb_pend_formal
       owed_on_read[e] = owed[e] && page_r[e] == read_page && older_or_same(qid_r[e], read_qid, head_r);
       later_on_read[e] = owed[e] && page_r[e] == read_page && !older_or_same(qid_r[e], read_qid, head_r);
       count_ok[e] = OWED_W'(u_pend.count_r[e]) == unpushed_r[e] + to_issue_r[e] + in_flight_r[e] &&
-          (!owed[e] || (u_pend.page_r[e] == page_r[e][PEND_PAGE_W-1:0] && u_pend.qid_r[e] == qid_r[e]));
+          (!owed[e] || (u_pend.page_r[e] == pend_key(page_r[e], d128_of_r[qid_r[e]]) &&
+          u_pend.qid_r[e] == qid_r[e]));
     end
   end
 
