@@ -48,6 +48,7 @@ module tb_bmb_sched;
     int abort_mode;
     bit xlat_aborted;
     longint hold_phys;
+    longint release_phys;
   } tb_desc_t;
 
   typedef struct {
@@ -795,6 +796,7 @@ module tb_bmb_sched;
     t.abort_mode = ABORT_NONE;
     t.xlat_aborted = 1'b0;
     t.hold_phys = -1;
+    t.release_phys = -1;
     descs.push_back(t);
   endfunction
 
@@ -809,6 +811,7 @@ module tb_bmb_sched;
     t.abort_mode = ABORT_NONE;
     t.xlat_aborted = 1'b0;
     t.hold_phys = -1;
+    t.release_phys = -1;
     descs.push_back(t);
   endfunction
 
@@ -929,6 +932,22 @@ module tb_bmb_sched;
     add_desc(76, 1'b0, 1'b1, 1, 1, 63, 64, 63, 0, 1'b1);
     descs[descs.size()-1].hold_phys = seq_phys[76][1];
 
+    // Two pages 2^28 apart at D = 64 are 512 GB apart in memory and take two table entries.
+    // B responses to the first page are held until every write to the second has gone out,
+    // so its entry sits at 64 while the second page is appended.
+    begin
+      longint low_page;
+      low_page = phys_of(77, 0);
+      seq_phys[77][1] = low_page + 64'h1000_0000;
+      phys_used[seq_phys[77][1]] = 1'b1;
+      bt_word[bt_ptr_of(77)+4] = seq_phys[77][1];
+      bt_first_desc[bt_ptr_of(77)+4] = 0;
+      add_desc(77, 1'b0, 1'b1, 1, 1, 31, 32, 32, 0);
+      descs[descs.size()-1].d.pool_pages = page_t'(64'h1000_0000 + 20001);
+      descs[descs.size()-1].hold_phys = low_page;
+      descs[descs.size()-1].release_phys = seq_phys[77][1];
+    end
+
     // A translation marked skip closes the tile at page 1 without a report
     add_desc(25, 1'b1, 1'b1, 8, 1, 40, 41, 0, 0);
     skip_phys = phys_of(25, 1);
@@ -1040,6 +1059,7 @@ module tb_bmb_sched;
   int cov_closing = 0;
   int cov_withdraw = 0;
   int cov_withdraw_with_b = 0;
+  int cov_key_split = 0;
 
   // Consumer models
   use_t qload_use[$];
@@ -1049,6 +1069,7 @@ module tb_bmb_sched;
   bresp_t bresps[$];
   int wr_pending[QUEUE_DEPTH];
   int token_writes[string];
+  int page_writes[longint];
   longint last_b_due = 0;
   int kvapp_wait = 0;
   kvapp_cmd_t kvapp_cur;
@@ -1342,6 +1363,7 @@ module tb_bmb_sched;
       last_b_due = due;
       b = '{due, w.qid, w.tag, w.phys, w.token, w.desc};
       bresps.push_back(b);
+      page_writes[w.phys] = (page_writes.exists(w.phys) ? page_writes[w.phys] : 0) + 1;
       wr_pending[w.qid]++;
       void'(writes.pop_front());
     end
@@ -1420,6 +1442,17 @@ module tb_bmb_sched;
     if (rst_n && u_sched.u_seq.alias_found && u_sched.u_seq.want_add && u_sched.u_seq.hold &&
         u_sched.u_seq.tag_full) begin
       cov_fold_wait++;
+    end
+    if (rst_n) begin
+      for (int i = 0; i < bmb_sched_pkg::PEND_ENTRIES; i++) begin
+        for (int j = 0; j < bmb_sched_pkg::PEND_ENTRIES; j++) begin
+          if (u_sched.u_pend.count_r[i] != 0 && u_sched.u_pend.count_r[j] != 0 &&
+              u_sched.u_pend.qid_r[i] == u_sched.u_pend.qid_r[j] &&
+              (u_sched.u_pend.page_r[i] ^ u_sched.u_pend.page_r[j]) == 29'h1000_0000) begin
+            cov_key_split++;
+          end
+        end
+      end
     end
     if (rst_n && i_retire_valid) begin
       for (int i = 0; i < bmb_sched_pkg::PEND_ENTRIES; i++) begin
@@ -1692,7 +1725,9 @@ module tb_bmb_sched;
       b_next = -1;
       foreach (bresps[i]) begin
         if (bresps[i].due > cycle) break;
-        if (bresps[i].phys != descs[bresps[i].desc].hold_phys || status_seen[bresps[i].desc]) begin
+        if (bresps[i].phys != descs[bresps[i].desc].hold_phys || status_seen[bresps[i].desc] ||
+            page_writes.exists(descs[bresps[i].desc].release_phys) &&
+            page_writes[descs[bresps[i].desc].release_phys] == 64) begin
           b_next = i;
           break;
         end
@@ -1917,6 +1952,8 @@ module tb_bmb_sched;
              cov_append_while_parked, cov_closing);
     $display("tb_bmb_sched: coverage: cancels partial %0d, parked %0d, withdraws %0d, with B %0d",
              cov_cancel_partial, cov_cancel_parked, cov_withdraw, cov_withdraw_with_b);
+    $display("tb_bmb_sched: coverage: cycles with pages 2^28 apart in two entries %0d",
+             cov_key_split);
     if (perf) begin
       $display("tb_bmb_sched: read port busy %0d of %0d cycles (%0.1f%%)", beats_returned,
                last_beat_cycle - first_burst_cycle + 1,
@@ -1926,7 +1963,8 @@ module tb_bmb_sched;
         cov_parked == 0 || cov_pass_other == 0 || cov_append_while_parked == 0 ||
         cov_cancel_partial == 0 || cov_cancel_parked == 0 || cov_closing == 0 ||
         cov_withdraw_with_b == 0 || cov_alias_first == 0 || cov_alias_second == 0 ||
-        cov_backstop == 0 || cov_backstop_second == 0 || cov_fold_wait == 0) begin
+        cov_backstop == 0 || cov_backstop_second == 0 || cov_fold_wait == 0 ||
+        cov_key_split == 0) begin
       fail("a directed case was not reached");
     end
     $display("tb_bmb_sched: %0d cycles, %0d read bursts, %0d errors", cycle, sched_requests,
