@@ -636,9 +636,13 @@ queue entry is q or older than q in queue order, and by no other. Entries of lat
 descriptors never block it, although with run-ahead reads they can be made while the
 read is still parked (DR-1, R2-1). The mask of Run-ahead reads gives exactly this rule.
 Lookups see the registered counts only, so an entry that empties in a cycle still blocks
-for that cycle. The table keys pages by their low 28 bits, the bits that can reach a
-40-bit address at D = 128, so two pages that differ only above them can share a key,
-which only adds a wait.
+for that cycle. The table keys a page by its low 29 bits at D = 64 and its low 28 bits at
+D = 128 (``pend_key`` in bmb_sched_pkg), which are the page bits that reach a 40-bit
+address. Two pages of one head size then share a key only when they share memory. We
+keep the key a page number rather than an address, so a D = 64 page and a D = 128 page
+with the same number also meet, which only adds a wait. The key depends on the head size
+of the current descriptor, so the sequencer treats a new descriptor record like a new
+translation and waits one cycle for a fresh compare.
 
 For example, descriptor A appends position 16 and reads page 1, and descriptor B of the
 same sequence then appends position 17. A's chunk makes an entry (page 1, A) and A's
@@ -688,8 +692,9 @@ aborts its descriptor with PAGE_ALIAS.
   second-page step folds it, so kvapp withdraws the chunk's count.
 - Full entry. An add that would take its entry above 64 is turned away with PAGE_ALIAS
   in the same way. bmb_sched_pend hands the sequencer the two counts it may add to,
-  listed below. This catches logical pages that come back after other pages and pages
-  that share a 28-bit key, but only while enough of their writes are outstanding.
+  listed below. This catches logical pages that come back after other pages, but only
+  while enough of their writes are outstanding. Distinct pages never share a key, so it
+  never fires on a correct block table.
 - Fold. A fold adds the second page's count to the first page's entry, and that add
   could pass 64 as well. We let the fold wait while the entry has no room. The
   descriptor is being aborted by then, so the entry holds only its own earlier tokens,
@@ -712,8 +717,10 @@ For example, an append at D = 64 of positions 0 to 47 with entries A, B, A fills
 entry (A, q) with 64 from its first 16 tokens. The chunk at position 32 opens page A
 again and would add 32. If the entry still holds more than 32 by then, the chunk is
 skipped and the descriptor completes with PAGE_ALIAS. Otherwise the chunk adds to the
-entry (or takes a new one once it has drained), and positions 32 to 47 are written into
-page A.
+entry (or takes a new one once it has drained), and positions 32 to 39 are written into
+page A. The chunk at position 40 then makes the same check. If it fails, the descriptor
+still completes with PAGE_ALIAS, positions 32 to 39 may already be written, and 40 to 47
+are not.
 
 Descriptor queue and retirement
 -------------------------------

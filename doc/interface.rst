@@ -496,10 +496,11 @@ the rest are not. The host must treat every output of an aborted descriptor as
 unknown, and every token slot it appends to (K row, V row and their two scales) as
 unknown until it rewrites it. Nothing else in the page or its scale line is written. For a
 PAGE_RANGE entry nothing is read from or written to any page for that entry, and no
-page stands in for it. For PAGE_ALIAS the tokens of the repeated page are not written
-either. Block-table beats that the walker requested before the abort
-may still be read, but no beat past the last page of the descriptor's context is ever
-read.
+page stands in for it. For PAGE_ALIAS found at a repeated page, no token of that page is
+written. For PAGE_ALIAS found at the count limit, the chunks that were added to the page
+before the failing one may have been written, and the rest are not. Block-table beats
+that the walker requested before the abort may still be read, but no beat past the last
+page of the descriptor's context is ever read.
 
 An aborted descriptor keeps its queue entry until every read it issued has returned
 and every write it issued has its B response. Its completion record is then written in
@@ -510,11 +511,14 @@ Repeated append pages
 ~~~~~~~~~~~~~~~~~~~~~
 
 The append range of a descriptor is the logical pages that hold its appended positions,
-from (ctx_len - app_count) / 16 to (ctx_len - 1) / 16. The engine checks them in logical
-order as it reaches each one, before any token of that page is written. A page whose
-entry is at or above pool_pages gives PAGE_RANGE. Otherwise, a page after the first whose
-entry equals the entry of the page before it, compared on all 32 bits, gives PAGE_ALIAS.
-The first page that fails decides the status, and later pages are not checked.
+from (ctx_len - app_count) / 16 to (ctx_len - 1) / 16. It is empty when app_count is 0,
+and then no append walk job is sent (ctx_len = 17 would otherwise give page 1). The engine
+checks the pages in logical order as it reaches each one, before any token of that page is
+written. A page whose entry is at or above pool_pages gives PAGE_RANGE. Otherwise, a page
+after the first whose entry equals the entry of the page before it, compared on all 32
+bits, gives PAGE_ALIAS. The first page that fails decides the status, and later pages are
+not checked. An out-of-range page is never counted toward the limit below. When it would
+also fail that limit in the same step, PAGE_RANGE wins.
 
 For example, take app_count = 48 at positions 0 to 47, so pages 0 to 2 are appended to.
 With entries 7, 7, 9 the status is PAGE_ALIAS, and positions 0 to 15 may have been
@@ -525,11 +529,17 @@ entry again it is PAGE_RANGE.
 Equal entries for logical pages that are not next to each other are also a host error,
 and the engine does not check them. The tokens of both logical pages are then written
 into the one physical page in position order. The engine can keep the writes of at most
-16 tokens of one descriptor outstanding on one page, and entries that agree in their
-low 28 bits count as one page for this limit. An append that would go past it aborts
-the descriptor with PAGE_ALIAS there instead. Whether this happens depends on how fast
+16 tokens of one descriptor outstanding on one page. An append that would go past it
+aborts the descriptor with PAGE_ALIAS there instead. Chunks of that page that were
+accepted before it may already be written. Whether this happens depends on how fast
 the earlier writes to that page complete, so with such a block table the descriptor can
 complete with OK or with PAGE_ALIAS.
+
+For this limit, entries count as one page when they agree in their low 29 bits at
+D = 64, or in their low 28 bits at D = 128. These are the entries that address the same
+memory within the 40-bit address space, so the limit never fires for distinct pages. For
+example, at D = 64 entries 5 and 2^28 + 5 (with pool_pages above both) are two pages, and
+an append of 32 tokens across them completes with OK however slowly the writes complete.
 
 Aborted set
 ~~~~~~~~~~~
@@ -590,6 +600,9 @@ recorded.
    * - 4
      - WRITE_ERROR
      - The descriptor's seq_id and ring index
+   * - 6
+     - PAGE_ALIAS
+     - The descriptor's seq_id and ring index
    * - 8
      - FETCH_ERROR, a descriptor read returned an error
      - SEQ_ID 0 and the ring index of the descriptor that failed
@@ -599,9 +612,9 @@ recorded.
 
 Host aborts, descriptors aborted because of an earlier one, and MALFORMED descriptors
 are not errors in this sense and are not recorded. INT_STATUS.SEQ_ABORT is set once for
-every record written with status PAGE_RANGE, READ_ERROR, WRITE_ERROR or ABORTED, in the
-same cycle as CPL. A record whose own write fails still counts as written for CPL and
-SEQ_ABORT.
+every record written with status PAGE_RANGE, READ_ERROR, WRITE_ERROR, ABORTED or
+PAGE_ALIAS, in the same cycle as CPL. A record whose own write fails still counts as
+written for CPL and SEQ_ABORT.
 
 Ring errors
 ~~~~~~~~~~~
