@@ -294,8 +294,8 @@ the test or run that covers it.
        distinct pages 2^28 apart shared an entry, and a correct append of more than 16
        tokens across them could end with PAGE_ALIAS or OK depending on write timing.
      - Medium
-     - The key is the page's 2 KB address granule (29 bits), so two keys are equal only
-       for two pages in the same memory.
+     - The key takes bit 28 of the page number at D = 64 (29 bits), so within one head
+       size two keys are equal only for two pages in the same memory.
      - tb_bmb_sched case of two pages that differ in bit 28
    * - RV-22
      - Interface said that no token of a repeated page is written, which a count-limit
