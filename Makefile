@@ -6,7 +6,7 @@ SIM_LIST := rtl/bmb_sim.f
 SYN_LIST := rtl/bmb_syn.f
 MACRO_LIST := rtl/bmb_macros.f
 
-.PHONY: lint test elab model mutants formal coverage synth sta accuracy tables clean
+.PHONY: lint test elab model mutants formal coverage synth sta pnr pnr-report accuracy tables clean
 
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module bmb_top -f $(SIM_LIST)
@@ -45,6 +45,22 @@ synth:
 # Slow-corner setup check of the netlist that make synth left in BUILD
 sta:
 	$(FLOW) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta run
+
+# Layout of one unit (UNIT=bmb_wdma) or of the block, then its sign-off figures
+UNIT ?= bmb_top
+PNR_FLOW := $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT)
+
+pnr:
+	mkdir -p $(BUILD)/pnr
+	echo "$$(git rev-parse --short=12 HEAD)$$(git status --porcelain -- rtl syn | grep -q . && echo -dirty)" \
+	  > $(BUILD)/pnr/$(UNIT).commit
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=6_pnr_timing run
+	python3 syn/pnr_report.py $(BUILD)/pnr $(UNIT)
+
+# Table of every unit laid out in BUILD
+pnr-report:
+	python3 syn/pnr_report.py $(BUILD)/pnr
 
 accuracy:
 	python3 dv/run_tests.py --build $(BUILD)/tb --only accuracy_full

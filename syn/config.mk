@@ -1,13 +1,15 @@
-# OpenROAD flow configuration for bmb_top on ASAP7
+# OpenROAD flow configuration for bmb_top or one of its units on ASAP7
 BMB_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BMB_ROOT    := $(abspath $(BMB_SYN_DIR)/..)
 
 # Sources and defines come from the macro build file list
 BMB_SYN_LIST := $(shell sed -e 's@//.*@@' $(BMB_ROOT)/rtl/bmb_syn.f)
 
-export PLATFORM        = asap7
-export DESIGN_NAME     = bmb_top
-export DESIGN_NICKNAME = bmb
+# The whole block by default, or one unit as its own top (make pnr UNIT=bmb_wdma)
+UNIT ?= bmb_top
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(UNIT)
 
 export VERILOG_FILES   = $(addprefix $(BMB_ROOT)/,$(filter-out +%,$(BMB_SYN_LIST)))
 export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(BMB_SYN_LIST)))
@@ -15,7 +17,15 @@ export SDC_FILE        = $(BMB_SYN_DIR)/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# The block keeps its hierarchy for the area by unit. A unit is flattened for layout.
+ifeq ($(UNIT),bmb_top)
+export DESIGN_NICKNAME    = bmb
 export SYNTH_HIERARCHICAL = 1
+else
+export DESIGN_NICKNAME    = $(UNIT)
+export SYNTH_HIERARCHICAL = 0
+endif
 
 # No adder map, so adders are not mapped onto ripple chains of full-adder cells
 export ADDER_MAP_FILE =
@@ -26,7 +36,12 @@ BMB_MACROS = fakeram7_64x256 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS  = $(foreach macro,$(BMB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(BMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement. The halo keeps standard cells off the macro pin edges.
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO ?= 5 5
+export NUM_CORES        ?= $(shell nproc)
 
 # Timing corners
 export CORNER       = WC
