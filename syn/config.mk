@@ -38,7 +38,11 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(BMB_MACROS),$(PLATFORM_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan and placement. The halo keeps standard cells off the macro pin edges.
-export CORE_UTILIZATION ?= 40
+# Units whose macros outweigh their logic get a lower utilization, because the
+# macro placer finds no tiling when the macros and halos fill half the core.
+CORE_UTILIZATION_bmb_wdma  = 25
+CORE_UTILIZATION_bmb_kvbuf = 25
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 5 5
 export NUM_CORES        ?= $(shell nproc)
