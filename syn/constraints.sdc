@@ -12,23 +12,16 @@ set output_delay_min 0
 # Ports between units. A path leaves one unit and enters the next in one period,
 # so the two halves add up to it. The earliest a neighbour's output can change is
 # one flop clock-to-Q after the edge (about 34 ps at BC), so each side assumes 30 ps
-# on its inputs and holds its outputs for 30 ps, which a flop output always does.
+# on its inputs and holds its outputs for 30 ps.
 set unit_delay_max 1250
 set unit_input_delay_min 30
 set unit_output_delay_min -30
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
-# Unit budgets on every port, the reset included
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $unit_delay_max -clock core_clock $data_inputs
-set_input_delay -min $unit_input_delay_min -clock core_clock $data_inputs
-set_output_delay -max $unit_delay_max -clock core_clock [all_outputs]
-set_output_delay -min $unit_output_delay_min -clock core_clock [all_outputs]
-
-# Ports that are pins of the block keep the block delays. A unit names them as
-# the block does (bmb_rdma's o_araddr is the block's o_araddr), and the reset
-# reaches every unit straight from its pin.
+# Ports that are pins of the block keep the block delays, the reset included. A
+# unit names them as the block does (bmb_rdma's o_araddr is the block's o_araddr),
+# and the reset reaches every unit straight from its pin.
 set block_pins {
   i_rst_n
   i_psel i_penable i_pwrite i_paddr i_pwdata o_prdata o_pready o_pslverr o_irq
@@ -38,18 +31,52 @@ set block_pins {
   o_wvalid i_wready o_wdata o_wstrb o_wlast
   i_bvalid o_bready i_bid i_bresp
 }
-foreach pin $block_pins {
-  set port [get_ports -quiet $pin]
-  if {[llength $port] == 0} {
-    continue
-  }
-  if {[string index $pin 0] eq "i"} {
-    set_input_delay -max $input_delay_max -clock core_clock $port
-    set_input_delay -min $input_delay_min -clock core_clock $port
+set data_inputs [all_inputs -no_clocks]
+set pin_inputs {}
+set pin_outputs {}
+set unit_inputs {}
+set unit_outputs {}
+foreach port $data_inputs {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+  if {$name in $block_pins} {
+    lappend pin_inputs $port
   } else {
-    set_output_delay -max $output_delay_max -clock core_clock $port
-    set_output_delay -min $output_delay_min -clock core_clock $port
+    lappend unit_inputs $port
   }
+}
+foreach port [all_outputs] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+  if {$name in $block_pins} {
+    lappend pin_outputs $port
+  } else {
+    lappend unit_outputs $port
+  }
+}
+
+# Block pins
+if {[llength $pin_inputs] > 0} {
+  set_input_delay -max $input_delay_max -clock core_clock $pin_inputs
+  set_input_delay -min $input_delay_min -clock core_clock $pin_inputs
+}
+if {[llength $pin_outputs] > 0} {
+  set_output_delay -max $output_delay_max -clock core_clock $pin_outputs
+  set_output_delay -min $output_delay_min -clock core_clock $pin_outputs
+}
+
+# Unit ports are timed from the clock at a register of this unit, because the
+# neighbour launches and captures on its own branch of the same tree. Taken from
+# the ideal edge, every input would be delayed by the whole insertion delay to
+# meet hold, and every output would lose it from its setup budget.
+if {[llength $unit_inputs] + [llength $unit_outputs] > 0} {
+  set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+}
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -max $unit_delay_max -clock core_clock -reference_pin $reference $unit_inputs
+  set_input_delay -min $unit_input_delay_min -clock core_clock -reference_pin $reference $unit_inputs
+}
+if {[llength $unit_outputs] > 0} {
+  set_output_delay -max $unit_delay_max -clock core_clock -reference_pin $reference $unit_outputs
+  set_output_delay -min $unit_output_delay_min -clock core_clock -reference_pin $reference $unit_outputs
 }
 
 # Port drive and load, in fF
