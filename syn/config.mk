@@ -47,6 +47,10 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 5 5
 export NUM_CORES        ?= $(shell nproc)
 
+# Hold is repaired on estimated wires, so we ask for 20 ps more than the routed
+# layout needs. Without it, wdma's macro address pins missed hold by 3 ps at BC.
+export HOLD_SLACK_MARGIN ?= 20
+
 # Timing corners
 export CORNER       = WC
 export CORNERS      = WC BC

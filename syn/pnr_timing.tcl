@@ -56,8 +56,14 @@ foreach corner $::env(CORNERS) {
 }
 close $report
 
-# Worst paths by corner, for the failure notes
+# Worst paths by corner, for the failure notes. Paths that cross the unit from
+# an input to an output go in their own group, because their budget is zero.
+group_path -name feedthrough -from [all_inputs -no_clocks] -to [all_outputs]
 foreach corner $::env(CORNERS) {
+  report_checks -scenes $corner -path_delay max -group_path_count 1 -format end \
+    > $::env(REPORTS_DIR)/6_pnr_groups_$corner.rpt
+  report_checks -scenes $corner -path_delay min -group_path_count 1 -format end \
+    >> $::env(REPORTS_DIR)/6_pnr_groups_$corner.rpt
   report_checks -scenes $corner -path_delay max -group_path_count 5 -format end \
     > $::env(REPORTS_DIR)/6_pnr_paths_$corner.rpt
   report_checks -scenes $corner -path_delay min -group_path_count 5 -format end \
