@@ -6,7 +6,7 @@ SIM_LIST := rtl/bmb_sim.f
 SYN_LIST := rtl/bmb_syn.f
 MACRO_LIST := rtl/bmb_macros.f
 
-.PHONY: lint test elab model mutants formal coverage synth sta gls gls-x accuracy tables clean
+.PHONY: lint test elab model mutants formal coverage synth sta pnr pnr-report gls gls-x accuracy tables clean
 
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module bmb_top -f $(SIM_LIST)
@@ -45,6 +45,22 @@ synth:
 # Slow-corner setup check of the netlist that make synth left in BUILD
 sta:
 	$(FLOW) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta run
+
+# Layout of one unit (UNIT=bmb_wdma) or of the block, then its sign-off figures
+UNIT ?= bmb_top
+PNR_FLOW := $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT)
+
+pnr:
+	mkdir -p $(BUILD)/pnr
+	echo "$$(git rev-parse --short=12 HEAD)$$(git status --porcelain -- rtl syn | grep -q . && echo -dirty)" \
+	  > $(BUILD)/pnr/$(UNIT).commit
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=6_pnr_timing run
+	python3 syn/pnr_report.py $(BUILD)/pnr $(UNIT)
+
+# Table of every unit laid out in BUILD
+pnr-report:
+	python3 syn/pnr_report.py $(BUILD)/pnr
 
 # Netlist checks of the bmb_top netlist that make synth left in BUILD
 GLS_NETLIST = $(BUILD)/synth/results/asap7/bmb/base/1_2_yosys.v
