@@ -256,12 +256,9 @@ Numerics, section Masks and page ranges. Every page in range is read once per ti
 a prefill chunk longer than TQ tokens reads its context once per tile.
 
 A tile whose range is empty (for example W = 10, ctx_len = 100 and q_pos = 200) still
-reads and quantizes its Q rows and sends smax one no_pages command. In the same step
-bmb_sched_seq pushes mac one no_pages marker, which names the tile's Q buffer and no
-slot, so mac sees every tile in program order even when it has nothing to compute. This
-keeps the Q buffers and the accumulator halves in step across units. smax then hands
-norm empty row states, and norm writes zeros and the empty log-sum-exp without reading
-the accumulators.
+reads and quantizes its Q rows and sends smax one no_pages command. This keeps the Q
+buffers and the accumulator halves in step across units. smax then hands norm empty row
+states, and norm writes zeros and the empty log-sum-exp without reading the accumulators.
 
 Page pipeline
 -------------
@@ -321,25 +318,10 @@ Commands run in the array in the order they arrive, so the next tile's QK(0) fol
 current tile's PV(n - 1). In the command stream it comes after that PV anyway, because
 every slot of a tile is allocated before the next tile's append chunks and Q rows, which
 keeps slot order equal to program order. QK(0) of the next tile can still load its first
-slice while PV(n - 1) computes.
-
-A Q buffer holds the next tile only once qload has filled it again after the last QK of
-the tile before. mac keeps a spent flag per buffer, which is set when the last QK of a
-tile starts on it and cleared when qload's ready for it rises. A first QK starts only on
-a buffer that is ready and not spent. A tile without pages has no QK, so its no_pages
-marker takes its place. mac takes the marker straight from its command input, without
-the load or compute stage and without a slot check, once the marker's buffer is ready
-and not spent, and then sets that buffer's flag. Every fill of a buffer is therefore
-consumed by one tile in mac's command order, and after a tile's last QK or marker the
-next rise of ready is the fill for the next tile on that buffer.
-
-Without the marker a fill for an empty tile could be taken by the next tile on the same
-buffer. For example, with tiles T1 and T5 on buffer 0 with pages and T3 an empty tile on
-buffer 0 in between, qload can fill buffer 0 with T3's rows while a stalled write port
-keeps smax from reaching T3's no_pages command. The fill clears the flag that T1's last
-QK set, so T5's QK(0) would start on T3's queries. A marker can only follow a tile's
-last PV or another marker, so taking it while that PV still waits in the load stage
-keeps the order.
+slice while PV(n - 1) computes. A Q buffer
+holds the next tile only once qload has filled it again after the last QK of the tile
+before, so mac keeps a flag per buffer, set when the last QK of a tile starts on it and
+cleared when qload's ready for it rises, and every first QK of a tile checks it.
 
 An earlier version let the next tile's first QK overtake a last PV whose P buffer was
 not full yet. We took it out because it did not pay in the cases it was meant for.

@@ -251,16 +251,16 @@ the test or run that covers it.
    * - RV-17
      - A tile without pages pushes no mac command, yet qload's fill of its Q buffer
        clears the flag set by the last QK of the tile two before. With norm held by the
-       write port, the next tile on that buffer starts its first QK on the empty tile's
-       queries and the outputs are wrong with status OK.
+       write port, the next tile on that buffer can start its first QK on the empty
+       tile's queries, and the outputs are wrong with status OK.
      - High
-     - bmb_sched_seq pushes mac one no_pages marker per tile without pages, in the step
-       of its smax no_pages command. mac takes the marker on a ready buffer that is not
-       spent and sets the flag, so every fill is spent by one tile in command order
-       (Design, Page pipeline).
-     - tb_bmb_mac tiles without pages (fails without the marker), tb_bmb_sched tiles
-       without pages, the marker assertions of bmb_mac_ctrl, and empty_tiles_qbuf and
-       empty_tiles_qbuf_fast at the top level (which also passed without the marker)
+     - Open. A marker command per tile without pages, taken by mac on a ready buffer
+       that is not spent, was tried and withdrawn, because smax hands an empty tile's
+       buffer back without waiting for mac, so the marker could take the next tile's
+       fill and hang (empty_tiles_qbuf). A fix must also hold that hand-back until mac
+       has taken the marker. Listed in the README's known issues.
+     - empty_tiles_qbuf and empty_tiles_qbuf_fast drive the pattern at the top level and
+       pass; a tb_bmb_mac case that shows the fault waits for the fix
    * - RV-18
      - The walker cache held two lines, so every tile of a prefill chunk over a context of
        up to 64 pages read its block table again (prefill_long_context read 90 beats where

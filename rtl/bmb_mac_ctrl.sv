@@ -5,9 +5,7 @@
 // then its residual row, in 16 cycles for up to 8 rows and 32 cycles above, and a
 // PV job takes 16 cycles. Each broadcast row carries a tag down the pipeline to the
 // score and accumulator read-modify-writes. Commands run in the order they arrive,
-// so a tile's first QK follows the last PV of the tile before. A tile without pages
-// sends one no_pages marker, which only retires its Q buffer fill and never reaches
-// the array.
+// so a tile's first QK follows the last PV of the tile before.
 module bmb_mac_ctrl
   import bmb_pkg::*;
 #(
@@ -143,7 +141,6 @@ module bmb_mac_ctrl
   logic                      advance;
   logic                      ld_free;
   logic                      take_cmd;
-  logic                      take_marker;
   logic        [        1:0] acc_need;
   logic        [        1:0] acc_busy_r;
   logic        [        1:0] score_busy_r;
@@ -190,8 +187,7 @@ module bmb_mac_ctrl
 
   // Q buffer hand-over. After a tile's last QK has started, its buffer still reads
   // ready until smax hands it back, so a tile's first QK may use a buffer only once
-  // qload has loaded it again. A no_pages marker consumes its tile's fill the same
-  // way, so every fill is spent by exactly one tile in command order.
+  // qload has loaded it again.
   assign qbuf_usable = i_qbuf_ready & ~qbuf_spent_r;
 
   always_ff @(posedge i_clk) begin
@@ -201,8 +197,8 @@ module bmb_mac_ctrl
     end else begin
       qbuf_ready_prev_r <= i_qbuf_ready;
       for (int buffer = 0; buffer < 2; buffer++) begin
-        if ((advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_last &&
-             ld_cmd_r.qbuf == buffer[0]) || (take_marker && i_cmd.qbuf == buffer[0])) begin
+        if (advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_last &&
+            ld_cmd_r.qbuf == buffer[0]) begin
           qbuf_spent_r[buffer] <= 1'b1;
         end else if (i_qbuf_ready[buffer] && !qbuf_ready_prev_r[buffer]) begin
           qbuf_spent_r[buffer] <= 1'b0;
@@ -211,12 +207,10 @@ module bmb_mac_ctrl
     end
   end
 
-  // Command take. A marker can only follow a tile's last PV or another marker, so it
-  // is taken from the input while that PV may still sit in the load stage.
+  // Command take
   assign ld_free = ld_state_r == LD_IDLE || (advance && ld_last_slice);
-  assign take_cmd = ld_free && i_cmd_valid && !i_cmd.no_pages && i_slot_ready[i_cmd.slot];
-  assign take_marker = i_cmd_valid && i_cmd.no_pages && qbuf_usable[i_cmd.qbuf];
-  assign o_cmd_ready = take_cmd || take_marker;
+  assign take_cmd = ld_free && i_cmd_valid && i_slot_ready[i_cmd.slot];
+  assign o_cmd_ready = take_cmd;
 
   always_comb begin
     ld_state_nxt = ld_state_r;
@@ -459,25 +453,6 @@ module bmb_mac_ctrl
       advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_first |->
       qbuf_usable[ld_cmd_r.qbuf])
   else $error("bmb_mac_ctrl: first QK on Q buffer %0d before it was loaded again", ld_cmd_r.qbuf);
-
-  a_marker_usable_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cmd_ready && i_cmd.no_pages |-> i_qbuf_ready[i_cmd.qbuf] && !qbuf_spent_r[i_cmd.qbuf])
-  else $error("bmb_mac_ctrl: no_pages marker on unusable Q buffer %0d", i_cmd.qbuf);
-
-  a_marker_no_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ld_state_r != LD_IDLE |-> !ld_cmd_r.no_pages)
-  else $error("bmb_mac_ctrl: no_pages marker in the load stage");
-
-  a_marker_no_compute :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cp_active_r |-> !cp_cmd_r.no_pages)
-  else $error("bmb_mac_ctrl: no_pages marker in the compute stage");
-
-  a_marker_after_pv :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_marker && ld_state_r != LD_IDLE |-> !ld_cmd_r.qk)
-  else $error("bmb_mac_ctrl: no_pages marker taken behind a QK");
 
   a_residual_after_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
