@@ -47,8 +47,9 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 5 5
 export NUM_CORES        ?= $(shell nproc)
 
-# Hold is repaired on estimated wires, so we ask for 20 ps more than the routed
-# layout needs. Without it, wdma's macro address pins missed hold by 3 ps at BC.
+# Hold is repaired on estimated wires, so we repair it to 20 ps and leave room for
+# the routed parasitics. Without the margin, bmb_wdma missed hold at its macro
+# address pins by 3 ps at BC.
 export HOLD_SLACK_MARGIN ?= 20
 
 # Timing corners
