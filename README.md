@@ -69,6 +69,9 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
   step
 - Online softmax across pages with the deferred accumulator rescale, BF16 outputs and a
   base-2 FP32 log-sum-exp per row, bit-exact to the Numerics section
+- Block-table walker with a 64-entry translation cache (4 lines of 16 page numbers) that
+  keeps its lines for the later tiles of a descriptor, so a context of up to 64 pages has
+  its block table read once per descriptor, and never a beat past the context
 - AXI4 read master with 24 IDs, any return order and beat interleaving, RREADY always
   high, and an 8-slot reorder buffer that hands pages to the array in order
 - Run-ahead reads: a page read that waits for its own append parks, and later reads of any
@@ -76,31 +79,36 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 - AXI4 write master on one ID with gap-free W bursts
 - Appends written before any read of their page by the same or a later descriptor, and
   held back while an earlier descriptor of the same sequence still has reads in flight
-- Errors and abort: an error response on any read or write of a descriptor, or an
-  out-of-range block-table entry, aborts that descriptor and the later ones of its
-  sequence with READ_ERROR, WRITE_ERROR, PAGE_RANGE or ABORTED, while other sequences run
-  on. The host can abort and clear sequences, and ring errors stop the fetch until the
+- Errors and abort: an error response on any read or write of a descriptor, an
+  out-of-range block-table entry, or an append whose block table gives two consecutive
+  logical pages one physical page, aborts that descriptor and the later ones of its
+  sequence with READ_ERROR, WRITE_ERROR, PAGE_RANGE, PAGE_ALIAS or ABORTED, while other
+  sequences run on. The host can abort and clear sequences, and ring errors stop the fetch until the
   host restarts the ring
 
 ## Measured results
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.7 % | `make test` (throughput_decode) |
-| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 60.5 % (42.2 % before run-ahead reads, the overlap and the quantizer rework) | `make test` (short_prefill) |
-| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 51.9 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
-| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.9 % | `make test` (decode_g16_d64, decode_g16_d128) |
+| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.8 % | `make test` (throughput_decode) |
+| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 53.8 % on the suite's seed (the case spreads by about 10 points between memory seeds) | `make test` (short_prefill) |
+| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 52.6 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
+| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.1 % and 67.9 % | `make test` (decode_g16_d64, decode_g16_d128) |
 | Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 % | `make accuracy` |
 | Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.0113 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
-| SRAM macros | at most 40 KB | 38.8 KB in 60 macros | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 1.99: 72,556 um2 of logic, 36,421 um2 of it in the array | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +582 ps, no failing endpoint | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 64 passed, 0 failed (56 top-level, 8 unit) | `make test` |
+| Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16 (90 with the earlier two-line cache); prefill_causal 3 and prefill_chunks_d128 2, unchanged, because their contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
+| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | 1.97: 71,613 um2 of logic, 36,421 um2 of it in the array | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +490 ps, no failing endpoint | `make synth` (`make sta`) |
+| Unit and top-level tests | all pass | 70 passed, 0 failed (62 top-level, 8 unit) | `make test` |
 | Mutants | every row killed, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 4 proofs pass (3 unbounded, the append hazard bounded at depth 16), 3 cover runs reach every cover | `make formal` |
-| Protocol models | no error | both pass (320,984 and 5,326 states), and seven rule-removal variants fail as they must | `make model` |
+| Protocol models | no error | both passed (320,984 and 5,326 states) and seven rule-removal variants failed as they must, before PAGE_ALIAS was added; not run since | `make model` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 10 units or sub-modules laid out, 3 pass (table below) | `make pnr`, `make pnr-report` |
+| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of the RTL before the walker, alias and look-ahead changes described here | `make gls-x` |
+| Netlist through a top-level test (four_sequences), bit-exact | pass | not completed, the Verilator build needs more than 10 GB | `make gls` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
@@ -122,52 +130,114 @@ slack before placement, so wires add no delay.
 ## Area by unit
 
 Cell area in um2 after `make synth`, with flops apart from the other cells. Macros are the
-SRAM macros of the unit and do not count as logic.
+SRAM macros of the unit and do not count as logic. The synthesis figures here and in the
+results table were measured at commit f35e007, whose RTL differs from the current main
+only by the withdrawn mac marker for tiles without pages (RV-17), a few um2 in
+bmb_mac_ctrl and bmb_sched_seq.
 
 | Unit | Flops | Other cells | Logic | Macros |
 |---|---|---|---|---|
 | bmb_mac_array | 5,350 | 31,071 | 36,421 | 0 |
-| bmb_smax | 3,103 | 5,851 | 8,954 | 330 |
-| bmb_norm | 2,178 | 5,803 | 7,981 | 0 |
-| bmb_mac_acc | 711 | 3,569 | 4,279 | 3,669 |
-| bmb_sched | 1,672 | 2,340 | 4,012 | 0 |
-| bmb_qload with bmb_quant | 1,010 | 2,956 | 3,966 | 3,952 |
-| bmb_cmdq with bmb_cmdq_abort | 647 | 1,117 | 1,765 | 0 |
-| bmb_bwalk | 581 | 700 | 1,281 | 0 |
-| bmb_rdma | 505 | 542 | 1,047 | 0 |
+| bmb_smax | 3,103 | 5,825 | 8,928 | 330 |
+| bmb_norm | 2,178 | 5,773 | 7,952 | 0 |
+| bmb_mac without the array (accumulators, scores, control) | 780 | 4,245 | 5,025 | 5,317 |
+| bmb_sched | 1,684 | 2,396 | 4,080 | 0 |
+| bmb_qload with bmb_quant | 1,010 | 2,966 | 3,976 | 3,952 |
+| bmb_cmdq with bmb_cmdq_abort | 647 | 1,063 | 1,710 | 0 |
+| bmb_rdma | 505 | 548 | 1,053 | 0 |
 | bmb_wdma | 351 | 528 | 880 | 1,147 |
-| bmb_mac_score | 3 | 572 | 576 | 1,648 |
-| bmb_kvbuf | 38 | 530 | 569 | 13,657 |
+| bmb_kvbuf | 38 | 537 | 575 | 13,657 |
 | bmb_kvapp | 142 | 320 | 462 | 0 |
+| bmb_bwalk | 133 | 267 | 400 | 494 |
 | bmb_csr | 58 | 92 | 150 | 0 |
-| bmb_mac_ctrl | 73 | 56 | 128 | 0 |
-| Top-level glue | 0 | 85 | 85 | 0 |
-| Total | 16,423 | 56,133 | 72,556 | 24,403 |
+| Top-level glue | 0 | 0 | 0 | 0 |
+| Total | 15,979 | 55,633 | 71,613 | 24,897 |
 
+
+## Place and route
+
+The block is about 570,000 cells, far past the 40,000 cells beyond which the
+requirements let it be laid out unit by unit, so `make pnr UNIT=name` lays out one unit
+as its own top with its macros placed, from the one `syn/config.mk` and
+`syn/constraints.sdc`. A unit past about 40,000 cells goes as its sub-modules. Ports
+that are the block's AXI and APB pins keep the block's delays (500 ps maximum, 50 ps and
+0 ps minimum), and ports between units get 1,250 ps each way, so a path that leaves one
+unit and enters the next has one period. The SDC has no timing exceptions. Slacks are in
+ps after routing, with the parasitics of the layout.
+
+| Unit | Size | Cells | Cell area um2 | Util % | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| bmb_csr | whole | 1,383 | 171.1 | 46.3 | 284.5 | 4.4 | 536.5 | 14.5 | 0 | 0 | b5938d33a6eb |
+| bmb_kvapp | whole | 4,204 | 539.9 | 47.2 | -318.4 | 29.9 | -150.2 | 34.2 | 0 | 0 | b5938d33a6eb |
+| bmb_wdma | whole | 8,569 | 1,033.4 | 26.9 | -586.4 | 23.4 | -273.2 | -2.8 | 0 | 0 | b5938d33a6eb |
+| bmb_rdma | whole | 9,229 | 1,208.0 | 46.3 | -190.9 | 53.1 | -90.7 | 34.2 | 0 | 0 | ae4fb5725b7e |
+| bmb_norm_recip | part of bmb_norm | 9,989 | 1,432.5 | 40.8 | 488.5 | 22.9 | 903.6 | 26.0 | 0 | 0 | ae4fb5725b7e |
+| bmb_smax_exp | part of bmb_smax | 12,622 | 2,020.5 | 43.2 | -43.8 | 21.0 | 649.1 | 20.8 | 0 | 0 | ae4fb5725b7e |
+| bmb_smax_pquant | part of bmb_smax | 2,492 | 432.1 | 43.1 | 373.1 | 19.0 | 855.1 | 24.9 | 0 | 0 | ae4fb5725b7e |
+| bmb_smax_row | part of bmb_smax | 17,301 | 2,445.1 | 42.1 | -510.3 | 17.3 | -260.8 | 22.7 | 0 | 0 | ae4fb5725b7e |
+| bmb_smax_score | part of bmb_smax | 22,913 | 2,797.8 | 41.0 | -49.3 | 50.6 | 634.7 | 29.2 | 0 | 0 | ae4fb5725b7e |
+| bmb_kvbuf | whole | | | | | | | | | | ae4fb5725b7e |
+
+Every unit in the table has the same RTL at those two commits as in the current main,
+where only bmb_bwalk, bmb_cmdq_abort, bmb_mac_ctrl, the sched units and one status code
+in bmb_pkg changed since. The bmb_csr, bmb_kvapp and bmb_wdma runs were made before the flow
+asked for a 20 ps hold margin, which is meant to clear wdma's 2.8 ps hold miss.
+
+Every failing setup path but one enters through a port between units. In bmb_wdma,
+bmb_rdma and bmb_kvapp the ready outputs come combinationally from an arbiter's grant
+and room check, and in bmb_smax_row the row-state read port is combinational, so a path
+from one unit through another gets only half a period. They need a register at the unit
+boundary in the RTL. In bmb_smax_exp and bmb_smax_score the input comes straight from a
+register of bmb_smax, so the path is likely to fit inside bmb_smax. bmb_kvbuf's detailed
+routing was stopped twice for lack of memory on a machine shared with other runs, so it
+has no sign-off figures. bmb_qload, bmb_norm_lanes, the logic of bmb_smax and bmb_norm
+outside these sub-modules, and bmb_cmdq, bmb_sched, bmb_bwalk and bmb_mac (whose RTL
+changed since) have not been laid out.
 
 ## Known issues
 
 - Tiles with more than 8 rows broadcast 32 query rows per slice (INT8 and residual), so
   the array sets the pace there: decode at G = 16 uses the read port about 65 % of the
-  time, and the long random mix (long_random) went from 85.0 % to 69.5 %.
+  time, and the long random mix (long_random) went from 85.0 % to 68.4 %.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
   bounded at depth 16, not unbounded. The reorder-buffer and slot-pool proofs are
   unbounded.
-- The pending-append count of one descriptor on one page holds up to 64, enough for the
-  16 tokens of a page. A block table that maps two logical pages of a descriptor's append
-  to one physical page, which is a host error, would overflow it, and the engine does not
-  check for it.
-- Timing has only been checked on the synthesized netlist, before placement. The
-  gate-level check of the netlist and place and route have not been run.
+- A descriptor whose walk jobs touch more than four lines of block table (more than 64
+  pages) reads a line again for each tile that needs it, as the walker rule allows. The
+  walker's RAM has 24 unused words that could hold more lines.
+- A block table that gives two non-consecutive logical pages of one append the same
+  physical page is a host error that the engine does not look for. It completes OK, or
+  with PAGE_ALIAS when more than 16 of the descriptor's tokens would have writes
+  outstanding on that page, and which of the two depends on write timing.
+- The SRAM macros hold 40,848 bytes, which is within the 40 KB budget with the KB of
+  1,024 bytes that the design uses throughout, and above it if a KB is 1,000 bytes.
+- A tile without pages (a window that sees none of the context) fills its Q buffer but
+  sends the array no command, so the next tile on that buffer can start its first QK on
+  the empty tile's queries when the write port holds norm back long enough. The outputs
+  are then wrong with status OK (RV-17 in the Design review). The case was found by
+  review and reproduced in a bmb_mac unit testbench case written for the withdrawn fix
+  below, which is not in the suite because it drives the marker. The top-level
+  tests empty_tiles_qbuf and empty_tiles_qbuf_fast drive the pattern and pass, so the
+  window has not been seen to open at the top level. A marker command for such tiles was
+  tried and withdrawn, because it could take the next tile's fill and hang.
+- The protocol models of `make model` were not run again after PAGE_ALIAS and the mac
+  marker for tiles without pages, and they do not model either.
+- Place and route has run for some units only, and six of the ten laid out miss setup
+  on paths between units (see Place and route). The failing paths are still to be fixed
+  in the RTL, and bmb_kvbuf has to be laid out again.
+- `make gls` has not completed. The Verilator build of the 568,586-cell netlist needs
+  more than 10 GB and did not finish on a machine shared with layouts. `make gls-x`
+  passed on the netlist of the RTL before the walker, alias and look-ahead
+  changes and has not been run on the current netlist.
 
 ## Tools
 
 Verilator 5.052, slang, Yosys with the slang frontend, SymbiYosys with bitwuzla, Icarus
 Verilog 13, and Python 3 with NumPy and ml-dtypes (installed by `.ci/run`). `make model`
-needs rumur and gcc. `make synth` needs the OpenROAD flow scripts with the ASAP7 platform,
-found through `FLOW_HOME`.
+needs rumur and gcc. `make synth`, `make pnr`, `make gls` and `make gls-x` need the OpenROAD flow scripts
+with the ASAP7 platform, found through `FLOW_HOME`.
 
 ## Make targets
 
@@ -182,6 +252,10 @@ found through `FLOW_HOME`.
 | `make model` | The two rumur models of the read reorder and append hazards (not in CI) |
 | `make synth` | OpenROAD synthesis on ASAP7 with the hierarchy kept, then the area report and `make sta` (not in CI) |
 | `make sta` | Setup timing of the synthesized netlist at the slow corner, failing on negative slack (not in CI) |
+| `make pnr UNIT=name` | Place and route of one unit as its own top (default `bmb_top`) with the stock flow, then its sign-off timing at WC and BC and its line of the table (not in CI) |
+| `make pnr-report` | The sign-off table of every unit laid out in `BUILD`, failing on any miss, missing report or unparsed line |
+| `make gls` | The netlist of `make synth` with cell models built from the Liberty files, run through the top-level testbench on `GLS_TESTS` (default four_sequences) (not in CI) |
+| `make gls-x` | The netlist of `make synth` in Icarus from unknown state, checking that every control output is known from the first cycle after reset (not in CI) |
 | `make accuracy` | The full 2,000-head accuracy run (not in CI) |
 | `make tables` | Regenerates `rtl/bmb_tables_pkg.sv` from `rtl/gen_tables.py` |
 
