@@ -99,8 +99,8 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16 (90 with the earlier two-line cache); prefill_causal 3 and prefill_chunks_d128 2, unchanged, because their contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
 | SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 1.97: 71,613 um2 of logic, 36,421 um2 of it in the array | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +490 ps, no failing endpoint | `make synth` (`make sta`) |
+| Logic area outside macros over MAC array area | at most 2.0 | 1.97: 71,615 um2 of logic, 36,421 um2 of it in the array | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +432 ps, no failing endpoint | `make synth` (`make sta`) |
 | Unit and top-level tests | all pass | 70 passed, 0 failed (62 top-level, 8 unit) | `make test` |
 | Mutants | every row killed, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
@@ -130,20 +130,17 @@ slack before placement, so wires add no delay.
 ## Area by unit
 
 Cell area in um2 after `make synth`, with flops apart from the other cells. Macros are the
-SRAM macros of the unit and do not count as logic. The synthesis figures here and in the
-results table were measured at commit f35e007, whose RTL differs from the current main
-only by the withdrawn mac marker for tiles without pages (RV-17), a few um2 in
-bmb_mac_ctrl and bmb_sched_seq.
+SRAM macros of the unit and do not count as logic.
 
 | Unit | Flops | Other cells | Logic | Macros |
 |---|---|---|---|---|
 | bmb_mac_array | 5,350 | 31,071 | 36,421 | 0 |
-| bmb_smax | 3,103 | 5,825 | 8,928 | 330 |
+| bmb_smax | 3,103 | 5,826 | 8,928 | 330 |
 | bmb_norm | 2,178 | 5,773 | 7,952 | 0 |
 | bmb_mac without the array (accumulators, scores, control) | 780 | 4,245 | 5,025 | 5,317 |
-| bmb_sched | 1,684 | 2,396 | 4,080 | 0 |
+| bmb_sched | 1,678 | 2,401 | 4,079 | 0 |
 | bmb_qload with bmb_quant | 1,010 | 2,966 | 3,976 | 3,952 |
-| bmb_cmdq with bmb_cmdq_abort | 647 | 1,063 | 1,710 | 0 |
+| bmb_cmdq with bmb_cmdq_abort | 647 | 1,066 | 1,714 | 0 |
 | bmb_rdma | 505 | 548 | 1,053 | 0 |
 | bmb_wdma | 351 | 528 | 880 | 1,147 |
 | bmb_kvbuf | 38 | 537 | 575 | 13,657 |
@@ -151,7 +148,7 @@ bmb_mac_ctrl and bmb_sched_seq.
 | bmb_bwalk | 133 | 267 | 400 | 494 |
 | bmb_csr | 58 | 92 | 150 | 0 |
 | Top-level glue | 0 | 0 | 0 | 0 |
-| Total | 15,979 | 55,633 | 71,613 | 24,897 |
+| Total | 15,974 | 55,641 | 71,615 | 24,897 |
 
 
 ## Place and route
