@@ -32,6 +32,7 @@ module bmb_mac
     output logic       [            1:0] o_qres_rd_slice,
     input  logic       [QRES_BEAT_W-1:0] i_qres_rd_data,
     // smax
+    output logic                         o_qbuf_marker_valid,
     output logic       [            1:0] o_score_full,
     input  logic                         i_score_rd_valid,
     input  logic                         i_score_rd_bank,
@@ -105,6 +106,7 @@ module bmb_mac
       .o_qbuf_rd_buf         (o_qbuf_rd_buf),
       .o_qbuf_rd_word        (o_qbuf_rd_word),
       .i_qbuf_ready          (i_qbuf_ready),
+      .o_qbuf_marker_valid   (o_qbuf_marker_valid),
       .o_qres_rd_valid       (o_qres_rd_valid),
       .o_qres_rd_buf         (o_qres_rd_buf),
       .o_qres_rd_row         (o_qres_rd_row),

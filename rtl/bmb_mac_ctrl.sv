@@ -5,7 +5,9 @@
 // then its residual row, in 16 cycles for up to 8 rows and 32 cycles above, and a
 // PV job takes 16 cycles. Each broadcast row carries a tag down the pipeline to the
 // score and accumulator read-modify-writes. Commands run in the order they arrive,
-// so a tile's first QK follows the last PV of the tile before.
+// so a tile's first QK follows the last PV of the tile before. A tile without pages
+// sends one no_pages marker, which only retires its Q buffer fill and never reaches
+// the array.
 module bmb_mac_ctrl
   import bmb_pkg::*;
 #(
@@ -35,6 +37,7 @@ module bmb_mac_ctrl
     output logic                           o_qbuf_rd_buf,
     output word_addr_t                     o_qbuf_rd_word,
     input  logic       [              1:0] i_qbuf_ready,
+    output logic                           o_qbuf_marker_valid,
     output logic                           o_qres_rd_valid,
     output logic                           o_qres_rd_buf,
     output row_t                           o_qres_rd_row,
@@ -141,6 +144,7 @@ module bmb_mac_ctrl
   logic                      advance;
   logic                      ld_free;
   logic                      take_cmd;
+  logic                      take_marker;
   logic        [        1:0] acc_need;
   logic        [        1:0] acc_busy_r;
   logic        [        1:0] score_busy_r;
@@ -151,6 +155,7 @@ module bmb_mac_ctrl
   logic        [        1:0] qbuf_ready_prev_r;
   logic        [        1:0] qbuf_spent_r;
   logic        [        1:0] qbuf_usable;
+  logic                      qbuf_marker_r;
 
   // Row tags
   row_tag_t                  tag0;
@@ -187,7 +192,8 @@ module bmb_mac_ctrl
 
   // Q buffer hand-over. After a tile's last QK has started, its buffer still reads
   // ready until smax hands it back, so a tile's first QK may use a buffer only once
-  // qload has loaded it again.
+  // qload has loaded it again. A no_pages marker consumes its tile's fill the same
+  // way, so every fill is spent by exactly one tile in command order.
   assign qbuf_usable = i_qbuf_ready & ~qbuf_spent_r;
 
   always_ff @(posedge i_clk) begin
@@ -197,8 +203,8 @@ module bmb_mac_ctrl
     end else begin
       qbuf_ready_prev_r <= i_qbuf_ready;
       for (int buffer = 0; buffer < 2; buffer++) begin
-        if (advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_last &&
-            ld_cmd_r.qbuf == buffer[0]) begin
+        if ((advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_last &&
+             ld_cmd_r.qbuf == buffer[0]) || (take_marker && i_cmd.qbuf == buffer[0])) begin
           qbuf_spent_r[buffer] <= 1'b1;
         end else if (i_qbuf_ready[buffer] && !qbuf_ready_prev_r[buffer]) begin
           qbuf_spent_r[buffer] <= 1'b0;
@@ -207,10 +213,27 @@ module bmb_mac_ctrl
     end
   end
 
-  // Command take
+  // Command take. A marker can only follow a tile's last PV or another marker, so it
+  // is taken from the input while that PV may still sit in the load stage.
   assign ld_free = ld_state_r == LD_IDLE || (advance && ld_last_slice);
-  assign take_cmd = ld_free && i_cmd_valid && i_slot_ready[i_cmd.slot];
-  assign o_cmd_ready = take_cmd;
+  assign take_cmd = ld_free && i_cmd_valid && !i_cmd.no_pages && i_slot_ready[i_cmd.slot];
+  assign o_cmd_ready = take_cmd || take_marker;
+
+  // A marker waits for its tile's fill, the fill waits for smax to hand back the
+  // tile before on this buffer, and that needs the earlier tile's last QK or marker,
+  // which we have already taken, so the wait cannot close a loop. smax holds an empty
+  // tile's hand-back until our pulse, so a marker never takes a later tile's fill.
+  assign take_marker = i_cmd_valid && i_cmd.no_pages && qbuf_usable[i_cmd.qbuf];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qbuf_marker_r <= 1'b0;
+    end else begin
+      qbuf_marker_r <= take_marker;
+    end
+  end
+
+  assign o_qbuf_marker_valid = qbuf_marker_r;
 
   always_comb begin
     ld_state_nxt = ld_state_r;
@@ -453,6 +476,31 @@ module bmb_mac_ctrl
       advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_first |->
       qbuf_usable[ld_cmd_r.qbuf])
   else $error("bmb_mac_ctrl: first QK on Q buffer %0d before it was loaded again", ld_cmd_r.qbuf);
+
+  a_marker_usable_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmd_ready && i_cmd.no_pages |-> i_qbuf_ready[i_cmd.qbuf] && !qbuf_spent_r[i_cmd.qbuf])
+  else $error("bmb_mac_ctrl: no_pages marker on unusable Q buffer %0d", i_cmd.qbuf);
+
+  a_marker_no_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ld_state_r != LD_IDLE |-> !ld_cmd_r.no_pages)
+  else $error("bmb_mac_ctrl: no_pages marker in the load stage");
+
+  a_marker_no_compute :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cp_active_r |-> !cp_cmd_r.no_pages)
+  else $error("bmb_mac_ctrl: no_pages marker in the compute stage");
+
+  a_marker_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_qbuf_marker_valid |-> $past(
+      o_cmd_ready && i_cmd_valid && i_cmd.no_pages
+  ))
+  else $error("bmb_mac_ctrl: marker pulse without a marker taken");
+
+  a_marker_after_pv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_marker && ld_state_r != LD_IDLE |-> !ld_cmd_r.qk)
+  else $error("bmb_mac_ctrl: no_pages marker taken behind a QK");
 
   a_residual_after_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

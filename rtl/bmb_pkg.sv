@@ -275,6 +275,7 @@ package bmb_pkg;
     logic tile_first;
     logic tile_last;
     logic release_slot;
+    logic no_pages;
   } mac_cmd_t;
 
   typedef struct packed {

@@ -158,6 +158,7 @@ module bmb_sched_seq
   logic page_bit_r;
   logic tile_full;
   smax_cmd_t empty_smax;
+  mac_cmd_t empty_mac;
   logic [LPAGE_W-1:0] lpage_r;
   logic fetch_first;
   logic fetch_last;
@@ -280,7 +281,18 @@ module bmb_sched_seq
     fetch_ctx.last  = fetch_end;
   end
 
-  // A tile without pages still sends smax one command, which hands back the Q buffer
+  // A tile without pages still sends smax one command, which hands back the Q buffer,
+  // and mac one marker, which retires the fill of that buffer in mac's own order
+  always_comb begin
+    empty_mac = '0;
+    empty_mac.d128 = desc_r.d128;
+    empty_mac.rows_m1 = rec_tile.rows_m1;
+    empty_mac.qbuf = tile_bit_r;
+    empty_mac.tile_first = 1'b1;
+    empty_mac.tile_last = 1'b1;
+    empty_mac.no_pages = 1'b1;
+  end
+
   always_comb begin
     empty_smax = '0;
     empty_smax.bank = page_bit_r;
@@ -429,9 +441,11 @@ module bmb_sched_seq
                 if (!tile_full) begin
                   want_qload = 1'b1;
                   want_norm = 1'b1;
+                  want_mac = rec_tile.no_pages;
                   want_smax = rec_tile.no_pages;
                   last_step = rec_tile.no_pages;
                   state_nxt = rec_tile.no_pages ? S_FIRST : S_FETCH;
+                  o_mac = empty_mac;
                   o_smax = empty_smax;
                 end else begin
                   state_nxt = S_Q_SECOND;
@@ -495,8 +509,10 @@ module bmb_sched_seq
         need_seg = !desc_abort_r;
         want_qload = 1'b1;
         want_norm = 1'b1;
+        want_mac = rec_tile.no_pages;
         want_smax = rec_tile.no_pages;
         last_step = rec_tile.no_pages;
+        o_mac = empty_mac;
         o_smax = empty_smax;
         o_seg.beat_addr = rec_tile.q_addr[AXI_ADDR_W-1:5] + BEAT_ADDR_W'(PAGE_BEATS);
         o_seg.beats_m1 = {rec_tile.rows_m1[2:0], 3'b111};

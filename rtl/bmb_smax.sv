@@ -30,6 +30,7 @@ module bmb_smax
     output p_row_t                                        o_p_rd_data,
     input  logic                                          i_p_release_valid,
     input  logic                                          i_p_release_buf,
+    input  logic                                          i_qbuf_marker_valid,
     // qload
     input  logic       [          1:0]                    i_qbuf_ready,
     input  logic       [          1:0][MAX_ROWS-1:0][QMANT_W-1:0] i_qscale_mant,
@@ -87,6 +88,7 @@ module bmb_smax
   logic                           setup_start;
   logic                           setup_hand;
   logic                           empty_start;
+  logic       [1:0]               marker_count_r;
 
   // Row issuer
   logic                           issue_active_r;
@@ -165,7 +167,18 @@ module bmb_smax
       i_qbuf_ready[setup_cmd_r.qbuf] && !p_full_r[setup_cmd_r.bank] && !bank_busy_r[setup_cmd_r.bank];
   assign setup_hand = setup_state_r == SETUP_HAND && (!pend_valid_r || issue_load);
   assign empty_start = setup_state_r == SETUP_EMPTY && i_qbuf_ready[setup_cmd_r.qbuf] &&
-      !pend_valid_r && !issue_active_r && !tile_hold_r && !stream_active_r;
+      marker_count_r != '0 && !pend_valid_r && !issue_active_r && !tile_hold_r && !stream_active_r;
+
+  // Markers mac has taken that no no_pages start has matched yet. An empty tile's
+  // buffer goes back only after its marker, and mac takes a marker only on a fresh
+  // fill, so at most one per Q buffer is waiting here.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marker_count_r <= '0;
+    end else begin
+      marker_count_r <= marker_count_r + 2'(i_qbuf_marker_valid) - 2'(empty_start);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -665,6 +678,15 @@ module bmb_smax
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tile_done || empty_start |-> !stream_active_r && !(tile_done && empty_start))
   else $error("bmb_smax: row stream started while one is running");
+
+  a_marker_count_over :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qbuf_marker_valid && !empty_start |-> marker_count_r < 2'd2)
+  else $error("bmb_smax: more than two no_pages markers waiting");
+
+  a_marker_count_under :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_start |-> marker_count_r != '0)
+  else $error("bmb_smax: no_pages start without its marker");
 
   // Rows between their first weights and their control
   logic [2:0] p_stage_rows_r;

@@ -211,6 +211,7 @@ module bmb_top
   expo_t [1:0][MAX_ROWS-1:0] qscale_exp;
   logic                  qbuf_release_valid;
   logic                  qbuf_release_buf;
+  logic                  qbuf_marker_valid;
   logic                  qres_rd_valid;
   logic                  qres_rd_buf;
   row_t                  qres_rd_row;
@@ -643,6 +644,7 @@ module bmb_top
       .o_qres_rd_row         (qres_rd_row),
       .o_qres_rd_slice       (qres_rd_slice),
       .i_qres_rd_data        (qres_rd_data),
+      .o_qbuf_marker_valid   (qbuf_marker_valid),
       .o_score_full          (score_full),
       .i_score_rd_valid      (score_rd_valid),
       .i_score_rd_bank       (score_rd_bank),
@@ -693,6 +695,7 @@ module bmb_top
       .i_qscale_exp         (qscale_exp),
       .o_qbuf_release_valid (qbuf_release_valid),
       .o_qbuf_release_buf   (qbuf_release_buf),
+      .i_qbuf_marker_valid  (qbuf_marker_valid),
       .o_scale_rd_valid     (scale_rd_valid),
       .o_scale_rd_word      (scale_rd_word),
       .i_scale_rd_grant     (scale_rd_grant),

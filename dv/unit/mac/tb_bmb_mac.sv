@@ -34,6 +34,7 @@ module tb_bmb_mac;
   localparam int SLOW_NORM = 128;
   localparam int SLOW_QBUF = 256;
   localparam int LATE_SLOT = 512;
+  localparam int SLOW_EMPTY = 1024;
   localparam int BP_ALL = 63;
 
   // Directed accumulate controls
@@ -74,6 +75,7 @@ module tb_bmb_mac;
   word_addr_t qbuf_rd_word;
   bit [AXI_DATA_W-1:0] qbuf_rd_data;
   logic [1:0] qbuf_ready;
+  logic qbuf_marker_valid;
   logic qres_rd_valid;
   logic qres_rd_buf;
   row_t qres_rd_row;
@@ -152,6 +154,8 @@ module tb_bmb_mac;
   int scores_checked;
   int words_checked;
   int commands_taken = 0;
+  int markers_taken = 0;
+  int marker_pulses = 0;
   longint qk_start[MAX_PAGES];
   int qk_starts;
   int residual_rows;
@@ -179,6 +183,7 @@ module tb_bmb_mac;
       .o_qres_rd_row        (qres_rd_row),
       .o_qres_rd_slice      (qres_rd_slice),
       .i_qres_rd_data       (qres_rd_data),
+      .o_qbuf_marker_valid  (qbuf_marker_valid),
       .o_score_full         (score_full),
       .i_score_rd_valid     (score_rd_valid),
       .i_score_rd_bank      (score_rd_bank),
@@ -309,7 +314,7 @@ module tb_bmb_mac;
         q_data[tile][r][i] = query_byte(kind, r);
         r_data[tile][r][i] = residual_nibble(kind, r);
       end
-      start_page[r] = pick(0, 1) == 0 ? 0 : pick(0, pages - 1);
+      start_page[r] = (pages == 0 || pick(0, 1) == 0) ? 0 : pick(0, pages - 1);
       if (kind != KIND_RANDOM) begin
         start_page[r] = 0;
       end
@@ -466,6 +471,19 @@ module tb_bmb_mac;
     add_tile(1'b1, 1, 1, KIND_RANDOM, 0);
     add_tile(1'b0, 16, 2, KIND_RANDOM, SLOW_QBUF);
 
+    // Tiles without pages. smax holds the first one's hand-back as if norm were held
+    // by the write port, so its buffer still holds its rows, ready, when the next tile
+    // on that buffer reaches its first QK.
+    add_tile(1'b0, 16, 3, KIND_RANDOM, 0);
+    add_tile(1'b0, 16, 2, KIND_RANDOM, SLOW_NORM);
+    add_tile(1'b0, 16, 0, KIND_RANDOM, SLOW_EMPTY);
+    add_tile(1'b0, 16, 0, KIND_RANDOM, 0);
+    add_tile(1'b0, 16, 2, KIND_RANDOM, 0);
+    add_tile(1'b1, 5, 0, KIND_RANDOM, BP_ALL);
+    add_tile(1'b1, 5, 1, KIND_RANDOM, BP_ALL);
+    add_tile(1'b1, 12, 0, KIND_RANDOM, SLOW_EMPTY);
+    add_tile(1'b1, 12, 3, KIND_RANDOM, BP_ALL);
+
     // Saturation, shifts and extreme operands
     add_tile(1'b0, 4, 20, KIND_SATURATE, BP_ALL);
     add_tile(1'b1, 3, 18, KIND_SATURATE, 0);
@@ -563,6 +581,19 @@ module tb_bmb_mac;
     cmd_tile_queue.push_back(tile);
   endtask
 
+  // A tile without pages sends one marker, which names its Q buffer and no slot
+  task automatic push_marker(int tile);
+    mac_cmd_t command = '0;
+    command.d128 = tile_d128[tile];
+    command.rows_m1 = row_t'(tile_rows[tile] - 1);
+    command.qbuf = tile % 2 == 1;
+    command.tile_first = 1'b1;
+    command.tile_last = 1'b1;
+    command.no_pages = 1'b1;
+    cmd_queue.push_back(command);
+    cmd_tile_queue.push_back(tile);
+  endtask
+
   initial begin : sched_model
     int page_slot[MAX_PAGES];
     foreach (slot_state[s]) begin
@@ -571,6 +602,10 @@ module tb_bmb_mac;
     wait (rst_n);
     for (int tile = 0; tile < tile_count; tile++) begin
       automatic int pages = tile_pages[tile];
+      if (pages == 0) begin
+        push_marker(tile);
+        continue;
+      end
       push_command(tile, 0, 1'b1, page_slot);
       for (int p = 1; p < pages; p++) begin
         push_command(tile, p, 1'b1, page_slot);
@@ -586,6 +621,7 @@ module tb_bmb_mac;
     forever begin
       @(posedge clk);
       if (cmd_valid && cmd_ready) begin
+        markers_taken += int'(cmd.no_pages);
         void'(cmd_queue.pop_front());
         void'(cmd_tile_queue.pop_front());
         commands_taken++;
@@ -602,15 +638,6 @@ module tb_bmb_mac;
       end
     end
   end
-
-  function automatic int tile_of_page(int page);
-    for (int tile = 0; tile < tile_count; tile++) begin
-      if (page < tile_first_page[tile] + tile_pages[tile]) begin
-        return tile;
-      end
-    end
-    return tile_count - 1;
-  endfunction
 
   // kvbuf: slot states, array load port and releases
   always @(posedge clk) begin
@@ -704,70 +731,99 @@ module tb_bmb_mac;
     score_release_valid <= 1'b0;
   endtask
 
+  // Marker pulses come one cycle after mac takes the marker, in command order
+  always @(posedge clk) begin
+    if (qbuf_marker_valid) begin
+      marker_pulses++;
+      if (marker_pulses > markers_taken) begin
+        fail("marker pulse without a marker taken");
+      end
+    end
+  end
+
   initial begin : smax_model
+    automatic int empty_tiles = 0;
     wait (rst_n);
-    for (int page = 0; page < page_count; page++) begin
-      automatic int tile = tile_of_page(page);
-      automatic int bank = page % 2;
-      automatic int row = 0;
-      automatic bit last_page = page == tile_first_page[tile] + tile_pages[tile] - 1;
-      automatic bit late_release = pause(tile, BP_SMAX | SLOW_SMAX, 1) > 0;
-
-      score_page = page;
-      while (!score_full[bank]) begin
-        @(posedge clk);
-      end
-      repeat (pause(tile, BP_SMAX, 20)) @(posedge clk);
-      if ((tile_bp[tile] & SLOW_SMAX) != 0) begin
-        repeat (200) @(posedge clk);
-      end
-
-      while (row < tile_rows[tile]) begin
-        @(posedge clk);
-        if (pause(tile, BP_SMAX, 2) > 0) begin
-          score_rd_valid <= 1'b0;
-        end else begin
-          score_rd_valid <= 1'b1;
-          score_rd_bank  <= bank[0];
-          score_rd_row   <= row_t'(row);
-          row++;
+    for (int tile = 0; tile < tile_count; tile++) begin
+      // No scores to check. The buffer goes back once qload has filled it and mac
+      // has taken the tile's marker.
+      if (tile_pages[tile] == 0) begin
+        while (!qbuf_ready[tile%2] || marker_pulses <= empty_tiles) begin
+          @(posedge clk);
         end
-      end
-      @(posedge clk);
-      score_rd_valid <= 1'b0;
-      @(posedge clk);
-      if (!late_release) begin
-        release_scores(tile, bank);
-      end
-
-      if (last_page) begin
+        empty_tiles++;
+        if ((tile_bp[tile] & SLOW_EMPTY) != 0) begin
+          repeat (400) @(posedge clk);
+        end
         qbuf_frees[tile%2] <= qbuf_frees[tile%2] + 1;
-      end
-
-      while (p_full[bank]) begin
         @(posedge clk);
+        continue;
       end
-      repeat (pause(tile, BP_P, 40)) @(posedge clk);
-      for (int r = 0; r < MAX_ROWS; r++) begin
-        automatic p_row_t p_row = '0;
-        if (r < tile_rows[tile]) begin
-          for (int t = 0; t < PAGE_TOKENS; t++) begin
-            p_row.p[8*t+:8] = p_data[page][r][t];
-          end
-          p_row.clear = p_clear[page][r];
-          p_row.old_shift = OLD_SHIFT_W'(p_old_shift[page][r]);
-          p_row.part_shift = PART_SHIFT_W'(p_part_shift[page][r]);
-        end
-        p_mem[bank][r] = p_row;
-      end
-      p_writes[bank] <= p_writes[bank] + 1;
 
-      // smax may also hand back P before it frees the score bank
-      if (late_release) begin
+      for (
+          int page = tile_first_page[tile]; page < tile_first_page[tile] + tile_pages[tile]; page++
+      ) begin
+        automatic int bank = page % 2;
+        automatic int row = 0;
+        automatic bit last_page = page == tile_first_page[tile] + tile_pages[tile] - 1;
+        automatic bit late_release = pause(tile, BP_SMAX | SLOW_SMAX, 1) > 0;
+
+        score_page = page;
+        while (!score_full[bank]) begin
+          @(posedge clk);
+        end
+        repeat (pause(tile, BP_SMAX, 20)) @(posedge clk);
         if ((tile_bp[tile] & SLOW_SMAX) != 0) begin
           repeat (200) @(posedge clk);
         end
-        release_scores(tile, bank);
+
+        while (row < tile_rows[tile]) begin
+          @(posedge clk);
+          if (pause(tile, BP_SMAX, 2) > 0) begin
+            score_rd_valid <= 1'b0;
+          end else begin
+            score_rd_valid <= 1'b1;
+            score_rd_bank  <= bank[0];
+            score_rd_row   <= row_t'(row);
+            row++;
+          end
+        end
+        @(posedge clk);
+        score_rd_valid <= 1'b0;
+        @(posedge clk);
+        if (!late_release) begin
+          release_scores(tile, bank);
+        end
+
+        if (last_page) begin
+          qbuf_frees[tile%2] <= qbuf_frees[tile%2] + 1;
+        end
+
+        while (p_full[bank]) begin
+          @(posedge clk);
+        end
+        repeat (pause(tile, BP_P, 40)) @(posedge clk);
+        for (int r = 0; r < MAX_ROWS; r++) begin
+          automatic p_row_t p_row = '0;
+          if (r < tile_rows[tile]) begin
+            for (int t = 0; t < PAGE_TOKENS; t++) begin
+              p_row.p[8*t+:8] = p_data[page][r][t];
+            end
+            p_row.clear = p_clear[page][r];
+            p_row.old_shift = OLD_SHIFT_W'(p_old_shift[page][r]);
+            p_row.part_shift = PART_SHIFT_W'(p_part_shift[page][r]);
+          end
+          p_mem[bank][r] = p_row;
+        end
+        p_writes[bank] <= p_writes[bank] + 1;
+
+        // smax may also hand back P before it frees the score bank
+        if (late_release) begin
+          if ((tile_bp[tile] & SLOW_SMAX) != 0) begin
+            repeat (200) @(posedge clk);
+          end
+          release_scores(tile, bank);
+        end
       end
     end
     smax_finished = 1'b1;
@@ -812,12 +868,17 @@ module tb_bmb_mac;
   end
 
   // norm: read each finished tile, then free its accumulator half or halves
+  // A tile without pages has no tile-done pulse and counts as done right after the
+  // tile before it
   always @(posedge clk) begin
     if (acc_tile_done_valid) begin
       tiles_done++;
       if (tiles_done > tile_count) begin
         fail("more tile-done pulses than tiles");
       end
+    end
+    while (tiles_done < tile_count && tile_pages[tiles_done] == 0) begin
+      tiles_done++;
     end
   end
 
@@ -829,6 +890,9 @@ module tb_bmb_mac;
       automatic int base = tile_acc_full[tile] ? 0 : (tile_acc_half[tile] ? HALF_WORDS : 0);
       automatic int word = 0;
 
+      if (tile_pages[tile] == 0) begin
+        continue;
+      end
       while (tiles_done <= tile) begin
         @(posedge clk);
       end
@@ -911,7 +975,9 @@ module tb_bmb_mac;
     for (int tile = 0; tile < tile_count; tile++) begin
       score_rows += tile_rows[tile] * tile_pages[tile];
       broadcast_residuals += tile_rows[tile] * tile_pages[tile] * (tile_d128[tile] ? 4 : 2);
-      acc_words += tile_rows[tile] * (tile_d128[tile] ? 4 : 2);
+      if (tile_pages[tile] > 0) begin
+        acc_words += tile_rows[tile] * (tile_d128[tile] ? 4 : 2);
+      end
     end
     $display("tb_bmb_mac: %0d tiles, %0d pages, %0d saturating updates", tile_count, page_count,
              saturations);
@@ -954,7 +1020,7 @@ module tb_bmb_mac;
       fail($sformatf("%0d accumulator words checked, expected %0d", words_checked, acc_words));
     end
     if (tiles_done != tile_count) begin
-      fail($sformatf("%0d tile-done pulses, expected %0d", tiles_done, tile_count));
+      fail($sformatf("%0d tiles done, expected %0d", tiles_done, tile_count));
     end
     if (qk_starts != page_count) begin
       fail($sformatf("%0d QK phases, expected %0d", qk_starts, page_count));
@@ -970,6 +1036,9 @@ module tb_bmb_mac;
     end
     if (score_full != '0 || p_full != '0 || cmd_queue.size() != 0) begin
       fail("banks or commands left over");
+    end
+    if (marker_pulses != markers_taken) begin
+      fail($sformatf("%0d marker pulses for %0d markers taken", marker_pulses, markers_taken));
     end
 
     $display("tb_bmb_mac: %0d commands, %0d score rows, %0d accumulator words, %0d cycles",

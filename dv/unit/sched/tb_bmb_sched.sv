@@ -639,6 +639,19 @@ module tb_bmb_sched;
           es.c.tile_last = 1'b1;
           es.c.no_pages = 1'b1;
           exp_smax.push_back(es);
+          // mac gets one marker in the same step, naming the Q buffer and no slot
+          begin
+            exp_mac_t em;
+            em.item = -1;
+            em.c = '0;
+            em.c.d128 = d.flags[0];
+            em.c.rows_m1 = row_t'(rows - 1);
+            em.c.qbuf = qbuf;
+            em.c.tile_first = 1'b1;
+            em.c.tile_last = 1'b1;
+            em.c.no_pages = 1'b1;
+            exp_mac.push_back(em);
+          end
           continue;
         end
 
@@ -1223,9 +1236,10 @@ module tb_bmb_sched;
       return;
     end
     e = exp_mac.pop_front();
-    e.c.slot = slot_t'(item_slot[e.item]);
+    if (e.item >= 0) e.c.slot = slot_t'(item_slot[e.item]);
     if (c != e.c) fail($sformatf("mac command %p, expected %p", c, e.c));
-    mac_use.push_back('{int'(c.slot), -1, c.release_slot, 1'b0, rand_range(0, consumer_delay)});
+    if (!c.no_pages)
+      mac_use.push_back('{int'(c.slot), -1, c.release_slot, 1'b0, rand_range(0, consumer_delay)});
   endtask
 
   task automatic check_smax(smax_cmd_t c);

@@ -235,6 +235,28 @@ def case_masks(rng):
     return tiles, False
 
 
+def case_empty_tiles(rng):
+    # Two tiles with pages, two without, then one with pages on the first one's Q buffer,
+    # so the empty tiles' hand-backs wait on their mac markers between busy tiles
+    def paged():
+        while True:
+            tile = random_tile(rng, max_pages=3)
+            if tile.pages:
+                return tile
+
+    def empty():
+        d128 = rng.randrange(2)
+        rows = rng.choice([1, 4, 8, 16])
+        qscale = [random_qscale(rng, 128 if d128 else 64) for _ in range(rows)]
+        return Tile(rows, 1, 200, 100, 10, 1, d128, qscale, [])
+
+    tiles = []
+    for _ in range(4):
+        tiles += [paged(), paged(), empty(), empty(), paged()]
+    tiles += [empty(), paged(), empty(), empty(), empty(), paged()]
+    return tiles, False
+
+
 def case_saturation(rng):
     tiles = []
     for big in range(3):
@@ -383,6 +405,7 @@ CASES = {
     "plateau": case_plateau,
     "zero_scales": case_zero_scales,
     "masks": case_masks,
+    "empty_tiles": case_empty_tiles,
     "saturation": case_saturation,
     "long": case_long,
     "rate": case_rate,

@@ -106,6 +106,7 @@ module tb_bmb_smax;
   p_row_t                                      p_rd_data;
   logic                                        p_release_valid;
   logic                                        p_release_buf;
+  logic                                        qbuf_marker_valid;
   logic       [         1:0]                   qbuf_ready;
   logic       [         1:0][MAX_ROWS-1:0][QMANT_W-1:0] qscale_mant;
   expo_t      [         1:0][MAX_ROWS-1:0]     qscale_exp;
@@ -161,6 +162,7 @@ module tb_bmb_smax;
       .o_p_rd_data          (p_rd_data),
       .i_p_release_valid    (p_release_valid),
       .i_p_release_buf      (p_release_buf),
+      .i_qbuf_marker_valid  (qbuf_marker_valid),
       .i_qbuf_ready         (qbuf_ready),
       .i_qscale_mant        (qscale_mant),
       .i_qscale_exp         (qscale_exp),
@@ -209,6 +211,7 @@ module tb_bmb_smax;
   // sched: smax and norm commands, each in order
   int cmd_index;
   int norm_index;
+  int empty_cmds;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -216,9 +219,11 @@ module tb_bmb_smax;
       norm_cmd_valid <= 1'b0;
       cmd_index      = 0;
       norm_index     = 0;
+      empty_cmds     = 0;
     end else begin
       if (cmd_valid && cmd_ready) begin
         cmd_index++;
+        empty_cmds += int'(cmd.no_pages);
       end
       if (!(cmd_valid && !cmd_ready)) begin
         cmd_valid <= cmd_index < cmd_count && !chance(30);
@@ -298,6 +303,11 @@ module tb_bmb_smax;
   // qload: Q buffers loaded tile by tile
   int qload_tile;
   int qrelease_tile;
+  int marker_tile;
+  int marker_wait;
+  int markers_sent;
+  bit marker_after_cmd;
+  bit marker_sent[MAX_TILES];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -309,6 +319,9 @@ module tb_bmb_smax;
         if (!qbuf_ready[qbuf_release_buf] || qbuf_release_buf != qrelease_tile[0]) begin
           fail($sformatf("Q buffer %0d released out of order", qbuf_release_buf));
         end
+        if (tile_cmd[qrelease_tile].no_pages && !marker_sent[qrelease_tile]) begin
+          fail($sformatf("Q buffer of tile %0d handed back before its marker", qrelease_tile));
+        end
         qbuf_ready[qbuf_release_buf] <= 1'b0;
         qrelease_tile++;
       end
@@ -319,6 +332,41 @@ module tb_bmb_smax;
         end
         qbuf_ready[qload_tile%2] <= 1'b1;
         qload_tile++;
+      end
+    end
+  end
+
+  // mac markers: one pulse per tile without pages, in tile order, once qload has
+  // filled the tile's buffer. Half of them also wait for smax to take the tile's
+  // no_pages command, so smax sees markers both ahead of and behind its commands.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qbuf_marker_valid <= 1'b0;
+      marker_tile = 0;
+      marker_wait = -1;
+      markers_sent = 0;
+      marker_after_cmd = 1'b0;
+      marker_sent = '{default: 1'b0};
+    end else begin
+      qbuf_marker_valid <= 1'b0;
+      while (marker_tile < tile_count && !tile_cmd[marker_tile].no_pages) begin
+        marker_tile++;
+      end
+      if (marker_tile < tile_count && marker_wait < 0) begin
+        marker_after_cmd = chance(50);
+        marker_wait = chance(25) ? $urandom_range(200, 20) : chance(80) ? $urandom_range(8) : 0;
+      end
+      if (marker_tile < tile_count && qload_tile > marker_tile &&
+          (!marker_after_cmd || empty_cmds > markers_sent)) begin
+        if (marker_wait > 0) begin
+          marker_wait--;
+        end else begin
+          qbuf_marker_valid <= 1'b1;
+          marker_sent[marker_tile] = 1'b1;
+          marker_tile++;
+          markers_sent++;
+          marker_wait = -1;
+        end
       end
     end
   end
@@ -658,6 +706,9 @@ module tb_bmb_smax;
       if (wgot_mask[beat] != wexp_mask[beat]) begin
         fail($sformatf("beat %h: bytes %h written, expected %h", beat, wgot_mask[beat], wexp_mask[beat]));
       end
+    end
+    if (marker_tile != tile_count) begin
+      fail($sformatf("markers sent up to tile %0d of %0d", marker_tile, tile_count));
     end
     if (acc_release_tile != acc_tile) begin
       fail($sformatf("%0d accumulator releases for %0d tiles with pages", acc_release_tile, acc_tile));
