@@ -256,9 +256,12 @@ Numerics, section Masks and page ranges. Every page in range is read once per ti
 a prefill chunk longer than TQ tokens reads its context once per tile.
 
 A tile whose range is empty (for example W = 10, ctx_len = 100 and q_pos = 200) still
-reads and quantizes its Q rows and sends smax one no_pages command. This keeps the Q
-buffers and the accumulator halves in step across units. smax then hands norm empty row
-states, and norm writes zeros and the empty log-sum-exp without reading the accumulators.
+reads and quantizes its Q rows and sends smax one no_pages command. In the same step
+bmb_sched_seq pushes mac one no_pages marker, which names the tile's Q buffer and no
+slot, so mac sees every tile in program order even when it has nothing to compute. This
+keeps the Q buffers and the accumulator halves in step across units. smax then hands
+norm empty row states, and norm writes zeros and the empty log-sum-exp without reading
+the accumulators.
 
 Page pipeline
 -------------
@@ -313,15 +316,45 @@ later slices follow without a check.
    * - PV
      - P buffer ``bank`` is full, and for the tile's first PV every accumulator half the
        tile writes is free
+   * - no_pages marker
+     - Q buffer ``qbuf`` is ready and not spent (taken at the command input)
 
 Commands run in the array in the order they arrive, so the next tile's QK(0) follows the
 current tile's PV(n - 1). In the command stream it comes after that PV anyway, because
 every slot of a tile is allocated before the next tile's append chunks and Q rows, which
 keeps slot order equal to program order. QK(0) of the next tile can still load its first
-slice while PV(n - 1) computes. A Q buffer
-holds the next tile only once qload has filled it again after the last QK of the tile
-before, so mac keeps a flag per buffer, set when the last QK of a tile starts on it and
-cleared when qload's ready for it rises, and every first QK of a tile checks it.
+slice while PV(n - 1) computes.
+
+A Q buffer holds the next tile only once qload has filled it again after the tile before
+on that buffer. mac keeps a spent flag per buffer, which is set when the last QK of a
+tile starts on it and cleared when qload's ready for it rises, and a tile's first QK
+starts only on a buffer that is ready and not spent. A tile without pages has no QK, so
+its no_pages marker stands in for it. mac takes the marker straight from its command
+input, without the load or compute stage and without a slot check, once the marker's
+buffer is ready and not spent. It then sets that buffer's flag and gives smax a
+one-cycle pulse (``o_qbuf_marker_valid``).
+
+smax hands an empty tile's buffer back only after that pulse. It counts the pulses that
+no no_pages command has matched yet, and a no_pages command waits while the count is
+zero. Markers and no_pages commands come in the same tile order, so a count is enough.
+It never passes two, because a waiting marker keeps the fill of its own buffer until its
+no_pages command hands it back. Every fill of a buffer is then consumed by exactly one
+tile in mac's command order (its QKs or its marker), which makes the flag exact.
+
+For example, take T1 and T2 with pages on buffers 0 and 1, T3 and T4 without pages on
+buffers 0 and 1, and T5 with pages on buffer 0, while the write port holds norm and with
+it smax's row stream. After smax hands back T1's buffer, qload fills it with T3's rows,
+which clears the flag set by T1's last QK. Without the marker, T5's first QK would find
+buffer 0 ready and not spent and compute its scores from T3's queries, with status OK.
+With the marker, T3 spends that fill and T5 waits for its own. Without the hold in smax,
+T3's buffer could go back and be filled again for T5 before mac took T3's marker, which
+would then spend T5's fill and hang the engine. A marker only follows a tile's last PV
+or another marker, so taking it while that PV still waits in the load stage keeps the
+order.
+
+The hold cannot close a loop. A marker waits for its tile's fill, the fill waits for
+smax to hand back the tile before on that buffer, and that hand-back needs the earlier
+tile's last QK or marker, which comes before this marker in mac's order.
 
 An earlier version let the next tile's first QK overtake a last PV whose P buffer was
 not full yet. We took it out because it did not pay in the cases it was meant for.
@@ -504,7 +537,8 @@ tile's first page on bank 1, although both are page 0 of their tile, so the next
 lands in a bank smax is still reading. The tile counter is the fix for DR-3. In decode
 every descriptor is one tile, and consecutive descriptors alternate Q buffers. A buffer
 keeps its own row scales, and smax hands it back to qload only after the tile's last
-page (or at once for a tile without pages), so the next tile but one may then load it.
+page, or for a tile without pages once mac has taken the tile's marker (Page pipeline),
+so the next tile but one may then load it.
 
 A tile with R x D of at most 1,024 (every D = 64 tile and every D = 128 tile of up to 8
 rows) writes one half of the accumulator file, words 0 to 31 or 32 to 63. A larger tile

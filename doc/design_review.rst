@@ -254,13 +254,16 @@ the test or run that covers it.
        write port, the next tile on that buffer can start its first QK on the empty
        tile's queries, and the outputs are wrong with status OK.
      - High
-     - Open. A marker command per tile without pages, taken by mac on a ready buffer
-       that is not spent, was tried and withdrawn, because smax hands an empty tile's
-       buffer back without waiting for mac, so the marker could take the next tile's
-       fill and hang (empty_tiles_qbuf). A fix must also hold that hand-back until mac
-       has taken the marker. Listed in the README's known issues.
-     - empty_tiles_qbuf and empty_tiles_qbuf_fast drive the pattern at the top level and
-       pass; a tb_bmb_mac case that shows the fault waits for the fix
+     - bmb_sched_seq pushes mac one no_pages marker per tile without pages, in the step
+       of its smax no_pages command. mac takes the marker on a ready buffer that is not
+       spent, sets the flag and pulses smax, and smax hands the empty tile's buffer back
+       only after that pulse. Every fill is then spent by one tile in mac's order
+       (Design, Page pipeline). A first try without the hold in smax could spend the
+       next tile's fill and hang.
+     - tb_bmb_mac tiles without pages (fails without the marker), tb_bmb_sched tiles
+       without pages, tb_bmb_smax empty_tiles (markers ahead of and behind the no_pages
+       commands, fails without the hold), the marker assertions of bmb_mac_ctrl and
+       bmb_smax, empty_tiles_qbuf and empty_tiles_qbuf_fast
    * - RV-18
      - The walker cache held two lines, so every tile of a prefill chunk over a context of
        up to 64 pages read its block table again (prefill_long_context read 90 beats where

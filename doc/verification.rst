@@ -185,9 +185,11 @@ settings. Each runs one case.
 Unit testbenches cover the hardest units in more detail: the read master with the slot
 pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel), the
 sequencer with the walker (the protocol models' cases as directed tests), the MAC
-(back-to-back single-page tiles, a half-size tile followed by a full-size one), the
-softmax with normalization (rescale at growth 8 and 9, the plateau over 32,768 tokens,
-zero scales, masks, saturation, bit-exact against the reference model), the quantizer
+(back-to-back single-page tiles, a half-size tile followed by a full-size one, tiles
+without pages whose Q buffer is handed back late), the softmax with normalization
+(rescale at growth 8 and 9, the plateau over 32,768 tokens, zero scales, masks,
+saturation, tiles without pages whose markers come early or late, bit-exact against
+the reference model), the quantizer
 with the append unit, the write master and the RAM wrappers.
 
 Cover points
