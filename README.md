@@ -105,7 +105,7 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Mutants | every row killed, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 4 proofs pass (3 unbounded, the append hazard bounded at depth 16), 3 cover runs reach every cover | `make formal` |
-| Protocol models | no error | both passed (320,984 and 5,326 states) and seven rule-removal variants failed as they must, before PAGE_ALIAS was added; not run since | `make model` |
+| Protocol models | no error | both passed (320,984 and 5,326 states) and seven rule-removal variants failed as they must; the models do not include PAGE_ALIAS or the no_pages marker | `make model` |
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 10 units or sub-modules laid out, 3 pass (table below) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of the RTL before the walker, alias and look-ahead changes described here | `make gls-x` |
 | Netlist through a top-level test (four_sequences), bit-exact | pass | not completed, the Verilator build needs more than 10 GB | `make gls` |
@@ -210,17 +210,8 @@ changed since) have not been laid out.
   outstanding on that page, and which of the two depends on write timing.
 - The SRAM macros hold 40,848 bytes, which is within the 40 KB budget with the KB of
   1,024 bytes that the design uses throughout, and above it if a KB is 1,000 bytes.
-- A tile without pages (a window that sees none of the context) fills its Q buffer but
-  sends the array no command, so the next tile on that buffer can start its first QK on
-  the empty tile's queries when the write port holds norm back long enough. The outputs
-  are then wrong with status OK (RV-17 in the Design review). The case was found by
-  review and reproduced in a bmb_mac unit testbench case written for the withdrawn fix
-  below, which is not in the suite because it drives the marker. The top-level
-  tests empty_tiles_qbuf and empty_tiles_qbuf_fast drive the pattern and pass, so the
-  window has not been seen to open at the top level. A marker command for such tiles was
-  tried and withdrawn, because it could take the next tile's fill and hang.
-- The protocol models of `make model` were not run again after PAGE_ALIAS and the mac
-  marker for tiles without pages, and they do not model either.
+- The protocol models of `make model` model neither PAGE_ALIAS nor the no_pages marker
+  of tiles without pages. They pass as they are (run again after both were added).
 - Place and route has run for some units only, and six of the ten laid out miss setup
   on paths between units (see Place and route). The failing paths are still to be fixed
   in the RTL, and bmb_kvbuf has to be laid out again.
