@@ -151,6 +151,17 @@ settings. Each runs one case.
        tiles are small, so the fifth tile's pages often arrive before the first tile's
        outputs are written. A second run has read latency of 1 to 8 cycles, so reads
        run far ahead
+   * - empty_tiles_window, empty_tiles_window_hold
+     - Six groups around the Q-buffer case of RV-17. Three are five one-tile decodes
+       as in empty_tiles_qbuf, without appends, at D = 128, D = 64 and mixed. In one
+       group a single descriptor holds two paged tiles and then the two tiles without
+       pages, which puts the fewest norm commands between the tile norm writes and the
+       next paged tile. In the other two (D = 64 with 16 rows, D = 128 with 9 rows) the
+       paged tile before the empty ones reads the page that its own descriptor appends
+       to and waits for slow B responses, so the next paged tile's page is read ahead
+       and sits in its slot when that tile's last PV runs. Read latency of 1 to 8
+       cycles and long WREADY holds, and in the second run 1 to 40 cycles with W
+       backpressure
    * - malformed
      - Malformed descriptors among good ones
    * - long_random
@@ -162,6 +173,12 @@ settings. Each runs one case.
    * - short_decode_mix
      - Twelve sequences with contexts of one to three pages, one appended token each and
        slow B responses, for the read-port use
+   * - empty_tiles_random_1, empty_tiles_random_2
+     - Two random rings of 48 descriptors over 12 sequences at D = 64 and 128 with G from
+       1 to 16, short contexts and small windows, and half of the query positions past
+       the context. About 30 % of the tiles read no page, and runs of two or more of
+       them come before a paged tile four or five times per ring. Read latency of 1 to 8
+       cycles, long WREADY holds and slow B responses
    * - accuracy_ci
      - 200 random heads against float64 attention (``make accuracy`` runs all 2,000)
    * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
@@ -181,6 +198,17 @@ settings. Each runs one case.
    * - alias_adjacent, alias_far_ok
      - Block-table entries that map two logical pages of one append to one physical page,
        next to each other (PAGE_ALIAS) and apart (OK)
+
+The empty-tile tests pass on the current engine, because the window of RV-17 does not
+open at the top level. It needs norm to be held on one tile while sched pushes the
+commands of the next three tiles, the end of their descriptor and the paged tile after
+them, and sched does not run that far ahead of norm. At the ports the paged tile's Q
+rows are read only after norm has handed over the last write of the held tile, in all
+15 traced runs of empty_tiles_window (2 cycles after it at the least, in the
+single-descriptor group) and in the traced run of empty_tiles_qbuf. In the groups where
+the tile before the empty ones waits for its append, the case turns on how soon smax
+hands back the empty tile's Q buffer after that tile's last page, and no run has shown
+it open.
 
 Unit testbenches cover the hardest units in more detail: the read master with the slot
 pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel), the
