@@ -162,6 +162,11 @@ settings. Each runs one case.
        and sits in its slot when that tile's last PV runs. Read latency of 1 to 8
        cycles and long WREADY holds, and in the second run 1 to 40 cycles with W
        backpressure
+   * - empty_tiles_run_ahead
+     - Eight groups of the append form above, where the paged tile before the two empty
+       ones has 9, 12 or 16 rows at D = 64 and 16 rows at D = 128, with one to sixteen
+       query tokens per tile. Its appended page waits for B responses of up to
+       3,000 cycles, so the next paged tile's page is read thousands of cycles ahead
    * - malformed
      - Malformed descriptors among good ones
    * - long_random
