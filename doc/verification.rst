@@ -204,16 +204,16 @@ settings. Each runs one case.
      - Block-table entries that map two logical pages of one append to one physical page,
        next to each other (PAGE_ALIAS) and apart (OK)
 
-The empty-tile tests pass on the current engine, because the window of RV-17 does not
+The empty-tile tests do not need the fix of RV-17 to pass, because its window does not
 open at the top level. It needs norm to be held on one tile while sched pushes the
 commands of the next three tiles, the end of their descriptor and the paged tile after
 them, and sched does not run that far ahead of norm. At the ports the paged tile's Q
 rows are read only after norm has handed over the last write of the held tile, in all
 15 traced runs of empty_tiles_window (2 cycles after it at the least, in the
 single-descriptor group) and in the traced run of empty_tiles_qbuf. In the groups where
-the tile before the empty ones waits for its append, the case turns on how soon smax
-hands back the empty tile's Q buffer after that tile's last page, and no run has shown
-it open.
+the tile before the empty ones waits for its append, the next paged tile's page is
+ready long before that tile's last PV, so the window would turn only on timing inside
+the engine, and no run has shown it open.
 
 Unit testbenches cover the hardest units in more detail: the read master with the slot
 pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel), the
