@@ -681,9 +681,10 @@ read is still parked (DR-1, R2-1). The mask of Run-ahead reads gives exactly thi
 Lookups see the registered counts only, so an entry that empties in a cycle still blocks
 for that cycle. The table keys a page by its low 29 bits at D = 64 and its low 28 bits at
 D = 128 (``pend_key`` in bmb_sched_pkg), which are the page bits that reach a 40-bit
-address. Two pages of one head size then share a key only when they share memory. We
-keep the key a page number rather than an address, so a D = 64 page and a D = 128 page
-with the same number also meet, which only adds a wait. The key depends on the head size
+address. Two pages of one head size and one pool then share a key only when they share
+memory. We keep the key a page number rather than an address, so pages with the same
+number in two pools (two kv_base values), or a D = 64 page and a D = 128 page, also
+meet, which only adds a wait. The key depends on the head size
 of the current descriptor, so the sequencer treats a new descriptor record like a new
 translation and waits one cycle for a fresh compare.
 
@@ -736,8 +737,9 @@ aborts its descriptor with PAGE_ALIAS.
 - Full entry. An add that would take its entry above 64 is turned away with PAGE_ALIAS
   in the same way. bmb_sched_pend hands the sequencer the two counts it may add to,
   listed below. This catches logical pages that come back after other pages, but only
-  while enough of their writes are outstanding. Distinct pages never share a key, so it
-  never fires on a correct block table.
+  while enough of their writes are outstanding. An entry holds the tokens of one
+  descriptor, and distinct pages of one descriptor never share a key, so it never fires
+  on a correct block table.
 - Fold. A fold adds the second page's count to the first page's entry, and that add
   could pass 64 as well. We let the fold wait while the entry has no room. The
   descriptor is being aborted by then, so the entry holds only its own earlier tokens,

@@ -263,7 +263,9 @@ the test or run that covers it.
      - tb_bmb_mac tiles without pages (fails without the marker), tb_bmb_sched tiles
        without pages, tb_bmb_smax empty_tiles (markers ahead of and behind the no_pages
        commands, fails without the hold), the marker assertions of bmb_mac_ctrl and
-       bmb_smax, empty_tiles_qbuf and empty_tiles_qbuf_fast
+       bmb_smax, empty_tiles_qbuf, empty_tiles_qbuf_fast and the empty_tiles_window,
+       empty_tiles_run_ahead and empty_tiles_random tests (the window was not seen to
+       open at the top level, see Verification)
    * - RV-18
      - The walker cache held two lines, so every tile of a prefill chunk over a context of
        up to 64 pages read its block table again (prefill_long_context read 90 beats where
