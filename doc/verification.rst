@@ -167,6 +167,19 @@ settings. Each runs one case.
        ones has 9, 12 or 16 rows at D = 64 and 16 rows at D = 128, with one to sixteen
        query tokens per tile. Its appended page waits for B responses of up to
        3,000 cycles, so the next paged tile's page is read thousands of cycles ahead
+   * - empty_tiles_first, empty_tiles_first_fast
+     - A ring that starts with two tiles without pages (D = 64 and D = 128 with 16 rows)
+       before a paged D = 128 tile, so the first paged tile on Q buffer 0 finds the
+       empty tile's fill there before any QK has used that buffer. Later a
+       decode of 16 empty rows sits between two paged tiles. The second run has read
+       latency of 1 to 8 cycles
+   * - empty_tiles_long_run, empty_tiles_long_run_slow
+     - Long runs of tiles without pages: 16 in one descriptor at D = 64, then four
+       16-row tiles at D = 128, descriptors whose paged first tile is followed by empty
+       ones (D = 64 with 4 rows per token, D = 128 with 9 rows), one with appends, and
+       a descriptor of three empty tiles at the end of the ring. With read latency of 1
+       to 8 cycles, W backpressure and long WREADY holds, and with the default memory.
+       reset_empty_tiles runs the same case with a reset in mid-traffic
    * - malformed
      - Malformed descriptors among good ones
    * - long_random
@@ -200,20 +213,29 @@ settings. Each runs one case.
      - Ring errors and the host's restart
    * - err_random_1, err_random_2, err_random_3
      - Random mixes with errors, out-of-range entries and a host abort
+   * - empty_tiles_errors
+     - Tiles without pages after a READ_ERROR, a PAGE_RANGE and a PAGE_ALIAS descriptor
+       of their sequence (so they complete as ABORTED) and in other sequences around them
+   * - empty_tiles_abort_clear, empty_tiles_abort_clear_bp
+     - A host abort of a sequence whose descriptors alternate paged and empty tiles with
+       other sequences, then CLEAR and four more descriptors
+   * - empty_tiles_err_random, empty_tiles_err_random_reset
+     - A random ring of 48 descriptors with half of the query positions past the context,
+       six errors and two host aborts, the second run with a reset in mid-traffic
    * - alias_adjacent, alias_far_ok
      - Block-table entries that map two logical pages of one append to one physical page,
        next to each other (PAGE_ALIAS) and apart (OK)
 
-The empty-tile tests do not need the fix of RV-17 to pass, because its window does not
-open at the top level. It needs norm to be held on one tile while sched pushes the
-commands of the next three tiles, the end of their descriptor and the paged tile after
-them, and sched does not run that far ahead of norm. At the ports the paged tile's Q
-rows are read only after norm has handed over the last write of the held tile, in all
-15 traced runs of empty_tiles_window (2 cycles after it at the least, in the
-single-descriptor group) and in the traced run of empty_tiles_qbuf. In the groups where
-the tile before the empty ones waits for its append, the next paged tile's page is
-ready long before that tile's last PV, so the window would turn only on timing inside
-the engine, and no run has shown it open.
+The tests of RV-17 that came before the fix (empty_tiles_qbuf, empty_tiles_window,
+empty_tiles_run_ahead and empty_tiles_random) pass without it. The RTL before the fix
+fails empty_tiles_first_fast, empty_tiles_long_run, reset_empty_tiles,
+empty_tiles_errors and empty_tiles_abort_clear, each on the assertion a_qbuf_ready of
+bmb_mac_ctrl. In the two traced runs (empty_tiles_first_fast and empty_tiles_errors) a
+paged tile waits in the load stage of mac on the Q buffer that qload is filling for a
+tile without pages. Its first QK starts within a cycle of that fill becoming ready, and
+smax hands the buffer back one cycle later, so the window opens without norm being held.
+Without the hold in smax, empty_tiles_qbuf, empty_tiles_qbuf_fast and
+empty_tiles_random_2 hang.
 
 Unit testbenches cover the hardest units in more detail: the read master with the slot
 pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel), the
