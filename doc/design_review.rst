@@ -250,9 +250,10 @@ the test or run that covers it.
      - tb_bmb_sched, err_random tests
    * - RV-17
      - A tile without pages pushes no mac command, yet qload's fill of its Q buffer
-       clears the flag set by the last QK of the tile two before. With norm held by the
-       write port, the next tile on that buffer can start its first QK on the empty
-       tile's queries, and the outputs are wrong with status OK.
+       clears the flag set by the last QK of the tile two before. If the next tile on
+       that buffer is waiting in mac when the fill completes, or norm is held by the
+       write port, that tile can start its first QK on the empty tile's queries, and the
+       outputs are wrong with status OK.
      - High
      - bmb_sched_seq pushes mac one no_pages marker per tile without pages, in the step
        of its smax no_pages command. mac takes the marker on a ready buffer that is not
@@ -263,9 +264,11 @@ the test or run that covers it.
      - tb_bmb_mac tiles without pages (fails without the marker), tb_bmb_sched tiles
        without pages, tb_bmb_smax empty_tiles (markers ahead of and behind the no_pages
        commands, fails without the hold), the marker assertions of bmb_mac_ctrl and
-       bmb_smax, empty_tiles_qbuf, empty_tiles_qbuf_fast and the empty_tiles_window,
-       empty_tiles_run_ahead and empty_tiles_random tests (the window was not seen to
-       open at the top level, see Verification)
+       bmb_smax, the empty_tiles_qbuf, empty_tiles_window, empty_tiles_run_ahead and
+       empty_tiles_random tests (empty_tiles_qbuf, empty_tiles_qbuf_fast and
+       empty_tiles_random_2 hang without the hold), and empty_tiles_first_fast,
+       empty_tiles_long_run, reset_empty_tiles, empty_tiles_errors and
+       empty_tiles_abort_clear, which fail without the fix (Verification)
    * - RV-18
      - The walker cache held two lines, so every tile of a prefill chunk over a context of
        up to 64 pages read its block table again (prefill_long_context read 90 beats where
