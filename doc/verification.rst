@@ -216,6 +216,10 @@ settings. Each runs one case.
    * - empty_tiles_errors
      - Tiles without pages after a READ_ERROR, a PAGE_RANGE and a PAGE_ALIAS descriptor
        of their sequence (so they complete as ABORTED) and in other sequences around them
+   * - empty_tiles_errors_default
+     - The same ring with the PAGE_RANGE entry at its default value, pool_pages. The page
+       just past that sequence's pool then holds its own block table, whose reads the
+       monitor must not take for a read of the out-of-range page
    * - empty_tiles_abort_clear, empty_tiles_abort_clear_bp
      - A host abort of a sequence whose descriptors alternate paged and empty tiles with
        other sequences, then CLEAR and four more descriptors

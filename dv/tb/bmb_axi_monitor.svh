@@ -201,7 +201,7 @@ class bmb_axi_monitor;
       rd_pending[b] = (rd_pending.exists(b) ? rd_pending[b] : 0) + 1;
       if (wr_pending.exists(b))
         bmb_report::fail($sformatf("DR-1: AR %010h reads beat %010h while a write to it waits for its B", start, a));
-      if (tc.forbidden_beat(a) && !tc.kv_max.exists(b))
+      if (tc.forbidden_beat(a) && !tc.kv_max.exists(b) && !tc.host_structure(a))
         bmb_report::fail($sformatf("AR %010h reads beat %010h of a page whose block-table entry is out of range", start, a));
 
       // KV pool: every listed beat at most as often as the tiles of its descriptors need, nothing else

@@ -503,6 +503,15 @@ class bmb_case;
   endfunction
 
   // Memory the case itself describes, used to tell a table overrun from a read of a neighbour
+  // Block tables, the descriptor ring and the completion ring, which the engine reads or
+  // writes as such even where a bad block-table entry points at the same bytes
+  function bit host_structure(axi_addr_t addr);
+    foreach (tables[i]) if (addr >= tables[i].base && addr < tables[i].limit) return 1;
+    if (addr >= ring_base && addr < ring_base + 64 * ring_size) return 1;
+    if (addr >= cpl_base && addr < cpl_base + 32 * cpl_size) return 1;
+    return 0;
+  endfunction
+
   function bit known_region(axi_addr_t addr);
     if (in_pool(addr)) return 1;
     foreach (tables[i]) if (addr >= tables[i].base && addr < tables[i].limit) return 1;
