@@ -765,6 +765,20 @@ module bmb_sched_seq
       state_r == S_CHUNK_PAGE1 |-> phys1_r == phys0_r && tag1_r == tag0_r)
   else $error("bmb_sched_seq: second chunk step lost the first page");
 
+  // A tile without pages sends mac its marker in the step of smax's no_pages command,
+  // on the Q buffer that qload fills for it
+  a_marker_with_empty_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_mac_valid && o_mac.no_pages) == (o_smax_valid && o_smax.no_pages))
+  else $error("bmb_sched_seq: no_pages marker and smax command apart");
+
+  a_marker_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mac_valid && o_mac.no_pages |-> o_qload_valid && o_mac.qbuf == o_qload.qbuf &&
+      o_smax.qbuf == o_qload.qbuf)
+  else $error("bmb_sched_seq: no_pages marker on Q buffer %0d, qload fills %0d", o_mac.qbuf,
+                  o_qload.qbuf);
+
   a_status_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_status_valid |-> o_status == (report_range ? ST_PAGE_RANGE :
