@@ -354,7 +354,9 @@ order.
 
 The hold cannot close a loop. A marker waits for its tile's fill, the fill waits for
 smax to hand back the tile before on that buffer, and that hand-back needs the earlier
-tile's last QK or marker, which comes before this marker in mac's order.
+tile's last QK or marker, which comes before this marker in mac's order. The hand-back
+also waits for the row stream of the tile before it to reach norm, and qload takes its
+fills one at a time in tile order, but both of these wait only on earlier tiles.
 
 An earlier version let the next tile's first QK overtake a last PV whose P buffer was
 not full yet. We took it out because it did not pay in the cases it was meant for.
