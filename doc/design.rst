@@ -684,6 +684,15 @@ out. A row burst is requested only once its first quantized beat is waiting, so 
 never held by data still in the quantizer. A desc_end command reports the descriptor's
 appends done to cmdq after every earlier write has been accepted by wdma.
 
+bmb_wdma takes one burst at a time into its 64-beat buffer. Its request and beat readys
+are registers. Each cycle wdma picks the source that may start a burst in the next one
+(a waiting request round-robin after the last admitted source, otherwise the one it
+chose before) and raises its request ready when the buffer will have room for a 16-beat
+burst and a table entry is free. A burst's beats are ready from the cycle after it is
+admitted, and its first beat is also ready with the request when that request was
+already waiting. For example, norm asks for its next burst in the cycle after its last
+beat, and that request is taken at once, because the ready stayed with norm.
+
 Count limit
 ~~~~~~~~~~~
 

@@ -1,8 +1,9 @@
 // AXI write master shared by bmb_norm, bmb_kvapp and bmb_cmdq.
 // We take one whole burst at a time from a source, round-robin per burst, into a 64-beat
-// ring buffer, and admit a burst only when all its beats fit. A burst's AW goes out once
-// its last beat is in, and its W beats stream from the buffer without gaps. Every write
-// uses AWID 0, so a FIFO of issued bursts matches the B responses in order.
+// ring buffer. The readys are registers, set a cycle ahead for one source when a burst of
+// the largest size fits. A burst's AW goes out once its last beat is in, and its W beats
+// stream from the buffer without gaps. Every write uses AWID 0, so a FIFO of issued
+// bursts matches the B responses in order.
 module bmb_wdma
   import bmb_pkg::*;
 (
@@ -90,18 +91,23 @@ module bmb_wdma
   wr_req_t                        req             [    SOURCES];
   logic       [      SOURCES-1:0] beat_valid;
   wr_beat_t                       beat            [    SOURCES];
-  logic       [      SOURCES-1:0] req_ready;
-  logic       [      SOURCES-1:0] beat_ready;
+  logic       [      SOURCES-1:0] req_ready_r;
+  logic       [      SOURCES-1:0] beat_ready_r;
 
   // Ingress
   wr_src_e                        last_src_r;
-  wr_src_e                        pick;
-  logic                           pick_valid;
+  wr_src_e                        last_src_nxt;
+  logic       [      SOURCES-1:0] pending;
+  wr_src_e                        next_src;
+  logic                           next_waiting;
+  logic                           grant_ok;
+  wr_src_e                        grant_src_r;
   wr_req_t                        pick_req;
-  logic                           pick_fits;
   logic                           admit;
   logic                           in_active_r;
+  logic                           in_active_nxt;
   wr_src_e                        in_src_r;
+  wr_src_e                        in_src_nxt;
   logic       [ BEAT_COUNT_W-1:0] in_left_r;
   logic       [ BEAT_COUNT_W-1:0] in_left_nxt;
   wr_src_e                        beat_src;
@@ -109,6 +115,7 @@ module bmb_wdma
   wr_beat_t                       beat_in;
   logic       [   BUF_ADDR_W-1:0] wr_addr_r;
   logic       [  BUF_COUNT_W-1:0] used_r;
+  logic       [  BUF_COUNT_W-1:0] used_nxt;
 
   // Burst table, entries from w_cnt_r (oldest) through aw_cnt_r to tail_cnt_r
   addr_t                          table_addr_r    [TABLE_DEPTH];
@@ -122,6 +129,7 @@ module bmb_wdma
   logic       [  TABLE_PTR_W-1:0] aw_ptr;
   logic       [  TABLE_PTR_W-1:0] w_ptr;
   logic                           table_full;
+  logic       [TABLE_COUNT_W-1:0] table_used_nxt;
   logic                           aw_fire;
 
   // W stream
@@ -166,47 +174,16 @@ module bmb_wdma
   assign w_ptr = w_cnt_r[TABLE_PTR_W-1:0];
   assign table_full = tail_cnt_r - w_cnt_r == TABLE_COUNT_W'(TABLE_DEPTH);
 
-  // Round-robin pick, starting after the last granted source
-  always_comb begin
-    pick = last_src_r;
-    pick_valid = 1'b0;
-    for (int offset = SOURCES; offset >= 1; offset--) begin
-      int candidate;
-      candidate = int'(last_src_r) + offset;
-      if (candidate >= SOURCES) begin
-        candidate -= SOURCES;
-      end
-      if (req_valid[candidate]) begin
-        pick = wr_src_e'(candidate);
-        pick_valid = 1'b1;
-      end
-    end
-  end
-
   // Admission
-  // The priority moves only when a burst is admitted, so a long burst that waits for
-  // room is not passed over by a stream of short bursts from another source.
-  assign pick_req = req[pick];
-  assign pick_fits = used_r + BUF_COUNT_W'(pick_req.len) < BUF_COUNT_W'(BUF_DEPTH);
-  assign admit = i_rst_n && pick_valid && !in_active_r && !table_full && pick_fits;
+  // A source whose request is up when its ready is set is admitted in that cycle.
+  assign admit = |(req_valid & req_ready_r);
+  assign pick_req = req[grant_src_r];
+  assign last_src_nxt = admit ? grant_src_r : last_src_r;
 
   // The first beat may come with its request
-  assign beat_src = in_active_r ? in_src_r : pick;
+  assign beat_src = in_active_r ? in_src_r : grant_src_r;
   assign beat_in = beat[beat_src];
-
-  always_comb begin
-    req_ready  = '0;
-    beat_ready = '0;
-    if (admit) begin
-      req_ready[pick]  = 1'b1;
-      beat_ready[pick] = 1'b1;
-    end
-    if (i_rst_n && in_active_r) begin
-      beat_ready[in_src_r] = 1'b1;
-    end
-  end
-
-  assign beat_take = |(beat_valid & beat_ready);
+  assign beat_take = |(beat_valid & beat_ready_r);
 
   always_comb begin
     in_left_nxt = in_left_r;
@@ -215,6 +192,52 @@ module bmb_wdma
     end
     if (beat_take) begin
       in_left_nxt = in_left_nxt - BEAT_COUNT_W'(1);
+    end
+  end
+
+  assign in_active_nxt = in_left_nxt != '0;
+  assign in_src_nxt = admit ? grant_src_r : in_src_r;
+
+  // Next cycle's grant, round-robin after the last admitted source over the requests
+  // still waiting. With none waiting the grant stays, so a source that asks again right
+  // after its burst is admitted at once.
+  assign pending = req_valid & ~req_ready_r;
+
+  always_comb begin
+    next_src = grant_src_r;
+    next_waiting = 1'b0;
+    for (int offset = SOURCES; offset >= 1; offset--) begin
+      int candidate;
+      candidate = int'(last_src_nxt) + offset;
+      if (candidate >= SOURCES) begin
+        candidate -= SOURCES;
+      end
+      if (pending[candidate]) begin
+        next_src = wr_src_e'(candidate);
+        next_waiting = 1'b1;
+      end
+    end
+  end
+
+  // The length of a request that is not up yet is unknown, so a grant needs room for
+  // the longest burst.
+  assign table_used_nxt = tail_cnt_r + TABLE_COUNT_W'(admit) - w_cnt_r -
+      TABLE_COUNT_W'(w_read && rd_last);
+  assign grant_ok = !in_active_nxt && table_used_nxt != TABLE_COUNT_W'(TABLE_DEPTH) &&
+      used_nxt <= BUF_COUNT_W'(BUF_DEPTH - MAX_BURST_BEATS);
+
+  // The first beat is made ready only with a request that is already waiting. A grant
+  // that only keeps the last source could otherwise take a beat whose request is not up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_src_r  <= SRC_NORM;
+      req_ready_r  <= '0;
+      beat_ready_r <= '0;
+    end else begin
+      grant_src_r <= next_src;
+      req_ready_r <= grant_ok ? SOURCES'(1) << next_src : '0;
+      beat_ready_r <= grant_ok && next_waiting ? SOURCES'(1) << next_src :
+          in_active_nxt ? SOURCES'(1) << in_src_nxt : '0;
     end
   end
 
@@ -227,11 +250,11 @@ module bmb_wdma
       wr_addr_r <= '0;
       tail_cnt_r <= '0;
     end else begin
+      last_src_r  <= last_src_nxt;
       in_left_r   <= in_left_nxt;
-      in_active_r <= in_left_nxt != '0;
+      in_active_r <= in_active_nxt;
+      in_src_r    <= in_src_nxt;
       if (admit) begin
-        last_src_r <= pick;
-        in_src_r   <= pick;
         tail_cnt_r <= tail_cnt_r + TABLE_COUNT_W'(1);
       end
       if (beat_take) begin
@@ -244,7 +267,7 @@ module bmb_wdma
     if (admit) begin
       table_addr_r[tail_ptr] <= pick_req.addr;
       table_len_r[tail_ptr] <= pick_req.len;
-      table_info_r[tail_ptr].src <= pick;
+      table_info_r[tail_ptr].src <= grant_src_r;
       table_info_r[tail_ptr].qid <= pick_req.qid;
       table_info_r[tail_ptr].tag <= pick_req.tag;
     end
@@ -268,12 +291,14 @@ module bmb_wdma
 
   // Room is reserved for the whole burst on admission and returned beat by beat
   // as the W stream reads it out.
+  assign used_nxt = used_r + (admit ? BUF_COUNT_W'(pick_req.len) + BUF_COUNT_W'(1) : '0) -
+      BUF_COUNT_W'(w_read);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       used_r <= '0;
     end else begin
-      used_r <= used_r + (admit ? BUF_COUNT_W'(pick_req.len) + BUF_COUNT_W'(1) : '0) -
-          BUF_COUNT_W'(w_read);
+      used_r <= used_nxt;
     end
   end
 
@@ -389,12 +414,12 @@ module bmb_wdma
     end
   end
 
-  assign o_norm_req_ready   = req_ready[SRC_NORM];
-  assign o_kvapp_req_ready  = req_ready[SRC_KVAPP];
-  assign o_cmdq_req_ready   = req_ready[SRC_CMDQ];
-  assign o_norm_beat_ready  = beat_ready[SRC_NORM];
-  assign o_kvapp_beat_ready = beat_ready[SRC_KVAPP];
-  assign o_cmdq_beat_ready  = beat_ready[SRC_CMDQ];
+  assign o_norm_req_ready   = req_ready_r[SRC_NORM];
+  assign o_kvapp_req_ready  = req_ready_r[SRC_KVAPP];
+  assign o_cmdq_req_ready   = req_ready_r[SRC_CMDQ];
+  assign o_norm_beat_ready  = beat_ready_r[SRC_NORM];
+  assign o_kvapp_beat_ready = beat_ready_r[SRC_KVAPP];
+  assign o_cmdq_beat_ready  = beat_ready_r[SRC_CMDQ];
 
   // Assertions
 `ifndef SYNTHESIS
@@ -470,6 +495,24 @@ module bmb_wdma
   a_beat_with_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> in_active_r || admit);
 
+  // The registered grant admits only what the old combinational check would have
+  a_admit_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      admit |-> !in_active_r && !table_full &&
+      used_r + BUF_COUNT_W'(pick_req.len) < BUF_COUNT_W'(BUF_DEPTH))
+  else $error("bmb_wdma: burst of %0d beats admitted with %0d used", pick_req.len + 1, used_r);
+
+  a_req_ready_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req_ready_r));
+
+  a_beat_ready_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(beat_ready_r));
+
+  // A first beat is ready only for a request that was waiting, so that request is taken
+  a_first_beat_admitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !in_active_r && beat_ready_r != '0 |-> admit && beat_ready_r == req_ready_r);
+
   a_busy_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_resp_valid_r |-> busy_cnt_r[wr_resp_r.qid] != '0);
@@ -528,7 +571,7 @@ module bmb_wdma
       order_tail_r <= '0;
     end else begin
       if (admit) begin
-        order_info_r[order_tail_r] <= '{src: pick, qid: pick_req.qid, tag: pick_req.tag};
+        order_info_r[order_tail_r] <= '{src: grant_src_r, qid: pick_req.qid, tag: pick_req.tag};
         order_tail_r <= order_tail_r + ORDER_PTR_W'(1);
       end
       if (wr_resp_valid_r) begin
