@@ -426,10 +426,14 @@ Read path and reorder buffer
 ----------------------------
 
 bmb_rdma serves three clients, cmdq (descriptors), bwalk (block-table beats) and sched
-(slot segments), round-robin with one request per cycle. A request is accepted when an
-ID is free and the 2-entry AR queue has room, and it takes the lowest free of 24 IDs, so
-never more than 24 reads are outstanding. The ID table keeps, per ID, the burst length,
-the destination, its index and first word, the queue entry, a running beat count and an
+(slot segments), round-robin with one request per cycle. The client readys are
+registers. Each cycle rdma picks the waiting request that goes next and raises its ready
+for the following cycle, provided an ID will be free and the 2-entry AR queue will have
+room then. A request is therefore taken one cycle after it appears at the earliest. When
+no request is waiting, the ready goes to the last winner, so a client that keeps its
+valid up is served in every cycle. A request takes the lowest free of 24 IDs, so never
+more than 24 reads are outstanding. The ID table keeps, per ID, the burst length, the
+destination, its index and first word, the queue entry, a running beat count and an
 error flag.
 
 R beats pass an input register and a steering register, so a beat reaches its

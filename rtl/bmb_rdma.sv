@@ -1,8 +1,9 @@
 // AXI read master shared by cmdq, bwalk and sched.
 // Requests are arbitrated round-robin, one per cycle, and each takes a free ID
-// from a pool of 24. The ID table keeps the burst's destination and a running
-// beat count, so R beats of any ID can arrive in any order and still land by
-// address. On the last beat we pulse the destination's done event and free the ID.
+// from a pool of 24. The readys are registers, set a cycle ahead for the client
+// that goes next. The ID table keeps the burst's destination and a running beat
+// count, so R beats of any ID can arrive in any order and still land by address.
+// On the last beat we pulse the destination's done event and free the ID.
 module bmb_rdma
   import bmb_pkg::*;
 #(
@@ -104,14 +105,19 @@ module bmb_rdma
 
   // Round-robin arbiter
   logic    [CLIENTS-1:0] request;
-  logic    [CLIENTS-1:0] masked_request;
+  logic    [CLIENTS-1:0] taken;
+  logic    [CLIENTS-1:0] waiting;
+  logic    [CLIENTS-1:0] masked_waiting;
   logic    [CLIENTS-1:0] grant_pool;
-  logic    [CLIENTS-1:0] grant;
+  logic    [CLIENTS-1:0] last_winner;
+  logic    [CLIENTS-1:0] grant_nxt;
+  logic    [CLIENTS-1:0] ready_r;
   logic    [CLIENTS-1:0] priority_mask_r;
   logic    [CLIENTS-1:0] priority_mask_nxt;
   rd_req_t               client_req        [CLIENTS];
   rd_req_t               selected_req;
   logic                  can_accept;
+  logic                  can_accept_nxt;
   logic                  accept;
 
   assign request[CLIENT_CMDQ] = i_cmdq_req_valid;
@@ -121,29 +127,38 @@ module bmb_rdma
   assign client_req[CLIENT_WALK] = i_walk_req;
   assign client_req[CLIENT_SCHED] = i_sched_req;
 
-  assign masked_request = request & priority_mask_r;
-  assign grant_pool = (masked_request != '0) ? masked_request : request;
-  assign grant = grant_pool & (~grant_pool + CLIENTS'(1));
+  assign taken = request & ready_r;
+  assign accept = taken != '0;
 
   always_comb begin
     selected_req = '0;
     for (int c = 0; c < CLIENTS; c++) begin
-      if (grant[c]) begin
+      if (ready_r[c]) begin
         selected_req = client_req[c];
       end
     end
   end
 
   // Clients above the last winner go first next time
-  assign priority_mask_nxt = ~((grant << 1) - CLIENTS'(1));
+  assign priority_mask_nxt = accept ? ~((taken << 1) - CLIENTS'(1)) : priority_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       priority_mask_r <= '1;
-    end else if (accept) begin
+    end else begin
       priority_mask_r <= priority_mask_nxt;
     end
   end
+
+  // The next grant goes to a request that is up and not taken now. With none waiting it
+  // goes to the last winner, so a client that asks in every cycle is taken in every cycle.
+  // A client that is not up is made ready only then, which lets a new request be passed
+  // over once before it is granted.
+  assign waiting = request & ~taken;
+  assign masked_waiting = waiting & priority_mask_nxt;
+  assign grant_pool = (masked_waiting != '0) ? masked_waiting : waiting;
+  assign last_winner = ~priority_mask_nxt & ~(~priority_mask_nxt >> 1);
+  assign grant_nxt = (waiting != '0) ? grant_pool & (~grant_pool + CLIENTS'(1)) : last_winner;
 
   // ID pool
   logic [NUM_RD_IDS-1:0] free_r;
@@ -169,12 +184,22 @@ module bmb_rdma
   logic      [AR_COUNT_W-1:0] ar_count_r;
   logic                       ar_pop;
 
-  // Ready depends on registered state only, so no path runs from i_arready to a client
+  // The ready registers see next cycle's free IDs and queue room exactly
   assign can_accept = id_available && ar_count_r != AR_COUNT_W'(AR_QUEUE_DEPTH);
-  assign accept = can_accept && request != '0;
-  assign o_cmdq_req_ready = can_accept && grant[CLIENT_CMDQ];
-  assign o_walk_req_ready = can_accept && grant[CLIENT_WALK];
-  assign o_sched_req_ready = can_accept && grant[CLIENT_SCHED];
+  assign can_accept_nxt = free_nxt != '0 &&
+      ar_count_r + AR_COUNT_W'(accept) - AR_COUNT_W'(ar_pop) != AR_COUNT_W'(AR_QUEUE_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= '0;
+    end else begin
+      ready_r <= can_accept_nxt ? grant_nxt : '0;
+    end
+  end
+
+  assign o_cmdq_req_ready = ready_r[CLIENT_CMDQ];
+  assign o_walk_req_ready = ready_r[CLIENT_WALK];
+  assign o_sched_req_ready = ready_r[CLIENT_SCHED];
 
   assign ar_pop = o_arvalid && i_arready;
 
@@ -473,8 +498,23 @@ module bmb_rdma
   else $error("bmb_rdma: AR dropped or changed while stalled");
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ready_r))
   else $error("bmb_rdma: more than one client granted");
+
+  a_ready_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready_r != '0 && (request & ready_r) == '0 |-> $past(
+      request
+  ) == '0 || $past(
+      taken
+  ) == $past(
+      request
+  ))
+  else $error("bmb_rdma: ready for a client that is not up while another one waited");
+
+  a_ready_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r != '0 |-> can_accept)
+  else $error("bmb_rdma: ready with no free ID or no AR queue room");
 
   a_no_accept_when_pool_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> id_available)

@@ -574,6 +574,7 @@ module bmb_rob_formal
   logic      [     ID_SPACE-1:0] id_ok;
   logic      [    NUM_SLOTS-1:0] slot_ok;
   logic      [      CLIENTS-1:0] rank_ok;
+  logic                          grant_ok;
   logic                          stage_ok;
   logic                          clients_ok;
   logic                          gens_ok;
@@ -582,6 +583,7 @@ module bmb_rob_formal
   logic      [OUTSTANDING_W-1:0] piped        [NUM_SLOTS];
   id_entry_t                     beat_entry;
   beat_tag_t                     beat_tag;
+  logic      [              1:0] rank         [CLIENTS];
 
   always_comb begin
     id_entry_t entry;
@@ -724,14 +726,32 @@ module bmb_rob_formal
 
     // Round robin: each pass-over moves a waiting client up the order
     for (int c = 0; c < CLIENTS; c++) begin
-      logic [1:0] rank;
       case (u_rdma.priority_mask_r)
-        3'b110:  rank = 2'(c == 0 ? 2 : c - 1);
-        3'b100:  rank = 2'(c == 2 ? 0 : c + 1);
-        default: rank = 2'(c);
+        3'b110:  rank[c] = 2'(c == 0 ? 2 : c - 1);
+        3'b100:  rank[c] = 2'(c == 2 ? 0 : c + 1);
+        default: rank[c] = 2'(c);
       endcase
       rank_ok[c] = u_rdma.priority_mask_r inside {3'b111, 3'b110, 3'b100, 3'b000} &&
-          32'(passed_over_r[c]) + 32'(rank) <= 2;
+          32'(passed_over_r[c]) + 32'(rank[c]) <= 2;
+    end
+
+    // A registered ready goes to one client, with an ID and an AR queue place free. It
+    // goes to a client without a request only as the last winner, and ahead of a client
+    // that was passed over only if it ranks above it, because that client was waiting
+    // when the ready was chosen.
+    grant_ok = (u_rdma.ready_r & (u_rdma.ready_r - 1'b1)) == '0 &&
+        (u_rdma.ready_r == '0 || (u_rdma.free_r != '0 && u_rdma.ar_count_r != 2'd2));
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (u_rdma.ready_r[c] && !client_valid[c]) begin
+        grant_ok = grant_ok && rank[c] == 2'd2 && u_rdma.priority_mask_r != 3'b111;
+      end
+    end
+    for (int c = 0; c < CLIENTS; c++) begin
+      for (int other = 0; other < CLIENTS; other++) begin
+        if (other != c && u_rdma.ready_r[other] && client_valid[c] && passed_over_r[c] != '0) begin
+          grant_ok = grant_ok && rank[other] < rank[c];
+        end
+      end
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
@@ -785,6 +805,7 @@ module bmb_rob_formal
       h_clients : assert (clients_ok);
       h_gens : assert (gens_ok);
       h_round_robin : assert (rank_ok == '1);
+      h_grant : assert (grant_ok);
       p_scale_not_ready : assert (!scale_wr_valid || !slot_ready[scale_wr_word[SLOT_W:1]]);
       p_credit_not_ready :
       assert (!burst_done_valid || (owned_r[burst_done_slot] && !slot_ready[burst_done_slot]));
@@ -876,6 +897,9 @@ module bmb_rob_formal
 
   a_helper_round_robin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rank_ok == '1);
+
+  a_helper_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_ok);
 
   a_outstanding_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= NUM_RD_IDS);
