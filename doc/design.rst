@@ -688,6 +688,11 @@ out. A row burst is requested only once its first quantized beat is waiting, so 
 never held by data still in the quantizer. A desc_end command reports the descriptor's
 appends done to cmdq after every earlier write has been accepted by wdma.
 
+Quantized beats wait in a one-beat register in kvapp, which takes the next beat only once
+the register is empty. That is one beat in two cycles, the rate at which the quantizer's
+second pass makes them. The write-after-read, abort and slot-ready flags are also
+registered on the way in, so kvapp acts on each of them a cycle late.
+
 bmb_wdma takes one burst at a time into its 64-beat buffer. Its request and beat readys
 are registers. Each cycle wdma picks the source that may start a burst in the next one
 (a waiting request round-robin after the last admitted source, otherwise the one it
@@ -850,8 +855,9 @@ The units act on the flag of the queue entry they are working for:
   the descriptor as aborted.
 - kvapp still takes the rows of an aborted chunk from the quantizer, so the slot is
   released as usual, without waiting for the write-after-read rule, but it requests no
-  further write burst. It withdraws, per tag, the count of every burst it will not
-  issue, and finishes its withdraws before it reports the descriptor's desc_end.
+  further write burst. It sees the flag a cycle late, so a burst it raises in the cycle
+  the flag rises still goes out. It withdraws, per tag, the count of every burst it will
+  not issue, and finishes its withdraws before it reports the descriptor's desc_end.
 - norm still reads the accumulators of an aborted tile and releases them, but issues no
   further output or log-sum-exp burst. It reports desc_end as usual.
 

@@ -7,6 +7,8 @@
 // this one drains. Every row becomes a row burst followed by a one-beat scale write.
 // A chunk of an aborted entry still takes its rows from the quantizer, but every
 // burst it has not yet requested is dropped and its count withdrawn on its tag.
+// Quantized beats and the flags of other units pass a register before they meet any
+// logic, so no path runs through the unit from one port to another.
 module bmb_kvapp
   import bmb_pkg::*;
   import bmb_sched_pkg::PEND_COUNT_W;
@@ -87,6 +89,24 @@ module bmb_kvapp
   logic                           wr_active_r;
   logic                           wr_finish;
 
+  // Flags of other units, a cycle late. A late abort only lets a burst made in that
+  // cycle go out, and a late clear or slot ready only waits a cycle longer.
+  logic       [  QUEUE_DEPTH-1:0] war_clear_r;
+  logic       [  QUEUE_DEPTH-1:0] abort_r;
+  logic       [    NUM_SLOTS-1:0] slot_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      war_clear_r  <= '0;
+      abort_r      <= '0;
+      slot_ready_r <= '0;
+    end else begin
+      war_clear_r  <= i_war_clear;
+      abort_r      <= i_abort;
+      slot_ready_r <= i_slot_ready;
+    end
+  end
+
   assign o_cmd_ready = !cmd_valid_r;
 
   // A desc_end waits until every earlier write has been taken by wdma
@@ -95,9 +115,9 @@ module bmb_kvapp
   assign req_last = req_token_r == cmd_r.tokens_m1 && req_value_r;
 
   // Rows of an aborted chunk are never written, so they need not wait for the reads
-  assign req_aborted = cmd_r.aborted || i_abort[cmd_r.qid];
+  assign req_aborted = cmd_r.aborted || abort_r[cmd_r.qid];
   assign o_req_valid = cmd_valid_r && !cmd_r.desc_end && !req_done_r &&
-      (i_war_clear[cmd_r.qid] || req_aborted) && i_slot_ready[cmd_r.slot];
+      (war_clear_r[cmd_r.qid] || req_aborted) && slot_ready_r[cmd_r.slot];
   assign o_req.slot = cmd_r.slot;
   assign o_req.word = cmd_r.d128 ? {req_token_r[1:0], req_value_r, 3'b000}
                                  : {req_token_r, req_value_r, 2'b00};
@@ -189,13 +209,18 @@ module bmb_kvapp
   logic                          wr_req_held_r;
   logic                          wr_drop;
   logic                          wr_row_done;
+  logic                          beat_valid_r;
+  logic      [   AXI_DATA_W-1:0] beat_data_r;
+  logic                          beat_last_r;
+  logic                          beat_take;
+  logic                          beat_pop;
   addr_t                         row_offset;
   addr_t                         row_addr;
   addr_t                         scale_addr;
 
   assign wr_last_row = wr_token_r == wr_tokens_m1_r && wr_value_r;
-  assign wr_clear = i_war_clear[wr_qid_r];
-  assign wr_aborted = wr_cmd_aborted_r || i_abort[wr_qid_r];
+  assign wr_clear = war_clear_r[wr_qid_r];
+  assign wr_aborted = wr_cmd_aborted_r || abort_r[wr_qid_r];
 
   // A request already shown to wdma stays up until taken, so only a burst not yet
   // requested can be dropped
@@ -204,7 +229,7 @@ module bmb_kvapp
 
   always_comb begin
     unique case (wr_state_r)
-      WR_ROW_DROP:   wr_row_done = i_beat_valid && i_beat.last;
+      WR_ROW_DROP:   wr_row_done = beat_valid_r && beat_last_r;
       WR_SCALE_REQ:  wr_row_done = wr_drop;
       WR_SCALE_BEAT: wr_row_done = i_wr_beat_ready;
       default:       wr_row_done = 1'b0;
@@ -261,7 +286,7 @@ module bmb_kvapp
           end
         end
         WR_ROW_BEATS: begin
-          if (o_wr_beat_valid && i_wr_beat_ready && i_beat.last) begin
+          if (o_wr_beat_valid && i_wr_beat_ready && beat_last_r) begin
             wr_state_r <= WR_SCALE_REQ;
           end
         end
@@ -312,8 +337,36 @@ module bmb_kvapp
     end
   end
 
+  // Beat register, one quantized beat. The quantizer makes one beat every two cycles,
+  // so a register that is refilled only once it has emptied keeps up with it.
+  assign beat_take = i_beat_valid && !beat_valid_r;
+  assign beat_pop = beat_valid_r && wr_active_r &&
+      (wr_state_r == WR_ROW_BEATS && i_wr_beat_ready || wr_state_r == WR_ROW_DROP);
+
   always_ff @(posedge i_clk) begin
-    if (o_wr_beat_valid && i_wr_beat_ready && i_beat.last && wr_state_r == WR_ROW_BEATS) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+    end else if (beat_valid_r) begin
+      beat_valid_r <= !beat_pop;
+    end else begin
+      beat_valid_r <= i_beat_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take) begin
+      beat_data_r <= i_beat.data;
+      beat_last_r <= i_beat.last;
+    end
+  end
+
+  assign o_beat_ready = !beat_valid_r;
+
+  // The scale is taken as the row's last beat comes in. A row has at least two beats
+  // and the register holds one, so the next row's last beat arrives only after this
+  // row's scale write.
+  always_ff @(posedge i_clk) begin
+    if (beat_take && i_beat.last) begin
       wr_scale_r <= i_beat.scale;
     end
   end
@@ -327,21 +380,16 @@ module bmb_kvapp
     o_wr_req.qid = wr_qid_r;
     o_wr_req.tag = wr_tag_r[wr_page_r];
     o_wr_beat_valid = 1'b0;
-    o_wr_beat.data = i_beat.data;
+    o_wr_beat.data = beat_data_r;
     o_wr_beat.strb = '1;
-    o_wr_beat.last = i_beat.last;
-    o_beat_ready = 1'b0;
+    o_wr_beat.last = beat_last_r;
 
     case (wr_state_r)
       WR_ROW_REQ: begin
-        o_wr_req_valid = wr_active_r && !wr_drop && wr_clear && i_beat_valid;
+        o_wr_req_valid = wr_active_r && !wr_drop && wr_clear && beat_valid_r;
       end
       WR_ROW_BEATS: begin
-        o_wr_beat_valid = wr_active_r && i_beat_valid;
-        o_beat_ready = wr_active_r && i_wr_beat_ready;
-      end
-      WR_ROW_DROP: begin
-        o_beat_ready = wr_active_r;
+        o_wr_beat_valid = wr_active_r && beat_valid_r;
       end
       WR_SCALE_REQ: begin
         o_wr_req_valid = wr_active_r && !wr_drop && wr_clear;
@@ -369,8 +417,8 @@ module bmb_kvapp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_count_r <= '0;
-    end else if (i_beat_valid && o_beat_ready) begin
-      beat_count_r <= i_beat.last ? '0 : beat_count_r + 1'b1;
+    end else if (beat_pop) begin
+      beat_count_r <= beat_last_r ? '0 : beat_count_r + 1'b1;
     end
   end
 
@@ -420,14 +468,36 @@ module bmb_kvapp
 
   a_row_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid && o_beat_ready |->
-      i_beat.last == (beat_count_r == (wr_d128_r ? LAST_BEAT_D128 : LAST_BEAT_D64)))
+      beat_pop |-> beat_last_r == (beat_count_r == (wr_d128_r ? LAST_BEAT_D128 : LAST_BEAT_D64)))
   else $error("bmb_kvapp: quantizer row of the wrong length");
 
   a_beat_in_row_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat_ready |-> wr_state_r == WR_ROW_BEATS || wr_state_r == WR_ROW_DROP)
+      beat_pop |-> wr_state_r == WR_ROW_BEATS || wr_state_r == WR_ROW_DROP)
   else $error("bmb_kvapp: quantizer beat taken outside a row burst");
+
+  a_beat_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_valid_r && !beat_pop |=> beat_valid_r && $stable(
+      {beat_data_r, beat_last_r}
+  ))
+  else $error("bmb_kvapp: held beat lost or changed");
+
+  a_scale_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_take && i_beat.last |->
+      !(wr_active_r && (wr_state_r == WR_SCALE_REQ || wr_state_r == WR_SCALE_BEAT)))
+  else $error("bmb_kvapp: row scale replaced before its scale write");
+
+  // The registered flags never let a request through that the live ones would stop
+  a_req_slot_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> i_slot_ready[cmd_r.slot])
+  else $error("bmb_kvapp: quantizer request for slot %0d which is not ready", cmd_r.slot);
+
+  a_req_war_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid |-> i_war_clear[cmd_r.qid] || cmd_r.aborted || i_abort[cmd_r.qid])
+  else $error("bmb_kvapp: quantizer request for qid %0d before its reads cleared", cmd_r.qid);
 
   a_beat_without_q_scale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
