@@ -461,10 +461,14 @@ Read path and reorder buffer
 ----------------------------
 
 bmb_rdma serves three clients, cmdq (descriptors), bwalk (block-table beats) and sched
-(slot segments), round-robin with one request per cycle. A request is accepted when an
-ID is free and the 2-entry AR queue has room, and it takes the lowest free of 24 IDs, so
-never more than 24 reads are outstanding. The ID table keeps, per ID, the burst length,
-the destination, its index and first word, the queue entry, a running beat count and an
+(slot segments), round-robin with one request per cycle. The client readys are
+registers. Each cycle rdma picks the waiting request that goes next and raises its ready
+for the following cycle, provided an ID will be free and the 2-entry AR queue will have
+room then. A request is therefore taken one cycle after it appears at the earliest. When
+no request is waiting, the ready goes to the last winner, so a client that keeps its
+valid up is served in every cycle. A request takes the lowest free of 24 IDs, so never
+more than 24 reads are outstanding. The ID table keeps, per ID, the burst length, the
+destination, its index and first word, the queue entry, a running beat count and an
 error flag.
 
 R beats pass an input register and a steering register, so a beat reaches its
@@ -721,6 +725,20 @@ out. A row burst is requested only once its first quantized beat is waiting, so 
 never held by data still in the quantizer. A desc_end command reports the descriptor's
 appends done to cmdq after every earlier write has been accepted by wdma.
 
+Quantized beats wait in a one-beat register in kvapp, which takes the next beat only once
+the register is empty. That is one beat in two cycles, the rate at which the quantizer's
+second pass makes them. The write-after-read, abort and slot-ready flags are also
+registered on the way in, so kvapp acts on each of them a cycle late.
+
+bmb_wdma takes one burst at a time into its 64-beat buffer. Its request and beat readys
+are registers. Each cycle wdma picks the source that may start a burst in the next one
+(a waiting request round-robin after the last admitted source, otherwise the one it
+chose before) and raises its request ready when the buffer will have room for a 16-beat
+burst and a table entry is free. A burst's beats are ready from the cycle after it is
+admitted, and its first beat is also ready with the request when that request was
+already waiting. For example, norm asks for its next burst in the cycle after its last
+beat, and that request is taken at once, because the ready stayed with norm.
+
 Count limit
 ~~~~~~~~~~~
 
@@ -875,8 +893,9 @@ The units act on the flag of the queue entry they are working for:
   the descriptor as aborted.
 - kvapp still takes the rows of an aborted chunk from the quantizer, so the slot is
   released as usual, without waiting for the write-after-read rule, but it requests no
-  further write burst. It withdraws, per tag, the count of every burst it will not
-  issue, and finishes its withdraws before it reports the descriptor's desc_end.
+  further write burst. It sees the flag a cycle late, so a burst it raises in the cycle
+  the flag rises still goes out. It withdraws, per tag, the count of every burst it will
+  not issue, and finishes its withdraws before it reports the descriptor's desc_end.
 - norm still reads the accumulators of an aborted tile and releases them, but issues no
   further output or log-sum-exp burst. It reports desc_end as usual.
 
