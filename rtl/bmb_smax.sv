@@ -54,6 +54,13 @@ module bmb_smax
   localparam logic [SMAX_GROUP_W-1:0] LAST_GROUP = SMAX_GROUP_W'(SMAX_GROUPS - 1);
   localparam int P_STAGE_ROWS = 3;
   localparam int P_WORDS = 2 * MAX_ROWS;
+  localparam row_state_t EMPTY_ROW = '{
+      row_sum: '0,
+      row_max: '0,
+      acc_exp: '0,
+      empty: 1'b1,
+      started: 1'b0
+  };
 
   typedef enum logic [2:0] {
     SETUP_IDLE,
@@ -108,7 +115,7 @@ module bmb_smax
   row_t                           stream_row_r;
   row_t                           stream_last_r;
   logic                           row_valid_r;
-  row_state_t                     row_r;
+  logic                           row_empty_r;
   logic                           stream_load;
   logic                           qbuf_release_r;
   logic                           qbuf_release_buf_r;
@@ -609,18 +616,17 @@ module bmb_smax
     end
   end
 
+  // u_row registers the state it reads, so only the empty mark is kept here
   always_ff @(posedge i_clk) begin
-    if (stream_load) begin
-      if (stream_empty_r) begin
-        row_r <= '{row_sum: '0, row_max: '0, acc_exp: '0, empty: 1'b1, started: 1'b0};
-      end else begin
-        row_r <= state_row;
-      end
+    if (!i_rst_n) begin
+      row_empty_r <= 1'b0;
+    end else if (stream_load) begin
+      row_empty_r <= stream_empty_r;
     end
   end
 
   assign o_row_valid          = row_valid_r;
-  assign o_row                = row_r;
+  assign o_row                = row_empty_r ? EMPTY_ROW : state_row;
   assign o_qbuf_release_valid = qbuf_release_r;
   assign o_qbuf_release_buf   = qbuf_release_buf_r;
 

@@ -2,7 +2,7 @@
 // rescales and extends the row sum, and turns the page exponent and bound of every
 // P row into the accumulator control (clear, old and part shifts) under the
 // deferred-rescale rule. The state of the 16 rows lives in flops and is read out
-// row by row for bmb_norm at the end of a tile.
+// row by row for bmb_norm at the end of a tile, through a register at the port.
 module bmb_smax_row
   import bmb_pkg::*;
   import bmb_smax_pkg::*;
@@ -26,6 +26,7 @@ module bmb_smax_row
     output logic                                      o_ctl_clear,
     output logic              [ OLD_SHIFT_W-1:0]      o_ctl_old_shift,
     output logic signed       [PART_SHIFT_W-1:0]      o_ctl_part_shift,
+    // A row read with i_state_read is in o_state on the next cycle
     input  logic                                      i_state_read,
     input  row_t                                      i_state_row,
     output row_state_t                                o_state
@@ -137,13 +138,11 @@ module bmb_smax_row
   expo_t      ref_old_max;
   wide_expo_t ref_growth;
 
-  row_t  max_port_row;
   logic  max_port_started;
   expo_t max_port_max;
 
-  assign max_port_row     = ceil_valid_r ? ceil_row_r : i_state_row;
-  assign max_port_started = started_m_r[max_port_row];
-  assign max_port_max     = row_max_r[max_port_row];
+  assign max_port_started = started_m_r[ceil_row_r];
+  assign max_port_max     = row_max_r[ceil_row_r];
 
   assign ref_started = !ceil_first_r && max_port_started;
   assign ref_old_max = ceil_first_r ? '0 : max_port_max;
@@ -451,12 +450,21 @@ module bmb_smax_row
   assign o_ctl_old_shift  = ctl_old_shift_r;
   assign o_ctl_part_shift = ctl_part_shift_r;
 
-  // Read-out for bmb_norm
-  assign o_state.row_sum = sum_port;
-  assign o_state.row_max = max_port_max;
-  assign o_state.acc_exp = acc_exp_r[acc_row];
-  assign o_state.empty   = !max_port_started;
-  assign o_state.started = started_a_r[acc_row];
+  // Read-out for bmb_norm. The maximum is read through the accumulator port, to keep
+  // i_state_row off the path that writes m'.
+  row_state_t state_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_state_read) begin
+      state_r.row_sum <= sum_port;
+      state_r.row_max <= row_max_r[acc_row];
+      state_r.acc_exp <= acc_exp_r[acc_row];
+      state_r.empty   <= !started_m_r[acc_row];
+      state_r.started <= started_a_r[acc_row];
+    end
+  end
+
+  assign o_state = state_r;
 
   // Assertions
 `ifndef SYNTHESIS
