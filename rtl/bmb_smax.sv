@@ -419,9 +419,9 @@ module bmb_smax
       .i_valid    (f1_valid_r),
       .i_grp      (f1_grp_r),
       .i_score_row(i_score_rd_data),
-      .i_qmant    (i_qscale_mant[f1_grp_r.qbuf][f1_grp_r.row]),
-      .i_qexp     (i_qscale_exp[f1_grp_r.qbuf][f1_grp_r.row]),
-      .i_kscale   (kscale_r[f1_grp_r.bank][GROUP_SCALE_W*f1_grp_r.group+:GROUP_SCALE_W]),
+      .i_qmant    (i_qscale_mant[issue_page_r.qbuf][issue_row_r]),
+      .i_qexp     (i_qscale_exp[issue_page_r.qbuf][issue_row_r]),
+      .i_kscale   (kscale_r[issue_page_r.bank][GROUP_SCALE_W*issue_group_r+:GROUP_SCALE_W]),
       .o_valid    (score_valid),
       .o_grp      (score_grp),
       .o_score    (score)
@@ -646,6 +646,11 @@ module bmb_smax
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_score_rd_valid |-> i_score_full[o_score_rd_bank])
   else $error("bmb_smax: score read from bank %0d that is not full", o_score_rd_bank);
+
+  a_qscale_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire |-> i_qbuf_ready[issue_page_r.qbuf])
+  else $error("bmb_smax: Q scales of buffer %0d read while not ready", issue_page_r.qbuf);
 
   a_qbuf_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

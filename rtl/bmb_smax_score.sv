@@ -1,7 +1,9 @@
 // Score scaling lanes of bmb_smax. Each lane turns one combined dot product into
-// the fixed-point log2 score S = sign(dot) * sat(|dot| * QM * KM * 2^sh). The two
-// scale mantissas are multiplied while the dot's magnitude is taken, so the wide
-// product needs one stage, and the shift-and-round follows in three more.
+// the fixed-point log2 score S = sign(dot) * sat(|dot| * QM * KM * 2^sh). The
+// scales come one cycle ahead of their group, with the score read, and are
+// registered at the port. The two scale mantissas are multiplied while the dot's
+// magnitude is taken, so the wide product needs one stage, and the shift-and-round
+// follows in three more.
 module bmb_smax_score
   import bmb_pkg::*;
   import bmb_smax_pkg::*;
@@ -11,6 +13,7 @@ module bmb_smax_score
     input  logic                              i_valid,
     input  smax_grp_t                         i_grp,
     input  logic      [      SCORE_ROW_W-1:0] i_score_row,
+    // Scales of the group that enters on the next cycle
     input  logic      [          QMANT_W-1:0] i_qmant,
     input  expo_t                             i_qexp,
     // Scale sign bits are always zero and not read
@@ -52,13 +55,32 @@ module bmb_smax_score
   assign o_valid = valid_r[STAGES-1];
   assign o_grp   = grp_r[STAGES-1];
 
+  // Q scale of the next group
+  logic  [QMANT_W-1:0] qmant_r;
+  expo_t               qexp_r;
+
+  always_ff @(posedge i_clk) begin
+    qmant_r <= i_qmant;
+    qexp_r  <= i_qexp;
+  end
+
   for (genvar lane = 0; lane < SMAX_LANES; lane++) begin : g_lane
     logic signed [SCORE_DOT_W-1:0] dot;
     logic [SCORE_DOT_W-1:0] dot_magnitude;
     logic [BF16_W-2:0] kscale_bits;
     logic [7:0] kscale_exp;
-    logic [KMANT_W-1:0] kmant;
+    logic [KMANT_W-1:0] kmant_r;
+    logic [7:0] kscale_exp_r;
     wide_expo_t shift;
+
+    // K scale of the next group
+    assign kscale_bits = i_kscale[lane*BF16_W+:BF16_W-1];
+    assign kscale_exp  = kscale_bits[14:7];
+
+    always_ff @(posedge i_clk) begin
+      kmant_r      <= (kscale_exp == '0) ? '0 : {1'b1, kscale_bits[6:0]};
+      kscale_exp_r <= kscale_exp;
+    end
 
     // Stage 1: magnitude, QM x KM and the shift window. The window {prod, 23 zeros}
     // is shifted right by amount = 22 - sh, and sh above 22 always saturates.
@@ -71,14 +93,11 @@ module bmb_smax_score
 
     assign dot = i_score_row[SCORE_DOT_W*(SMAX_LANES*i_grp.group+lane)+:SCORE_DOT_W];
     assign dot_magnitude = dot[SCORE_DOT_W-1] ? SCORE_DOT_W'(-dot) : SCORE_DOT_W'(dot);
-    assign kscale_bits = i_kscale[lane*BF16_W+:BF16_W-1];
-    assign kscale_exp = kscale_bits[14:7];
-    assign kmant = (kscale_exp == '0) ? '0 : {1'b1, kscale_bits[6:0]};
-    assign shift = WIDE_EXPO_W'(i_qexp) + WIDE_EXPO_W'(kscale_exp) - WIDE_EXPO_W'(SHIFT_BIAS);
+    assign shift = WIDE_EXPO_W'(qexp_r) + WIDE_EXPO_W'(kscale_exp_r) - WIDE_EXPO_W'(SHIFT_BIAS);
 
     always_ff @(posedge i_clk) begin
       abs_dot_r <= dot_magnitude[ABS_DOT_W-1:0];
-      scale_prod_r <= SCALE_PROD_W'(i_qmant) * SCALE_PROD_W'(kmant);
+      scale_prod_r <= SCALE_PROD_W'(qmant_r) * SCALE_PROD_W'(kmant_r);
       saturate_any_r[1] <= shift > TOP_SHIFT;
       underflow_r[1] <= shift < LOW_SHIFT;
       amount_r[1] <= AMOUNT_W'(TOP_SHIFT - shift);
