@@ -125,34 +125,36 @@ module bmb_smax_exp
       table_step_r <= EXP2_STEP[table_index];
     end
 
-    // Stage 2: interpolation
+    // Stage 2: interpolation, and the lane's V scale taken off the port
     logic [EXP_DIFF_W+EXP_FRAC_W-1:0] step_prod;
     logic [EXP_VAL_W-1:0] exp_value_r;
     logic [DROP_W-1:0] drop_2_r;
+    logic [BF16_W-2:0] vscale_bits;
+    logic [7:0] vscale_exp;
+    logic [VMANT_W-1:0] vmant_r;
+    logic [7:0] vscale_exp_r;
 
     assign step_prod = (EXP_DIFF_W + EXP_FRAC_W)'(table_step_r) * (EXP_DIFF_W + EXP_FRAC_W)'(fraction_r);
+    assign vscale_bits = i_vscale[grp_r[1].bank][BF16_W*(SMAX_LANES*grp_r[1].group+lane)+:BF16_W-1];
+    assign vscale_exp = vscale_bits[14:7];
 
     always_ff @(posedge i_clk) begin
       exp_value_r <= table_value_r - EXP_VAL_W'((step_prod + (EXP_DIFF_W + EXP_FRAC_W)'(16)) >> EXP_FRAC_W);
       drop_2_r <= drop_1_r;
+      vmant_r <= (vscale_exp == '0) ? '0 : {1'b1, vscale_bits[6:0]};
+      vscale_exp_r <= vscale_exp;
     end
 
     // Stage 3: V fold and row-sum term
-    logic [BF16_W-2:0] vscale_bits;
-    logic [7:0] vscale_exp;
-    logic [VMANT_W-1:0] vmant;
     logic [VFOLD_W-1:0] vfold_r;
     expo_t vfold_exp_r;
     logic masked_3;
 
-    assign vscale_bits = i_vscale[grp_r[2].bank][BF16_W*(SMAX_LANES*grp_r[2].group+lane)+:BF16_W-1];
-    assign vscale_exp = vscale_bits[14:7];
-    assign vmant = (vscale_exp == '0) ? '0 : {1'b1, vscale_bits[6:0]};
     assign masked_3 = grp_r[2].masked[lane];
 
     always_ff @(posedge i_clk) begin
-      vfold_r <= VFOLD_W'(exp_value_r) * VFOLD_W'(vmant);
-      vfold_exp_r <= expo_t'(vscale_exp) - expo_t'(VSCALE_BIAS) - expo_t'(drop_2_r);
+      vfold_r <= VFOLD_W'(exp_value_r) * VFOLD_W'(vmant_r);
+      vfold_exp_r <= expo_t'(vscale_exp_r) - expo_t'(VSCALE_BIAS) - expo_t'(drop_2_r);
       term_r[lane] <= (masked_3 || drop_2_r >= DROP_W'(ROWSUM_TERM_W)) ? '0 :
           ({exp_value_r, ROWSUM_SHIFT'(0)} >> drop_2_r);
     end
