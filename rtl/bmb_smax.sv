@@ -55,6 +55,13 @@ module bmb_smax
   localparam logic [SMAX_GROUP_W-1:0] LAST_GROUP = SMAX_GROUP_W'(SMAX_GROUPS - 1);
   localparam int P_STAGE_ROWS = 3;
   localparam int P_WORDS = 2 * MAX_ROWS;
+  localparam row_state_t EMPTY_ROW = '{
+      row_sum: '0,
+      row_max: '0,
+      acc_exp: '0,
+      empty: 1'b1,
+      started: 1'b0
+  };
 
   typedef enum logic [2:0] {
     SETUP_IDLE,
@@ -110,7 +117,7 @@ module bmb_smax
   row_t                           stream_row_r;
   row_t                           stream_last_r;
   logic                           row_valid_r;
-  row_state_t                     row_r;
+  logic                           row_empty_r;
   logic                           stream_load;
   logic                           qbuf_release_r;
   logic                           qbuf_release_buf_r;
@@ -425,9 +432,9 @@ module bmb_smax
       .i_valid    (f1_valid_r),
       .i_grp      (f1_grp_r),
       .i_score_row(i_score_rd_data),
-      .i_qmant    (i_qscale_mant[f1_grp_r.qbuf][f1_grp_r.row]),
-      .i_qexp     (i_qscale_exp[f1_grp_r.qbuf][f1_grp_r.row]),
-      .i_kscale   (kscale_r[f1_grp_r.bank][GROUP_SCALE_W*f1_grp_r.group+:GROUP_SCALE_W]),
+      .i_qmant    (i_qscale_mant[issue_page_r.qbuf][issue_row_r]),
+      .i_qexp     (i_qscale_exp[issue_page_r.qbuf][issue_row_r]),
+      .i_kscale   (kscale_r[issue_page_r.bank][GROUP_SCALE_W*issue_group_r+:GROUP_SCALE_W]),
       .o_valid    (score_valid),
       .o_grp      (score_grp),
       .o_score    (score)
@@ -622,18 +629,17 @@ module bmb_smax
     end
   end
 
+  // u_row registers the state it reads, so only the empty mark is kept here
   always_ff @(posedge i_clk) begin
-    if (stream_load) begin
-      if (stream_empty_r) begin
-        row_r <= '{row_sum: '0, row_max: '0, acc_exp: '0, empty: 1'b1, started: 1'b0};
-      end else begin
-        row_r <= state_row;
-      end
+    if (!i_rst_n) begin
+      row_empty_r <= 1'b0;
+    end else if (stream_load) begin
+      row_empty_r <= stream_empty_r;
     end
   end
 
   assign o_row_valid          = row_valid_r;
-  assign o_row                = row_r;
+  assign o_row                = row_empty_r ? EMPTY_ROW : state_row;
   assign o_qbuf_release_valid = qbuf_release_r;
   assign o_qbuf_release_buf   = qbuf_release_buf_r;
 
@@ -653,6 +659,11 @@ module bmb_smax
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_score_rd_valid |-> i_score_full[o_score_rd_bank])
   else $error("bmb_smax: score read from bank %0d that is not full", o_score_rd_bank);
+
+  a_qscale_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire |-> i_qbuf_ready[issue_page_r.qbuf])
+  else $error("bmb_smax: Q scales of buffer %0d read while not ready", issue_page_r.qbuf);
 
   a_qbuf_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
