@@ -576,10 +576,13 @@ Block-table walker
 ------------------
 
 bmb_bwalk turns each walk job (queue entry, first and last logical page, bt_ptr,
-pool_pages) into one translation per page, in order. Its cache is 4 lines of 16 page
-numbers, 64 entries in all. A line is 64 bytes of block table, two beats, tagged with the
-queue entry and the line number (logical page / 16). The page numbers sit in a 1R1W RAM
-with one block-table beat per word, and the tags, beat flags and fill counts are flops.
+pool_pages) into one translation per page, in order. A job is first taken into a
+register, and the lookup works from there, so the job ready that sched sees is a flop. A
+new job is taken once the register is empty, which costs one cycle per job. Its cache is
+4 lines of 16 page numbers, 64 entries in all. A line is 64 bytes of block table, two
+beats, tagged with the queue entry and the line number (logical page / 16). The page
+numbers sit in a 1R1W RAM with one block-table beat per word, and the tags, beat flags
+and fill counts are flops.
 
 The lookup side walks the job's lines. It hits a line with the same tag or claims a
 victim, and it requests only the beats that hold pages of the job and that the line

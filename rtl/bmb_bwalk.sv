@@ -70,6 +70,11 @@ module bmb_bwalk
   logic [LINES-1:0] error_r;
   logic [LINES-1:0] older_r[LINES];
 
+  // Job register
+  logic job_valid_r;
+  walk_job_t job_r;
+  logic job_done;
+
   // Lookup side
   logic started_r;
   logic [TAG_W-1:0] next_line_r;
@@ -144,18 +149,40 @@ module bmb_bwalk
 
   logic [FILLS_W-1:0] fills_add;
 
+  // Job register
+  // A job waits here before its lookup, so the ready that sched sees comes from flops.
+  // A new job is taken only once the register is empty, which costs a cycle per job and
+  // nothing per page.
+  assign o_job_ready = !job_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= 1'b0;
+    end else if (i_job_valid && o_job_ready) begin
+      job_valid_r <= 1'b1;
+    end else if (job_done) begin
+      job_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_valid && o_job_ready) begin
+      job_r <= i_job;
+    end
+  end
+
   // Lookup of the job's next line
-  assign job_first_line = i_job.first_page[4+:TAG_W];
-  assign job_last_line = i_job.last_page[4+:TAG_W];
+  assign job_first_line = job_r.first_page[4+:TAG_W];
+  assign job_last_line = job_r.last_page[4+:TAG_W];
   assign look_line = started_r ? next_line_r : job_first_line;
-  assign look_first = started_r ? 4'd0 : i_job.first_page[3:0];
+  assign look_first = started_r ? 4'd0 : job_r.first_page[3:0];
   assign look_final = look_line == job_last_line;
-  assign look_last = look_final ? i_job.last_page[3:0] : 4'hf;
+  assign look_last = look_final ? job_r.last_page[3:0] : 4'hf;
   assign look_beats = {look_last[3], !look_first[3]};
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
-      keep[l] = tag_valid_r[l] && !error_r[l] && tag_qid_r[l] == i_job.qid;
+      keep[l] = tag_valid_r[l] && !error_r[l] && tag_qid_r[l] == job_r.qid;
       hit[l] = keep[l] && tag_page_r[l] == look_line;
       queued[l] = 1'b0;
       for (int k = 0; k < LOOKAHEAD; k++) begin
@@ -200,13 +227,13 @@ module bmb_bwalk
   assign fetch_beats = look_hit ?
       look_beats & ~(beat_valid_r[hit_line] | beat_pending_r[hit_line]) : look_beats;
 
-  assign look_drop = i_job_valid && i_abort[i_job.qid];
-  assign look_fire = i_job_valid && !look_drop && !(&lq_valid_r) && (look_hit || victim_any) &&
+  assign look_drop = job_valid_r && i_abort[job_r.qid];
+  assign look_fire = job_valid_r && !look_drop && !(&lq_valid_r) && (look_hit || victim_any) &&
       (fetch_beats == '0 || !req_valid_r);
-  assign o_job_ready = look_drop || look_fire && look_final;
+  assign job_done = look_drop || look_fire && look_final;
 
   // Beat 0 and beat 1 of a line are one 2-beat burst unless they sit on two 4 KB pages
-  assign line_base = i_job.bt_ptr[AXI_ADDR_W-1:5] + BEAT_ADDR_W'({look_line, 1'b0});
+  assign line_base = job_r.bt_ptr[AXI_ADDR_W-1:5] + BEAT_ADDR_W'({look_line, 1'b0});
   assign line_splits = &line_base[6:0];
 
   always_ff @(posedge i_clk) begin
@@ -268,7 +295,7 @@ module bmb_bwalk
       req_line_r <= look_index;
       req_word_r <= !fetch_beats[0];
       req_pair_r <= fetch_beats == 2'b11 && !line_splits;
-      req_qid_r  <= i_job.qid;
+      req_qid_r  <= job_r.qid;
     end else if (req_accept && req_second_r) begin
       req_addr_r <= req_addr_r + BEAT_ADDR_W'(1);
       req_word_r <= 1'b1;
@@ -322,7 +349,7 @@ module bmb_bwalk
 
         if (claim) begin
           tag_valid_r[l] <= 1'b1;
-          tag_qid_r[l]   <= i_job.qid;
+          tag_qid_r[l]   <= job_r.qid;
           tag_page_r[l]  <= look_line;
         end else if (i_retire_valid && tag_qid_r[l] == i_retire_qid) begin
           tag_valid_r[l] <= 1'b0;
@@ -369,11 +396,11 @@ module bmb_bwalk
 
   always_ff @(posedge i_clk) begin
     if (look_fire) begin
-      lq_r[lq_tail_r].qid <= i_job.qid;
+      lq_r[lq_tail_r].qid <= job_r.qid;
       lq_r[lq_tail_r].line <= look_index;
       lq_r[lq_tail_r].first <= look_first;
       lq_r[lq_tail_r].last <= look_last;
-      lq_r[lq_tail_r].pool_pages <= i_job.pool_pages;
+      lq_r[lq_tail_r].pool_pages <= job_r.pool_pages;
     end
   end
 
@@ -459,6 +486,7 @@ module bmb_bwalk
   // something tagged with it could still reach sched after the entry is reused.
   always_comb begin
     o_walk_busy = '0;
+    if (job_valid_r) o_walk_busy[job_r.qid] = 1'b1;
     for (int l = 0; l < LINES; l++) begin
       if (fills_r[l] != '0) o_walk_busy[tag_qid_r[l]] = 1'b1;
     end
@@ -479,6 +507,13 @@ module bmb_bwalk
       i_job
   ))
   else $error("bmb_bwalk: job changed before it was taken");
+
+  a_job_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_valid_r && !job_done |=> job_valid_r && $stable(
+      job_r
+  ))
+  else $error("bmb_bwalk: job register changed before its lookup finished");
 
   a_job_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -505,8 +540,8 @@ module bmb_bwalk
   else $error("bmb_bwalk: translation changed while waiting");
 
   a_no_read_when_aborted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) look_fire |-> !i_abort[i_job.qid])
-  else $error("bmb_bwalk: block-table lookup for aborted entry %0d", i_job.qid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) look_fire |-> !i_abort[job_r.qid])
+  else $error("bmb_bwalk: block-table lookup for aborted entry %0d", job_r.qid);
 
   a_retire_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -531,21 +566,21 @@ module bmb_bwalk
   a_hit_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       look_fire && look_hit |-> tag_valid_r[hit_line] && !error_r[hit_line] &&
-      tag_qid_r[hit_line] == i_job.qid && tag_page_r[hit_line] == look_line)
+      tag_qid_r[hit_line] == job_r.qid && tag_page_r[hit_line] == look_line)
   else $error("bmb_bwalk: hit on line %0d of another entry", hit_line);
 
   a_fetch_in_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       look_fire |->
-      (!fetch_beats[0] || 32'({look_line, 4'd7}) >= i_job.first_page &&
-       32'({look_line, 4'd0}) <= i_job.last_page) &&
-      (!fetch_beats[1] || 32'({look_line, 4'd15}) >= i_job.first_page &&
-       32'({look_line, 4'd8}) <= i_job.last_page))
+      (!fetch_beats[0] || 32'({look_line, 4'd7}) >= job_r.first_page &&
+       32'({look_line, 4'd0}) <= job_r.last_page) &&
+      (!fetch_beats[1] || 32'({look_line, 4'd15}) >= job_r.first_page &&
+       32'({look_line, 4'd8}) <= job_r.last_page))
   else $error("bmb_bwalk: block-table beat requested outside the job");
 
   a_lookup_in_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_job_valid && started_r |-> next_line_r > job_first_line && next_line_r <= job_last_line)
+      job_valid_r && started_r |-> next_line_r > job_first_line && next_line_r <= job_last_line)
   else $error("bmb_bwalk: lookup of line %0d outside the job", next_line_r);
 
   a_beat_to_filling_line :
@@ -573,7 +608,8 @@ module bmb_bwalk
 
   a_retire_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire_valid |-> !(i_job_valid && i_job.qid == i_retire_qid))
+      i_retire_valid |-> !(i_job_valid && i_job.qid == i_retire_qid) &&
+      !(job_valid_r && job_r.qid == i_retire_qid))
   else $error("bmb_bwalk: retire of entry %0d with a job waiting", i_retire_qid);
 
   for (genvar l = 0; l < LINES; l++) begin : g_line_check

@@ -56,6 +56,9 @@ module bmb_sched_plan
   logic job_load;
   logic [LPAGE_W-1:0] job_first_r;
   logic [LPAGE_W-1:0] job_last_r;
+  qid_t job_qid_r;
+  addr_t job_bt_ptr_r;
+  page_t job_pool_pages_r;
 
   logic malformed;
   logic [COUNT_W-1:0] app_pos;
@@ -183,18 +186,19 @@ module bmb_sched_plan
     desc_rec.scale_base = desc.scale_base;
   end
 
-  // Walk job register. bmb_bwalk takes a job only after looking up its last line, and
-  // it emits translations before that, so records must not wait for the job handshake.
-  // A long job would otherwise fill the translation FIFO with no record to consume it.
+  // Walk job register. Records must not wait for the job handshake, because a job can
+  // wait behind bmb_bwalk's current one while that one emits translations. A long job
+  // would otherwise fill the translation FIFO with no record to consume it. Every job
+  // field comes from a flop, so nothing of cmdq's descriptor reaches bwalk directly.
   assign o_job_valid = job_valid_r;
 
   always_comb begin
     o_job = '0;
-    o_job.qid = i_desc.qid;
+    o_job.qid = job_qid_r;
     o_job.first_page = page_t'(job_first_r);
     o_job.last_page = page_t'(job_last_r);
-    o_job.bt_ptr = desc.bt_ptr;
-    o_job.pool_pages = desc.pool_pages;
+    o_job.bt_ptr = job_bt_ptr_r;
+    o_job.pool_pages = job_pool_pages_r;
   end
 
   // Records
@@ -246,7 +250,7 @@ module bmb_sched_plan
         end
       end
 
-      // The job reads bt_ptr from the descriptor, so the descriptor stays until it is taken
+      // The descriptor stays until its last walk job is taken
       P_END: begin
         o_rec_valid  = !job_valid_r;
         o_rec.kind   = REC_END;
@@ -277,6 +281,14 @@ module bmb_sched_plan
       end else if (o_job_valid && i_job_ready) begin
         job_valid_r <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_load) begin
+      job_qid_r <= i_desc.qid;
+      job_bt_ptr_r <= desc.bt_ptr;
+      job_pool_pages_r <= desc.pool_pages;
     end
   end
 
@@ -357,6 +369,12 @@ module bmb_sched_plan
       o_job
   ))
   else $error("bmb_sched_plan: walk job changed while waiting");
+
+  a_job_of_desc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid |-> i_desc_valid && o_job.qid == i_desc.qid && o_job.bt_ptr == desc.bt_ptr &&
+      o_job.pool_pages == desc.pool_pages)
+  else $error("bmb_sched_plan: walk job fields differ from the held descriptor");
 
   a_tile_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
