@@ -674,10 +674,12 @@ of its page do not wait forever.
 The write-after-read rule covers the opposite order. When a descriptor arrives, bmb_sched
 notes which queued entries hold the same seq_id. Those are older, because descriptors
 arrive in queue order. ``o_war_clear[q]`` is low while any of them still has a read in
-flight, counted from the segment push in sched to the last beat in rdma. kvapp requests
-quantizer rows and issues writes for entry q only while it is high. By the time kvapp
-holds a chunk of q, every older descriptor has issued its last read, so the rule can hold
-the chunk back but never starve it. Two appends to one token slot are written in
+flight, counted from the segment push in sched to the last beat in rdma. It is a
+register, so it rises one cycle after the last such read. Once q's append step has fired,
+no older entry pushes another segment, so the flag cannot fall while kvapp uses it. kvapp
+requests quantizer rows and issues writes for entry q only while it is high. By the time
+kvapp holds a chunk of q, every older descriptor has issued its last read, so the rule
+can hold the chunk back but never starve it. Two appends to one token slot are written in
 descriptor order, so the later value stays.
 
 kvapp takes one chunk command at a time. Its request side asks the quantizer for the

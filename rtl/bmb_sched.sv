@@ -121,6 +121,8 @@ module bmb_sched
   segment_t seg_push;
   logic [QUEUE_DEPTH-1:0] aborted;
   logic [QUEUE_DEPTH-1:0] seg_busy;
+  logic [QUEUE_DEPTH-1:0] war_clear_nxt;
+  logic [QUEUE_DEPTH-1:0] war_clear_r;
 
   // Command FIFO inputs
   logic qload_push_valid;
@@ -363,11 +365,25 @@ module bmb_sched
   // Reads in flight run from the segment push to the last beat in rdma
   assign o_rd_pending = seg_busy;
 
+  // Write-after-read clear, registered for kvapp
+  // An entry's clear only rises while its appends can write, because every older entry
+  // has pushed its segments by the time the append step fires. Seeing it a cycle late
+  // only holds a write back for that cycle.
   always_comb begin
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
-      o_war_clear[q] = !(|(i_older[q] & (seg_busy | i_rd_busy)));
+      war_clear_nxt[q] = !(|(i_older[q] & (seg_busy | i_rd_busy)));
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      war_clear_r <= '0;
+    end else begin
+      war_clear_r <= war_clear_nxt;
+    end
+  end
+
+  assign o_war_clear = war_clear_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -406,6 +422,25 @@ module bmb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_desc_valid |-> i_queue_valid[i_desc.qid])
   else $error("bmb_sched: descriptor for an entry the queue does not hold");
+
+  // Entries with an append command pushed
+  logic [QUEUE_DEPTH-1:0] appending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      appending_r <= '0;
+    end else begin
+      if (i_retire_valid) appending_r[i_retire_qid] <= 1'b0;
+      if (kvapp_push_valid && kvapp_push_ready) appending_r[kvapp_push.qid] <= 1'b1;
+    end
+  end
+
+  for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_war_clear_check
+    a_war_clear_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        appending_r[q] && war_clear_r[q] |-> war_clear_nxt[q])
+    else $error("bmb_sched: write-after-read clear of entry %0d fell after its appends", q);
+  end
 
   a_retire_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
