@@ -799,20 +799,23 @@ Descriptor fetches can return out of order, so an entry lands only when it and e
 earlier entry have both beats, and the older mask (16 bits per entry, which also gives
 sched its write-after-read rule) is made at that in-order landing. An event sets the
 flag and status of its entry if the flag is clear, and every entry whose older mask
-holds an aborted entry is aborted with ABORTED in the next cycle. One seq_id per cycle
-is compared with every entry and every set member. It is ABORT_SEQ in the access cycle
-of any ABORT_CTRL read or write, so a host ABORT marks every landed entry of its sequence
-and a read gets PRESENT. Otherwise it is the seq_id of the entry that lands, or else
-that of a pending insertion. No entry lands in an ABORT_CTRL access cycle, which costs
-the landing one cycle and lets an entry that lands later see the new set. A landing
-descriptor is checked against the aborted set and against older entries whose sequence
-still waits to enter the set. The aborted set is 16 flop
-entries of a seq_id and a valid bit, with one insertion per cycle. A host ABORT takes
-that insertion first, and an error event leaves a pending flag on its entry that inserts
-in a later cycle. A descriptor with an insertion pending does not retire. The record
-status is MALFORMED for a malformed descriptor, otherwise the first abort status or OK,
-and it is frozen when the record write is issued. ``o_abort`` carries the aborted flags
-of all 16 entries to sched, bwalk, kvapp and norm.
+holds an aborted entry is aborted with ABORTED in the next cycle. One seq_id per cycle is
+compared with every entry and every set member: the seq_id of the entry that lands, or
+else that of a pending insertion. ABORT_SEQ has comparators of its own. In every cycle
+they match it against the entries and set members as they will stand in the next cycle,
+and the results are registered. csr changes ABORT_SEQ only in an APB access, and every
+access has its setup cycle before it, so in the access cycle of an ABORT_CTRL read or
+write the registered matches are exact. A host ABORT then marks every landed entry of its
+sequence from flops, and PRESENT and the refusal of a full set are flops too. No entry
+lands in an ABORT_CTRL access cycle, which costs the landing one cycle and lets an entry
+that lands later see the new set. A landing descriptor is checked against the aborted set
+and against older entries whose sequence still waits to enter the set. The aborted set is
+16 flop entries of a seq_id and a valid bit, with one insertion per cycle. A host ABORT
+takes that insertion first, and an error event leaves a pending flag on its entry that
+inserts in a later cycle. A descriptor with an insertion pending does not retire. The
+record status is MALFORMED for a malformed descriptor, otherwise the first abort status
+or OK, and it is frozen when the record write is issued. ``o_abort`` carries the aborted
+flags of all 16 entries to sched, bwalk, kvapp and norm.
 
 The units act on the flag of the queue entry they are working for:
 

@@ -140,8 +140,13 @@ module bmb_cmdq
   qid_t                           alloc_ptr;
   logic        [ COUNT_PTR_W-1:0] entries_used;
   logic        [ COUNT_PTR_W-1:0] entries_unlanded;
+  logic                           land_ready;
   logic                           land_advance;
   logic                           queue_full;
+
+  // Ring and completion bases
+  logic        [AXI_ADDR_W-1:RING_SHIFT] ring_base_r;
+  logic        [ AXI_ADDR_W-1:CPL_SHIFT] cpl_base_r;
 
   // Ring indices
   logic                           enable_q_r;
@@ -205,6 +210,13 @@ module bmb_cmdq
   logic                           idle_r;
   logic                           idle_nxt;
 
+  // Bases are taken a cycle late. csr changes them only while the engine is disabled, and
+  // the enable that starts a fetch comes in a later APB access.
+  always_ff @(posedge i_clk) begin
+    ring_base_r <= i_ring_base[AXI_ADDR_W-1:RING_SHIFT];
+    cpl_base_r  <= i_cpl_base[AXI_ADDR_W-1:CPL_SHIFT];
+  end
+
   assign head_ptr = head_cnt_r[QID_W-1:0];
   assign issue_ptr = issue_cnt_r[QID_W-1:0];
   assign hand_ptr = hand_cnt_r[QID_W-1:0];
@@ -256,7 +268,7 @@ module bmb_cmdq
   always_ff @(posedge i_clk) begin
     if (fetch_load) begin
       rd_req_r.addr <= {
-        i_ring_base[AXI_ADDR_W-1:RING_SHIFT] + (AXI_ADDR_W - RING_SHIFT)'(fetch_ring_r),
+        ring_base_r + (AXI_ADDR_W - RING_SHIFT)'(fetch_ring_r),
         RING_SHIFT'(0)
       };
       rd_req_r.len <= DESC_LEN;
@@ -272,7 +284,8 @@ module bmb_cmdq
   // not the fetch index, so the host never rewrites an entry whose read has not returned.
   // After an error it stops on the failed entry. Nothing lands during an ABORT_CTRL
   // access, because the abort logic then compares ABORT_SEQ instead of the landing seq_id.
-  assign land_advance = land_cnt_r != alloc_cnt_r && fetched_r[land_ptr] && !i_abort_probe;
+  assign land_ready = land_cnt_r != alloc_cnt_r && fetched_r[land_ptr];
+  assign land_advance = land_ready && !i_abort_probe;
 
   // Handoff to bmb_sched
   // Both words are kept in flops, because smax reads of the shared macro replace its output.
@@ -367,7 +380,7 @@ module bmb_cmdq
   always_ff @(posedge i_clk) begin
     if (record_load) begin
       wr_req_r.addr <= {
-        i_cpl_base[AXI_ADDR_W-1:CPL_SHIFT] + (AXI_ADDR_W - CPL_SHIFT)'(cpl_issue_r), CPL_SHIFT'(0)
+        cpl_base_r + (AXI_ADDR_W - CPL_SHIFT)'(cpl_issue_r), CPL_SHIFT'(0)
       };
       wr_req_r.len <= '0;
       wr_req_r.qid <= issue_ptr;
@@ -517,6 +530,7 @@ module bmb_cmdq
       .i_seq_valid        (i_desc_beat_valid && !i_desc_beat_word),
       .i_seq_qid          (i_desc_beat_qid),
       .i_seq              (i_desc_beat_data[SEQ_ID_W-1:0]),
+      .i_land_ready       (land_ready),
       .i_land_valid       (land_advance),
       .i_land_qid         (land_ptr),
       .i_record_valid     (record_load),
@@ -577,6 +591,12 @@ module bmb_cmdq
 
   // Assertions
 `ifndef SYNTHESIS
+  a_bases_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enable |-> ring_base_r == i_ring_base[AXI_ADDR_W-1:RING_SHIFT] &&
+      cpl_base_r == i_cpl_base[AXI_ADDR_W-1:CPL_SHIFT])
+  else $error("bmb_cmdq: ring or completion base changed while enabled");
+
   a_rd_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(

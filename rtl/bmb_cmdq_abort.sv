@@ -1,8 +1,9 @@
 // Abort decision of the descriptor queue: per-entry seq_id, older same-sequence mask,
 // aborted flag and first status, the 16-entry aborted set and the first-error record.
-// One seq_id operand per cycle is compared against every entry and every set member:
-// ABORT_SEQ during an ABORT_CTRL access, else a landing entry's, else that of a pending
-// set insertion. A host ABORT acts in its APB access cycle on every landed entry, and
+// One seq_id operand per cycle is compared against every entry and every set member: a
+// landing entry's, else that of a pending set insertion. ABORT_SEQ has comparators of its
+// own whose results are registered from the next state, so in an ABORT_CTRL access they
+// come from flops. A host ABORT acts in its APB access cycle on every landed entry, and
 // an abort reaches the later queued entries of its sequence one cycle after it happens.
 module bmb_cmdq_abort
   import bmb_pkg::*;
@@ -20,6 +21,7 @@ module bmb_cmdq_abort
     input  logic                   i_seq_valid,
     input  qid_t                   i_seq_qid,
     input  logic    [SEQ_ID_W-1:0] i_seq,
+    input  logic                   i_land_ready,
     input  logic                   i_land_valid,
     input  qid_t                   i_land_qid,
     input  logic                   i_record_valid,
@@ -49,7 +51,8 @@ module bmb_cmdq_abort
     input qid_t     i_status_qid,
     input status_e  i_status,
 
-    // Host ABORT and CLEAR through bmb_csr. PRESENT is valid only while probed.
+    // Host ABORT and CLEAR through bmb_csr. PRESENT is valid only while probed, and
+    // ABORT_SEQ must not change from the cycle before a probe.
     input  logic                   i_abort_probe,
     input  logic                   i_abort_valid,
     input  logic                   i_abort_clear,
@@ -76,7 +79,7 @@ module bmb_cmdq_abort
   localparam int STATUS_W = 3;
 
   // Per-entry state
-  logic [   SEQ_ID_W-1:0]                  seq_r            [QUEUE_DEPTH];
+  logic [   SEQ_ID_W-1:0]                  seq_r                [QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] older_r;
   logic [QUEUE_DEPTH-1:0]                  landed_r;
   logic [QUEUE_DEPTH-1:0]                  aborted_r;
@@ -84,11 +87,11 @@ module bmb_cmdq_abort
   logic [QUEUE_DEPTH-1:0]                  malformed_r;
   logic [QUEUE_DEPTH-1:0]                  pending_r;
   logic [QUEUE_DEPTH-1:0]                  record_abort_r;
-  logic [   STATUS_W-1:0]                  status_r         [QUEUE_DEPTH];
+  logic [   STATUS_W-1:0]                  status_r             [QUEUE_DEPTH];
 
   // Aborted set
   logic [   SET_SIZE-1:0]                  set_valid_r;
-  logic [   SEQ_ID_W-1:0]                  set_seq_r        [   SET_SIZE];
+  logic [   SEQ_ID_W-1:0]                  set_seq_r            [   SET_SIZE];
   logic [SET_COUNT_W-1:0]                  set_count_r;
   logic [   SET_SIZE-1:0]                  operand_match;
   logic [SET_INDEX_W-1:0]                  set_free;
@@ -97,6 +100,18 @@ module bmb_cmdq_abort
   logic                                    host_insert;
   logic                                    host_remove;
   logic                                    error_insert;
+
+  // ABORT_SEQ matches, registered from the next state
+  logic [QUEUE_DEPTH-1:0]                  host_entry_eq;
+  logic [   SET_SIZE-1:0]                  host_set_eq;
+  logic                                    host_new_seq_eq;
+  logic                                    host_insert_eq;
+  logic [QUEUE_DEPTH-1:0]                  host_entry_match_nxt;
+  logic [QUEUE_DEPTH-1:0]                  host_entry_match_r;
+  logic [   SET_SIZE-1:0]                  host_set_match_nxt;
+  logic [   SET_SIZE-1:0]                  host_set_match_r;
+  logic [SET_COUNT_W-1:0]                  set_count_nxt;
+  logic                                    refusable_r;
 
   // Shared seq_id operand
   logic [QUEUE_DEPTH-1:0]                  host_entry_match;
@@ -112,7 +127,7 @@ module bmb_cmdq_abort
   logic [QUEUE_DEPTH-1:0]                  write_hit;
   logic [QUEUE_DEPTH-1:0]                  abort_hit;
   logic [QUEUE_DEPTH-1:0]                  new_abort;
-  logic [   STATUS_W-1:0]                  error_status     [QUEUE_DEPTH];
+  logic [   STATUS_W-1:0]                  error_status         [QUEUE_DEPTH];
 
   // Error record
   logic                                    read_new;
@@ -123,7 +138,11 @@ module bmb_cmdq_abort
   qid_t                                    page_offset;
   logic                                    entry_error;
   qid_t                                    error_qid;
-  qid_t                                    error_offset;
+  logic [    COUNT_W-1:0]                  read_index;
+  logic [    COUNT_W-1:0]                  write_index;
+  logic [    COUNT_W-1:0]                  page_index;
+  logic [COUNT_W-1:QID_W]                  head_high_inc;
+  logic [    COUNT_W-1:0]                  error_index;
   logic [ ERR_CODE_W-1:0]                  error_code;
   logic                                    err_valid_r;
   logic [ ERR_CODE_W-1:0]                  err_code_r;
@@ -131,6 +150,8 @@ module bmb_cmdq_abort
   logic [    COUNT_W-1:0]                  err_index_r;
 
   // Set lookups
+  // The shared operand serves landings and insertions only. An ABORT_CTRL access uses the
+  // registered ABORT_SEQ matches, so the probe never starts a compare.
   always_comb begin
     for (int k = 0; k < SET_SIZE; k++) begin
       operand_match[k] = set_valid_r[k] && set_seq_r[k] == operand;
@@ -148,14 +169,14 @@ module bmb_cmdq_abort
 
   assign set_full = set_count_r == SET_COUNT_W'(SET_SIZE);
   assign set_hit = |operand_match;
-  assign o_abort_present = set_hit;
+  assign o_abort_present = |host_set_match_r;
   assign o_abort_full = set_full;
   assign o_abort_count = set_count_r;
-  assign o_abort_refused = i_abort_valid && !i_abort_clear && !o_abort_present && set_full;
+  assign o_abort_refused = i_abort_valid && !i_abort_clear && refusable_r;
 
   // Operand select
-  // The host takes the operand first, then landing. A pending insertion waits for a cycle
-  // without either, so its presence check never races a host ABORT.
+  // Landing takes the operand first. A pending insertion waits for a cycle without a
+  // landing or a host access, so its presence check never races a host ABORT.
   always_comb begin
     insert_qid = '0;
     for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
@@ -165,14 +186,61 @@ module bmb_cmdq_abort
     end
   end
 
-  assign insert_try = pending_r != '0 && !i_land_valid && !i_abort_probe;
-  assign operand = i_abort_probe ? i_abort_seq : i_land_valid ? seq_r[i_land_qid] :
-      seq_r[insert_qid];
+  assign insert_try = pending_r != '0 && !i_land_ready && !i_abort_probe;
+
+  // The operand follows the entry ready to land, probe or not, because an ABORT_CTRL
+  // access uses no operand and holds both the landing and the insertion back.
+  assign operand = i_land_ready ? seq_r[i_land_qid] : seq_r[insert_qid];
 
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       entry_match[e] = seq_r[e] == operand;
-      host_entry_match[e] = landed_r[e] && entry_match[e];
+    end
+  end
+
+  assign host_entry_match = host_entry_match_r;
+
+  // ABORT_SEQ matches
+  // ABORT_SEQ is written only in an APB access, and every ABORT_CTRL access follows its
+  // own setup cycle, so matches taken against the next state hold exactly in the access.
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      logic landed_nxt;
+      logic eq_nxt;
+      host_entry_eq[e] = seq_r[e] == i_abort_seq;
+      landed_nxt = (landed_r[e] || i_land_valid && i_land_qid == QID_W'(e)) && !retire_hit[e];
+      eq_nxt = (i_seq_valid && i_seq_qid == QID_W'(e)) ? host_new_seq_eq : host_entry_eq[e];
+      host_entry_match_nxt[e] = landed_nxt && eq_nxt;
+    end
+  end
+
+  assign host_new_seq_eq = i_seq == i_abort_seq;
+  assign host_insert_eq  = host_insert || host_entry_eq[insert_qid];
+
+  always_comb begin
+    for (int k = 0; k < SET_SIZE; k++) begin
+      logic insert_here;
+      logic valid_nxt;
+      host_set_eq[k] = set_seq_r[k] == i_abort_seq;
+      insert_here = (host_insert || error_insert) && set_free == SET_INDEX_W'(k);
+      valid_nxt = insert_here || set_valid_r[k] && !(host_remove && host_set_match_r[k]);
+      host_set_match_nxt[k] = valid_nxt && (insert_here ? host_insert_eq : host_set_eq[k]);
+    end
+  end
+
+  // A refused ABORT is known from flops too, so only the write decode reaches PSLVERR
+  assign set_count_nxt = set_count_r + SET_COUNT_W'(host_insert || error_insert) -
+      SET_COUNT_W'(host_remove);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_entry_match_r <= '0;
+      host_set_match_r   <= '0;
+      refusable_r        <= 1'b0;
+    end else begin
+      host_entry_match_r <= host_entry_match_nxt;
+      host_set_match_r   <= host_set_match_nxt;
+      refusable_r        <= host_set_match_nxt == '0 && set_count_nxt == SET_COUNT_W'(SET_SIZE);
     end
   end
 
@@ -190,7 +258,7 @@ module bmb_cmdq_abort
         set_valid_r[set_free] <= 1'b1;
         set_count_r <= set_count_r + SET_COUNT_W'(1);
       end else if (host_remove) begin
-        set_valid_r <= set_valid_r & ~operand_match;
+        set_valid_r <= set_valid_r & ~host_set_match_r;
         set_count_r <= set_count_r - SET_COUNT_W'(1);
       end
     end
@@ -198,7 +266,7 @@ module bmb_cmdq_abort
 
   always_ff @(posedge i_clk) begin
     if (host_insert || error_insert) begin
-      set_seq_r[set_free] <= operand;
+      set_seq_r[set_free] <= host_insert ? i_abort_seq : operand;
     end
   end
 
@@ -322,22 +390,38 @@ module bmb_cmdq_abort
   assign write_offset = i_wr_resp.qid - i_head_qid;
   assign page_offset = i_status_qid - i_head_qid;
 
+  // Ring index of each source. A queue offset only carries into the upper ring bits, so
+  // the upper half is picked from the head and its increment, which are ready early.
+  function automatic logic [COUNT_W-1:0] ring_index(input qid_t offset);
+    logic [QID_W:0] low;
+    low = {1'b0, i_head_ring[QID_W-1:0]} + {1'b0, offset};
+    return {low[QID_W] ? head_high_inc : i_head_ring[COUNT_W-1:QID_W], low[QID_W-1:0]} &
+        i_ring_mask;
+  endfunction
+
+  assign head_high_inc = i_head_ring[COUNT_W-1:QID_W] + (COUNT_W - QID_W)'(1);
+  assign read_index = ring_index(read_offset);
+  assign write_index = ring_index(write_offset);
+  assign page_index = ring_index(page_offset);
+
   always_comb begin
-    error_qid  = i_status_qid;
-    error_code = ERR_CODE_W'(i_status);
+    error_qid   = i_status_qid;
+    error_code  = ERR_CODE_W'(i_status);
+    error_index = page_index;
     if (write_new && (!page_new || write_offset <= page_offset)) begin
-      error_qid  = i_wr_resp.qid;
-      error_code = ERR_CODE_W'(ST_WRITE_ERROR);
+      error_qid   = i_wr_resp.qid;
+      error_code  = ERR_CODE_W'(ST_WRITE_ERROR);
+      error_index = write_index;
     end
     if (read_new && (!page_new || read_offset <= page_offset) &&
         (!write_new || read_offset <= write_offset)) begin
-      error_qid  = i_rd_error_qid;
-      error_code = ERR_CODE_W'(ST_READ_ERROR);
+      error_qid   = i_rd_error_qid;
+      error_code  = ERR_CODE_W'(ST_READ_ERROR);
+      error_index = read_index;
     end
   end
 
-  assign entry_error  = read_new || write_new || page_new;
-  assign error_offset = error_qid - i_head_qid;
+  assign entry_error = read_new || write_new || page_new;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -357,7 +441,7 @@ module bmb_cmdq_abort
           err_valid_r <= 1'b1;
           err_code_r  <= error_code;
           err_seq_r   <= seq_r[error_qid];
-          err_index_r <= (i_head_ring + COUNT_W'(error_offset)) & i_ring_mask;
+          err_index_r <= error_index;
         end else if (i_cpl_error) begin
           err_valid_r <= 1'b1;
           err_code_r  <= ERR_CPL;
@@ -421,9 +505,29 @@ module bmb_cmdq_abort
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(operand_match))
   else $error("bmb_cmdq_abort: seq_id %0h held twice in the set", operand);
 
+  a_abort_seq_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_probe |-> $stable(i_abort_seq))
+  else $error("bmb_cmdq_abort: ABORT_SEQ changed in the cycle of its probe");
+
+  a_refusable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort_probe |-> refusable_r == (!o_abort_present && set_full))
+  else $error("bmb_cmdq_abort: registered refusal differs from the set");
+
+  a_host_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort_probe |-> host_set_match_r == (set_valid_r & host_set_eq) &&
+      host_entry_match_r == (landed_r & host_entry_eq))
+  else $error("bmb_cmdq_abort: registered ABORT_SEQ matches differ from the set and entries");
+
   a_probe_with_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_valid |-> i_abort_probe)
   else $error("bmb_cmdq_abort: ABORT or CLEAR without its probe");
+
+  a_land_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_land_valid == (i_land_ready && !i_abort_probe))
+  else $error("bmb_cmdq_abort: landing without its ready flag");
 
   a_no_land_while_probed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_land_valid && i_abort_probe))

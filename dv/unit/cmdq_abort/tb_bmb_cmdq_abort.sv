@@ -33,6 +33,7 @@ module tb_bmb_cmdq_abort;
   logic                                    seq_valid = 1'b0;
   qid_t                                    seq_qid = '0;
   logic       [SEQ_W-1:0]                  seq = '0;
+  logic                                    land_ready = 1'b0;
   logic                                    land_valid = 1'b0;
   qid_t                                    land_qid = '0;
   logic                                    record_valid = 1'b0;
@@ -78,6 +79,7 @@ module tb_bmb_cmdq_abort;
       .i_seq_valid        (seq_valid),
       .i_seq_qid          (seq_qid),
       .i_seq              (seq),
+      .i_land_ready       (land_ready),
       .i_land_valid       (land_valid),
       .i_land_qid         (land_qid),
       .i_record_valid     (record_valid),
@@ -163,7 +165,9 @@ module tb_bmb_cmdq_abort;
   int m_err_index;
   int cycle = 0;
   int errors = 0;
-  bit last_host;
+  bit host_write_next;
+  bit host_probe_next;
+  bit host_clear_next;
 
   // Coverage
   int host_aborts = 0;
@@ -268,22 +272,29 @@ module tb_bmb_cmdq_abort;
     end
 
     // APB accesses to ABORT_CTRL are at least two cycles apart. Each one probes the set
-    // with ABORT_SEQ, and nothing lands in that cycle.
-    if (!last_host && chance(15)) begin
+    // with ABORT_SEQ, and nothing lands in that cycle. ABORT_SEQ is a csr register, so it
+    // is chosen in the setup cycle before the access and held through it.
+    if (host_write_next) begin
       abort_valid = 1'b1;
-      abort_clear = chance(500);
+      abort_clear = host_clear_next;
+    end
+    abort_probe = host_write_next || host_probe_next;
+    host_write_next = 1'b0;
+    host_probe_next = 1'b0;
+    if (!abort_probe && chance(15)) begin
+      host_write_next = 1'b1;
+      host_clear_next = chance(500);
       abort_seq = random_seq();
-      if (abort_clear && m_set.size() != 0 && chance(800)) begin
+      if (host_clear_next && m_set.size() != 0 && chance(800)) begin
         abort_seq = m_set[rand_below(m_set.size())];
       end
-    end else if (!last_host && chance(15)) begin
+    end else if (!abort_probe && chance(15)) begin
       abort_seq = (m_set.size() != 0 && chance(500)) ? m_set[rand_below(m_set.size())] :
           random_seq();
-      abort_probe = 1'b1;
+      host_probe_next = 1'b1;
     end
-    if (abort_valid) abort_probe = 1'b1;
+    land_ready = land_valid;
     if (abort_probe) land_valid = 1'b0;
-    last_host = abort_probe;
     if (chance(3)) err_clear = 1'b1;
     if (chance(1)) begin
       fetch_error = 1'b1;
@@ -519,7 +530,8 @@ module tb_bmb_cmdq_abort;
     land = 0;
     alloc = 0;
     ring_of_head = 0;
-    last_host = 1'b0;
+    host_write_next = 1'b0;
+    host_probe_next = 1'b0;
     m_err_valid = 1'b0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
       seq_known[e] = 1'b0;
