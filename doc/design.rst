@@ -401,16 +401,19 @@ buffer, the previous page's P buffer), and all slots of a tile are allocated bef
 item of the next tile. Therefore the work already pushed always finishes and frees its
 slots without any further allocation, and a step waiting for a slot cannot deadlock the
 pool. A parked read does not change this, because the appends it waits for were pushed
-before it. The shared quantizer is granted per row, round-robin between qload and kvapp, and
-a client asks only for a row whose slot is READY and which it can finish. The last beat
-of a row carries the row's scale: the BF16 scale for a K or V row with the query fields
-zero, and QM and QE for a query row with the BF16 field zero. Each beat of a query row
-also carries the 32 residuals of its slice, 128 bits, which qload writes into the
-residual store beside the INT8 beat. Query beats go from the quantizer straight into the
-Q buffer, because qload takes one in every cycle. K and V beats wait for kvapp in a
-three-entry FIFO, and the quantizer reads the second word of such a beat only when an
-entry is free for it. A slow write path therefore holds up the quantizer's slot reads
-and never its pipeline.
+before it. The shared quantizer is granted per row, round-robin between qload and kvapp,
+and a client asks only for a row whose slot is READY and which it can finish. qload sees
+the slot flags one cycle late and offers kvapp the quantizer without waiting for kvapp's
+request, so its ready comes from flops. A stale flag is harmless, because a slot's flag
+falls only after its last row has been requested and no command can name the slot again
+within a cycle. The last beat of a row carries the row's scale: the BF16 scale for a K or
+V row with the query fields zero, and QM and QE for a query row with the BF16 field zero.
+Each beat of a query row also carries the 32 residuals of its slice, 128 bits, which
+qload writes into the residual store beside the INT8 beat. Query beats go from the
+quantizer straight into the Q buffer, because qload takes one in every cycle. K and V
+beats wait for kvapp in a three-entry FIFO, and the quantizer reads the second word of
+such a beat only when an entry is free for it. A slow write path therefore holds up the
+quantizer's slot reads and never its pipeline.
 
 A slot also has a cancel port (``i_cancel_valid``, ``i_cancel_slot``,
 ``i_cancel_bursts``) that sets its expected bursts to the number actually issued and

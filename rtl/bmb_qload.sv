@@ -64,21 +64,22 @@ module bmb_qload
   localparam int TAG_W = $bits(load_tag_t);
 
   // Command and row counter
-  qload_cmd_t             cmd_r;
-  logic                   cmd_valid_r;
-  logic                   cmd_started_r;
-  row_t                   row_r;
-  logic       [QBUFS-1:0] qbuf_busy_r;
-  logic       [QBUFS-1:0] qbuf_ready_r;
+  qload_cmd_t                 cmd_r;
+  logic                       cmd_valid_r;
+  logic                       cmd_started_r;
+  row_t                       row_r;
+  logic       [    QBUFS-1:0] qbuf_busy_r;
+  logic       [    QBUFS-1:0] qbuf_ready_r;
+  logic       [NUM_SLOTS-1:0] slot_ready_r;
 
-  slot_t                  row_slot;
-  word_addr_t             row_word;
-  logic                   row_last;
-  logic                   row_release;
-  logic                   load_req_valid;
-  quant_req_t             load_req;
-  load_tag_t              load_tag;
-  logic                   load_fire;
+  slot_t                      row_slot;
+  word_addr_t                 row_word;
+  logic                       row_last;
+  logic                       row_release;
+  logic                       load_req_valid;
+  quant_req_t                 load_req;
+  load_tag_t                  load_tag;
+  logic                       load_fire;
 
   assign o_cmd_ready = !cmd_valid_r;
 
@@ -87,9 +88,20 @@ module bmb_qload
   assign row_last = row_r == cmd_r.rows_m1;
   assign row_release = row_last || (cmd_r.d128 && row_r == D128_LAST_SLOT0_ROW);
 
+  // kvbuf's slot flags are taken a cycle late, so the kvapp ready comes from flops. A
+  // slot's flag falls only after its last row is read here, and no command can name the
+  // slot again before the stale flag has caught up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_ready_r <= '0;
+    end else begin
+      slot_ready_r <= i_slot_ready;
+    end
+  end
+
   // A tile's first row waits until smax has handed the buffer back
   assign load_req_valid = cmd_valid_r && (cmd_started_r || !qbuf_busy_r[cmd_r.qbuf])
-      && i_slot_ready[row_slot];
+      && slot_ready_r[row_slot];
 
   assign load_req.slot = row_slot;
   assign load_req.word = row_word;
@@ -122,15 +134,18 @@ module bmb_qload
 
   // Round-robin per row
   logic       last_grant_app_r;
+  logic       app_turn;
   logic       grant_app;
   logic       quant_req_valid;
   logic       quant_req_ready;
   quant_req_t quant_req;
 
-  assign grant_app = i_app_req_valid && (!load_req_valid || !last_grant_app_r);
+  // The kvapp ready does not wait for its valid, so it comes from flops only
+  assign app_turn = !load_req_valid || !last_grant_app_r;
+  assign grant_app = i_app_req_valid && app_turn;
   assign quant_req_valid = load_req_valid || i_app_req_valid;
   assign quant_req = grant_app ? i_app_req : load_req;
-  assign o_app_req_ready = quant_req_ready && grant_app;
+  assign o_app_req_ready = quant_req_ready && app_turn;
   assign load_fire = quant_req_ready && load_req_valid && !grant_app;
 
   always_ff @(posedge i_clk) begin
@@ -333,6 +348,10 @@ module bmb_qload
       o_app_beat
   ))
   else $error("bmb_qload: append beat changed while stalled");
+
+  a_slot_ready_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_fire |-> i_slot_ready[row_slot])
+  else $error("bmb_qload: row of slot %0d requested after the slot left", row_slot);
 
   a_app_req_form :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

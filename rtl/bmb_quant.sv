@@ -55,7 +55,7 @@ module bmb_quant
   localparam int INT8_W = 8;
   localparam int MAG_SUM_W = FINE_W - QRES_W + 1;
   localparam int HALF_STEP_W = QRES_W + 1;
-  localparam int GROUPS = 4;
+  localparam int PAIRS = 8;
   localparam int WORD_INDEX_W = 3;
   localparam int FIFO_DEPTH = 3;
   localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
@@ -201,22 +201,18 @@ module bmb_quant
   assign o_release_valid = release_r;
   assign o_release_slot  = release_slot_r;
 
-  // Stage 2: magnitude tree down to four groups, straight off the slot data
+  // Stage 2: one level of the magnitude tree, straight off the slot data
+  // The slot data comes from kvbuf's macro in another unit, so only one compare sits
+  // between it and a flop here. The rest of the tree is in stage 3.
   logic                       s3_valid_r;
   word_ctl_t                  s3_ctl_r;
   logic      [AXI_DATA_W-1:0] s3_data_r;
-  logic      [     MAG_W-1:0] s3_group_max_r[GROUPS];
-  logic      [     MAG_W-1:0] group_max     [GROUPS];
+  logic      [     MAG_W-1:0] s3_pair_max_r[PAIRS];
+  logic      [     MAG_W-1:0] pair_max     [PAIRS];
 
   always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      group_max[g] = mag_max(
-        mag_max(
-          i_rd_data[(4*g+0)*BF16_W+:MAG_W], i_rd_data[(4*g+1)*BF16_W+:MAG_W]
-        ),
-        mag_max(
-          i_rd_data[(4*g+2)*BF16_W+:MAG_W], i_rd_data[(4*g+3)*BF16_W+:MAG_W])
-      );
+    for (int p = 0; p < PAIRS; p++) begin
+      pair_max[p] = mag_max(i_rd_data[(2*p+0)*BF16_W+:MAG_W], i_rd_data[(2*p+1)*BF16_W+:MAG_W]);
     end
   end
 
@@ -232,7 +228,7 @@ module bmb_quant
 
   always_ff @(posedge i_clk) begin
     if (rd_valid_r && !rd_ctl_r.pass2) begin
-      s3_group_max_r <= group_max;
+      s3_pair_max_r <= pair_max;
     end
     if (rd_valid_r && rd_ctl_r.pass2) begin
       s3_data_r <= i_rd_data;
@@ -246,7 +242,11 @@ module bmb_quant
   logic [MAG_W-1:0] row_max_r;
 
   assign word_max = mag_max(
-      mag_max(s3_group_max_r[0], s3_group_max_r[1]), mag_max(s3_group_max_r[2], s3_group_max_r[3])
+      mag_max(
+          mag_max(s3_pair_max_r[0], s3_pair_max_r[1]), mag_max(s3_pair_max_r[2], s3_pair_max_r[3])
+      ),
+      mag_max(
+          mag_max(s3_pair_max_r[4], s3_pair_max_r[5]), mag_max(s3_pair_max_r[6], s3_pair_max_r[7]))
   );
   assign running_max = mag_max(s3_ctl_r.first ? MAG_ZERO : acc_max_r, word_max);
 
