@@ -42,6 +42,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # macro placer finds no tiling when the macros and halos fill half the core.
 CORE_UTILIZATION_bmb_wdma  = 25
 CORE_UTILIZATION_bmb_kvbuf = 25
+CORE_UTILIZATION_bmb_bwalk = 25
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 5 5
