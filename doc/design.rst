@@ -436,16 +436,19 @@ buffer, the previous page's P buffer), and all slots of a tile are allocated bef
 item of the next tile. Therefore the work already pushed always finishes and frees its
 slots without any further allocation, and a step waiting for a slot cannot deadlock the
 pool. A parked read does not change this, because the appends it waits for were pushed
-before it. The shared quantizer is granted per row, round-robin between qload and kvapp, and
-a client asks only for a row whose slot is READY and which it can finish. The last beat
-of a row carries the row's scale: the BF16 scale for a K or V row with the query fields
-zero, and QM and QE for a query row with the BF16 field zero. Each beat of a query row
-also carries the 32 residuals of its slice, 128 bits, which qload writes into the
-residual store beside the INT8 beat. Query beats go from the quantizer straight into the
-Q buffer, because qload takes one in every cycle. K and V beats wait for kvapp in a
-three-entry FIFO, and the quantizer reads the second word of such a beat only when an
-entry is free for it. A slow write path therefore holds up the quantizer's slot reads
-and never its pipeline.
+before it. The shared quantizer is granted per row, round-robin between qload and kvapp,
+and a client asks only for a row whose slot is READY and which it can finish. qload sees
+the slot flags one cycle late and offers kvapp the quantizer without waiting for kvapp's
+request, so its ready comes from flops. A stale flag is harmless, because a slot's flag
+falls only after its last row has been requested and no command can name the slot again
+within a cycle. The last beat of a row carries the row's scale: the BF16 scale for a K or
+V row with the query fields zero, and QM and QE for a query row with the BF16 field zero.
+Each beat of a query row also carries the 32 residuals of its slice, 128 bits, which
+qload writes into the residual store beside the INT8 beat. Query beats go from the
+quantizer straight into the Q buffer, because qload takes one in every cycle. K and V
+beats wait for kvapp in a three-entry FIFO, and the quantizer reads the second word of
+such a beat only when an entry is free for it. A slow write path therefore holds up the
+quantizer's slot reads and never its pipeline.
 
 A slot also has a cancel port (``i_cancel_valid``, ``i_cancel_slot``,
 ``i_cancel_bursts``) that sets its expected bursts to the number actually issued and
@@ -616,10 +619,13 @@ Block-table walker
 ------------------
 
 bmb_bwalk turns each walk job (queue entry, first and last logical page, bt_ptr,
-pool_pages) into one translation per page, in order. Its cache is 4 lines of 16 page
-numbers, 64 entries in all. A line is 64 bytes of block table, two beats, tagged with the
-queue entry and the line number (logical page / 16). The page numbers sit in a 1R1W RAM
-with one block-table beat per word, and the tags, beat flags and fill counts are flops.
+pool_pages) into one translation per page, in order. A job is first taken into a
+register, and the lookup works from there, so the job ready that sched sees is a flop. A
+new job is taken once the register is empty, which costs one cycle per job. Its cache is
+4 lines of 16 page numbers, 64 entries in all. A line is 64 bytes of block table, two
+beats, tagged with the queue entry and the line number (logical page / 16). The page
+numbers sit in a 1R1W RAM with one block-table beat per word, and the tags, beat flags
+and fill counts are flops.
 
 The lookup side walks the job's lines. It hits a line with the same tag or claims a
 victim, and it requests only the beats that hold pages of the job and that the line
@@ -712,10 +718,12 @@ of its page do not wait forever.
 The write-after-read rule covers the opposite order. When a descriptor arrives, bmb_sched
 notes which queued entries hold the same seq_id. Those are older, because descriptors
 arrive in queue order. ``o_war_clear[q]`` is low while any of them still has a read in
-flight, counted from the segment push in sched to the last beat in rdma. kvapp requests
-quantizer rows and issues writes for entry q only while it is high. By the time kvapp
-holds a chunk of q, every older descriptor has issued its last read, so the rule can hold
-the chunk back but never starve it. Two appends to one token slot are written in
+flight, counted from the segment push in sched to the last beat in rdma. It is a
+register, so it rises one cycle after the last such read. Once q's append step has fired,
+no older entry pushes another segment, so the flag cannot fall while kvapp uses it. kvapp
+requests quantizer rows and issues writes for entry q only while it is high. By the time
+kvapp holds a chunk of q, every older descriptor has issued its last read, so the rule
+can hold the chunk back but never starve it. Two appends to one token slot are written in
 descriptor order, so the later value stays.
 
 kvapp takes one chunk command at a time. Its request side asks the quantizer for the
@@ -850,20 +858,23 @@ Descriptor fetches can return out of order, so an entry lands only when it and e
 earlier entry have both beats, and the older mask (16 bits per entry, which also gives
 sched its write-after-read rule) is made at that in-order landing. An event sets the
 flag and status of its entry if the flag is clear, and every entry whose older mask
-holds an aborted entry is aborted with ABORTED in the next cycle. One seq_id per cycle
-is compared with every entry and every set member. It is ABORT_SEQ in the access cycle
-of any ABORT_CTRL read or write, so a host ABORT marks every landed entry of its sequence
-and a read gets PRESENT. Otherwise it is the seq_id of the entry that lands, or else
-that of a pending insertion. No entry lands in an ABORT_CTRL access cycle, which costs
-the landing one cycle and lets an entry that lands later see the new set. A landing
-descriptor is checked against the aborted set and against older entries whose sequence
-still waits to enter the set. The aborted set is 16 flop
-entries of a seq_id and a valid bit, with one insertion per cycle. A host ABORT takes
-that insertion first, and an error event leaves a pending flag on its entry that inserts
-in a later cycle. A descriptor with an insertion pending does not retire. The record
-status is MALFORMED for a malformed descriptor, otherwise the first abort status or OK,
-and it is frozen when the record write is issued. ``o_abort`` carries the aborted flags
-of all 16 entries to sched, bwalk, kvapp and norm.
+holds an aborted entry is aborted with ABORTED in the next cycle. One seq_id per cycle is
+compared with every entry and every set member: the seq_id of the entry that lands, or
+else that of a pending insertion. ABORT_SEQ has comparators of its own. In every cycle
+they match it against the entries and set members as they will stand in the next cycle,
+and the results are registered. csr changes ABORT_SEQ only in an APB access, and every
+access has its setup cycle before it, so in the access cycle of an ABORT_CTRL read or
+write the registered matches are exact. A host ABORT then marks every landed entry of its
+sequence from flops, and PRESENT and the refusal of a full set are flops too. No entry
+lands in an ABORT_CTRL access cycle, which costs the landing one cycle and lets an entry
+that lands later see the new set. A landing descriptor is checked against the aborted set
+and against older entries whose sequence still waits to enter the set. The aborted set is
+16 flop entries of a seq_id and a valid bit, with one insertion per cycle. A host ABORT
+takes that insertion first, and an error event leaves a pending flag on its entry that
+inserts in a later cycle. A descriptor with an insertion pending does not retire. The
+record status is MALFORMED for a malformed descriptor, otherwise the first abort status
+or OK, and it is frozen when the record write is issued. ``o_abort`` carries the aborted
+flags of all 16 entries to sched, bwalk, kvapp and norm.
 
 The units act on the flag of the queue entry they are working for:
 
