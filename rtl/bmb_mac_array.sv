@@ -2,12 +2,14 @@
 // Each lane holds 32 stationary bytes in a shadow register, loaded one beat per
 // cycle and copied to the active register on i_swap. The broadcast row reaches
 // every lane, and each lane sums its 32 products (QK) or two halves of 16 products
-// (PV). The sums leave four register stages after the broadcast enters.
+// (PV). The sums leave four register stages after the broadcast enters. A layout
+// of the array alone builds its first NUM_LANES lanes only.
 module bmb_mac_array
   import bmb_pkg::*;
 #(
-    localparam int HALF_W = 20,
-    localparam int FULL_W = HALF_W + 1
+    parameter  int NUM_LANES = LANES,
+    localparam int HALF_W    = 20,
+    localparam int FULL_W    = HALF_W + 1
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -19,8 +21,8 @@ module bmb_mac_array
     input  logic                                 i_bcast_signed,
     input  logic                                 i_split,
     input  logic [  LANE_MACS*8-1:0]             i_bcast_data,
-    output logic [        LANES-1:0][FULL_W-1:0] o_sum_lo,
-    output logic [        LANES-1:0][HALF_W-1:0] o_sum_hi
+    output logic [    NUM_LANES-1:0][FULL_W-1:0] o_sum_lo,
+    output logic [    NUM_LANES-1:0][HALF_W-1:0] o_sum_hi
 );
 
   localparam int HALF_MACS = LANE_MACS / 2;
@@ -54,7 +56,7 @@ module bmb_mac_array
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     logic        [LANE_MACS-1:0][7:0] shadow_r;
     logic        [LANE_MACS-1:0][7:0] active_r;
     logic signed [   PROD_W-1:0]      product  [  LANE_MACS];
@@ -142,6 +144,10 @@ module bmb_mac_array
   end
 
   // Assertions
+  if (NUM_LANES < 1 || NUM_LANES > LANES) begin : g_lanes_check
+    $error("bmb_mac_array: NUM_LANES %0d is outside 1 to %0d", NUM_LANES, LANES);
+  end
+
 `ifndef SYNTHESIS
   a_load_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_load_valid))

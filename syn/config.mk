@@ -27,6 +27,15 @@ export DESIGN_NICKNAME    = $(UNIT)
 export SYNTH_HIERARCHICAL = 0
 endif
 
+# The array is laid out with fewer lanes than the block has (make pnr
+# UNIT=bmb_mac_array BMB_ARRAY_LANES=2), because its 16 lanes make about 290,000
+# cells. One lane is about 18,000 cells, so a single lane keeps the layout near
+# 7 GB and two lanes would need about 12 GB.
+BMB_ARRAY_LANES ?= 1
+ifeq ($(UNIT),bmb_mac_array)
+export VERILOG_TOP_PARAMS = NUM_LANES $(BMB_ARRAY_LANES)
+endif
+
 # No adder map, so adders are not mapped onto ripple chains of full-adder cells
 export ADDER_MAP_FILE =
 

@@ -16,7 +16,14 @@ SIZE_NOTES = {
     "bmb_smax_score": "part of bmb_smax",
     "bmb_norm_lanes": "part of bmb_norm",
     "bmb_norm_recip": "part of bmb_norm",
+    "bmb_mac_acc": "part of bmb_mac",
+    "bmb_mac_score": "part of bmb_mac",
+    "bmb_mac_array": "part of bmb_mac",
 }
+
+# The array may be laid out with fewer lanes than the block has
+BLOCK_LANES = re.compile(r"localparam\s+int\s+LANES\s*=\s*([0-9]+)\s*;")
+PKG = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "bmb_pkg.sv"
 
 FIGURE = re.compile(r"^(\w+) (-?[0-9]+(?:\.[0-9]+)?)$")
 KEYS = ["cells", "cell_area", "macros", "macro_area", "utilization", "unrouted"]
@@ -38,6 +45,9 @@ def read_unit(build, unit):
     if timing.is_file():
         for line in timing.read_text().splitlines():
             match = FIGURE.match(line)
+            if match and match.group(1).startswith("param_"):
+                figures[match.group(1)] = int(float(match.group(2)))
+                continue
             if not match or match.group(1) not in KEYS:
                 problems.append(f"cannot parse '{line}' in {timing.name}")
                 continue
@@ -73,6 +83,15 @@ def read_unit(build, unit):
     return figures, commit, problems
 
 
+def size(unit, figures):
+    note = SIZE_NOTES.get(unit, "whole")
+    lanes = figures.get("param_NUM_LANES")
+    if lanes is not None:
+        match = BLOCK_LANES.search(PKG.read_text()) if PKG.is_file() else None
+        note += f", {lanes} of {match.group(1)} lanes" if match else f", {lanes} lanes"
+    return note
+
+
 def show(value, form):
     return "-" if value is None else format(value, form)
 
@@ -98,7 +117,7 @@ def main():
     failures = []
     for unit in units:
         figures, commit, problems = read_unit(build, unit)
-        row = [unit, SIZE_NOTES.get(unit, "whole"), show(figures.get("cells"), ",.0f"),
+        row = [unit, size(unit, figures), show(figures.get("cells"), ",.0f"),
                show(figures.get("cell_area"), ",.1f"), show(figures.get("macros"), ".0f"),
                show(figures.get("utilization"), ".1f")]
         row += [show(figures.get(f"{check}_{corner}"), ".1f") for corner in CORNERS for check in ("setup", "hold")]

@@ -50,6 +50,9 @@ puts $report "macros $macros"
 puts $report "macro_area [format %.1f $macro_area]"
 puts $report "utilization [format %.1f [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]"
 puts $report "unrouted $unrouted"
+dict for {name value} [env_var_or_empty VERILOG_TOP_PARAMS] {
+  puts $report "param_$name $value"
+}
 foreach corner $::env(CORNERS) {
   puts $report "setup_$corner [format %.1f [sta::worst_slack -corner $corner -max]]"
   puts $report "hold_$corner [format %.1f [sta::worst_slack -corner $corner -min]]"
