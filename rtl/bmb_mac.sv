@@ -183,6 +183,11 @@ module bmb_mac
       .o_rd_data (o_score_rd_data)
   );
 
+  // norm gets the accumulator read port in cycles where PV reads no word. The ready
+  // is made here from the controller's registers, because inside bmb_mac_acc it
+  // would be a path from an input straight to an output.
+  assign o_acc_rd_ready = !(acc_valid && !acc_clear);
+
   bmb_mac_acc u_acc (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -196,7 +201,6 @@ module bmb_mac
       .i_sum_hi       (sum_hi),
       .o_tile_done    (o_acc_tile_done_valid),
       .i_rd_valid     (i_acc_rd_valid),
-      .o_rd_ready     (o_acc_rd_ready),
       .i_rd_word      (i_acc_rd_word),
       .o_rd_data_valid(o_acc_rd_data_valid),
       .o_rd_data      (o_acc_rd_data)
@@ -213,6 +217,12 @@ module bmb_mac
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_acc_tile_done_valid |=> !o_acc_tile_done_valid)
   else $error("bmb_mac: tile done held for two cycles");
+
+  a_acc_read_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_acc_rd_data_valid == $past(
+      i_acc_rd_valid && o_acc_rd_ready
+  ))
+  else $error("bmb_mac: accumulator read data out of step with the ready");
 `endif
 
 endmodule

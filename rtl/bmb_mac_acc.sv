@@ -1,7 +1,8 @@
 // Accumulator file of bmb_mac with the PV read-modify-write and the norm read port.
 // A PV row reads its word (unless it clears it), then shifts the old value and
 // the page partials in one stage and adds and saturates in the next, which also
-// writes the word back. norm's reads take the read port in the other cycles.
+// writes the word back. norm's reads take the read port in the other cycles, and
+// bmb_mac tells norm which cycles those are.
 module bmb_mac_acc
   import bmb_pkg::*;
 #(
@@ -22,7 +23,6 @@ module bmb_mac_acc
     output logic                                          o_tile_done,
     // norm
     input  logic                                          i_rd_valid,
-    output logic                                          o_rd_ready,
     input  word_addr_t                                    i_rd_word,
     output logic                                          o_rd_data_valid,
     output logic       [  ACC_WORD_W-1:0]                 o_rd_data
@@ -55,7 +55,6 @@ module bmb_mac_acc
   // Read stage. The partial's shift becomes one right shift of the partial
   // placed MAX_LEFT_SHIFT + 1 bits up, by MAX_LEFT_SHIFT - part_shift.
   assign pv_read = i_valid && !i_clear;
-  assign o_rd_ready = !pv_read;
   assign part_amount = (PART_SHIFT_W + 1)'(MAX_LEFT_SHIFT) - (PART_SHIFT_W + 1)'($signed(
       i_part_shift
   ));
@@ -90,7 +89,7 @@ module bmb_mac_acc
       s2_word_r       <= s1_word_r;
       s2_tile_done_r  <= s1_tile_done_r;
       tile_done_r     <= s2_tile_done_r;
-      rd_data_valid_r <= i_rd_valid && o_rd_ready;
+      rd_data_valid_r <= i_rd_valid && !pv_read;
     end
   end
 
@@ -159,7 +158,7 @@ module bmb_mac_acc
 `ifndef SYNTHESIS
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid && !o_rd_ready |=> i_rd_valid && $stable(
+      i_rd_valid && pv_read |=> i_rd_valid && $stable(
       i_rd_word
   ))
   else $error("bmb_mac_acc: norm read changed while waiting");
@@ -172,7 +171,7 @@ module bmb_mac_acc
 
   a_norm_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid && o_rd_ready |-> !(s2_valid_r && s2_word_r == i_rd_word))
+      i_rd_valid && !pv_read |-> !(s2_valid_r && s2_word_r == i_rd_word))
   else $error("bmb_mac_acc: norm reads word %0d while it is written", i_rd_word);
 `endif
 
