@@ -101,9 +101,8 @@ module bmb_mac_acc
     logic signed [   PART_W-1:0] part;
     logic signed [PART_SPAN-1:0] part_ext;
     logic signed [PART_SPAN-1:0] part_scaled;
-    logic signed [SHIFTED_W-1:0] part_term;
     logic signed [    ACC_W-1:0] old_term_r;
-    logic signed [SHIFTED_W-1:0] part_term_r;
+    logic signed [PART_SPAN-1:0] part_scaled_r;
     logic signed [    SUM_W-1:0] sum;
     logic                        above;
     logic                        below;
@@ -122,15 +121,18 @@ module bmb_mac_acc
 
     assign part_ext = $signed({part, {(MAX_LEFT_SHIFT + 1) {1'b0}}});
     assign part_scaled = part_ext >>> s1_part_amount_r;
-    assign part_term = part_scaled[PART_SPAN-1:1] + SHIFTED_W'(part_scaled[0]);
 
     always_ff @(posedge i_clk) begin
-      old_term_r  <= old_term;
-      part_term_r <= part_term;
+      old_term_r    <= old_term;
+      part_scaled_r <= part_scaled;
     end
 
-    // Saturate symmetrically, so -2^31 becomes -(2^31 - 1) as well
-    assign sum = SUM_W'(old_term_r) + SUM_W'(part_term_r);
+    // The partial's rounding bit enters this add as a carry, so the path from the
+    // array ends after the shift. Saturate symmetrically, so -2^31 becomes
+    // -(2^31 - 1) as well.
+    assign sum = SUM_W'(old_term_r) + SUM_W'($signed(
+        part_scaled_r[PART_SPAN-1:1]
+    )) + SUM_W'(part_scaled_r[0]);
     assign above = !sum[ACC_W] && sum[ACC_W-1];
     assign below = sum[ACC_W] && (!sum[ACC_W-1] || sum[ACC_W-2:0] == '0);
     assign saturated = above ? ACC_W'(ACC_MAX) : below ? ACC_W'(ACC_MIN) : ACC_W'(sum);
