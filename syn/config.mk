@@ -49,8 +49,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan and placement. The halo keeps standard cells off the macro pin edges.
 # Units whose macros outweigh their logic get a lower utilization, because the
 # macro placer finds no tiling when the macros and halos fill half the core.
-CORE_UTILIZATION_bmb_wdma  = 25
-CORE_UTILIZATION_bmb_kvbuf = 25
+# bmb_mac_score's 20 register-file tiles and their halos take about 8,600 um2,
+# against some 600 um2 of cells, and failed to place at 40 %.
+CORE_UTILIZATION_bmb_wdma      = 25
+CORE_UTILIZATION_bmb_kvbuf     = 25
+CORE_UTILIZATION_bmb_mac_score = 20
+CORE_UTILIZATION_bmb_mac_acc   = 30
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 5 5
