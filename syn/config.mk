@@ -27,6 +27,15 @@ export DESIGN_NICKNAME    = $(UNIT)
 export SYNTH_HIERARCHICAL = 0
 endif
 
+# The array is laid out with fewer lanes than the block has (make pnr
+# UNIT=bmb_mac_array BMB_ARRAY_LANES=2), because its 16 lanes make about 290,000
+# cells. One lane is about 18,000 cells, so a single lane keeps the layout near
+# 7 GB and two lanes would need about 12 GB.
+BMB_ARRAY_LANES ?= 1
+ifeq ($(UNIT),bmb_mac_array)
+export VERILOG_TOP_PARAMS = NUM_LANES $(BMB_ARRAY_LANES)
+endif
+
 # No adder map, so adders are not mapped onto ripple chains of full-adder cells
 export ADDER_MAP_FILE =
 
@@ -40,9 +49,13 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan and placement. The halo keeps standard cells off the macro pin edges.
 # Units whose macros outweigh their logic get a lower utilization, because the
 # macro placer finds no tiling when the macros and halos fill half the core.
-CORE_UTILIZATION_bmb_wdma  = 25
-CORE_UTILIZATION_bmb_kvbuf = 25
-CORE_UTILIZATION_bmb_bwalk = 25
+# bmb_mac_score's 20 register-file tiles and their halos take about 8,600 um2,
+# against some 600 um2 of cells, and failed to place at 40 %.
+CORE_UTILIZATION_bmb_wdma      = 25
+CORE_UTILIZATION_bmb_kvbuf     = 25
+CORE_UTILIZATION_bmb_bwalk     = 25
+CORE_UTILIZATION_bmb_mac_score = 20
+CORE_UTILIZATION_bmb_mac_acc   = 30
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO ?= 5 5
