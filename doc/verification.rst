@@ -273,7 +273,7 @@ The append hazard is checked over the sequencer, the pending-append table, the p
 and the burst stage with aborts and withdraws, as a bounded proof of depth 16: no page
 read while a write owed to it by its own or an older descriptor lacks its B, every table
 count accounted for, and no entry left when its descriptor retires. The same properties
-run as concurrent assertions in Verilator. Thirty one-line faults drawn across the units
+run as concurrent assertions in Verilator. Thirty-one one-line faults drawn across the units
 are kept in ``dv/mutants/mutants.tsv``, each with the test that should catch it. Rows
 whose line was rewritten left the table and later draws added new rows.
 
