@@ -57,7 +57,7 @@ module bmb_cmdq_abort
     input  logic                   i_abort_valid,
     input  logic                   i_abort_clear,
     input  logic [   SEQ_ID_W-1:0] i_abort_seq,
-    output logic                   o_abort_refused,
+    output logic                   o_abort_refusable,
     output logic                   o_abort_present,
     output logic                   o_abort_full,
     output logic [SET_COUNT_W-1:0] o_abort_count,
@@ -172,7 +172,7 @@ module bmb_cmdq_abort
   assign o_abort_present = |host_set_match_r;
   assign o_abort_full = set_full;
   assign o_abort_count = set_count_r;
-  assign o_abort_refused = i_abort_valid && !i_abort_clear && refusable_r;
+  assign o_abort_refusable = refusable_r;
 
   // Operand select
   // Landing takes the operand first. A pending insertion waits for a cycle without a

@@ -40,7 +40,7 @@ module bmb_csr
     output logic                   o_abort_valid,
     output logic                   o_abort_clear,
     output logic [   SEQ_ID_W-1:0] o_abort_seq,
-    input  logic                   i_abort_refused,
+    input  logic                   i_abort_refusable,
     input  logic                   i_abort_present,
     input  logic                   i_abort_full,
     input  logic [SET_COUNT_W-1:0] i_abort_count,
@@ -111,6 +111,7 @@ module bmb_csr
   logic [      INT_W-1:0] int_clear;
   logic [   SEQ_ID_W-1:0] abort_seq_r;
   logic                   abort_probe_r;
+  logic                   abort_refused;
   logic                   irq_r;
 
   logic [ REG_ADDR_W-1:0] reg_addr;
@@ -277,10 +278,12 @@ module bmb_csr
   assign o_err_clear = write && reg_addr == REG_ERR_STATUS && i_pwdata[ERR_VALID];
 
   // Outputs
-  // No transfer can complete while the block is in reset. cmdq answers a refused ABORT
-  // in the access cycle.
+  // No transfer can complete while the block is in reset. cmdq tells from flops, set
+  // up in the setup cycle, whether an ABORT of ABORT_SEQ would be refused, so only our
+  // own write decode is on the PSLVERR path.
+  assign abort_refused = o_abort_valid && !o_abort_clear && i_abort_refusable;
   assign o_pready = i_rst_n;
-  assign o_pslverr = access && (!mapped || i_abort_refused);
+  assign o_pslverr = access && (!mapped || abort_refused);
   assign o_prdata = read_data;
   assign o_irq = irq_r;
 
@@ -320,7 +323,7 @@ module bmb_csr
 
   a_refused_on_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort_refused |-> o_abort_valid && !o_abort_clear);
+      abort_refused |-> access && !i_abort_present && i_abort_full);
 
   a_abort_probed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
