@@ -332,9 +332,18 @@ in CI, and both take the netlist from the ``BUILD`` folder of a finished ``make 
 Both use the SRAM macro models in ``rtl/macros``, which do not initialize their outputs.
 
 Icarus uses the PDK's own cell models. Verilator does not take their UDP tables, so
-``make gls`` has Yosys rebuild the cells from the functions in the PDK's Liberty files
-into the build folder. Verilator then inlines every cell through ``--flatten``, with the
-cells marked ``no_inline`` in ``dv/gls/bmb_gls.vlt``. Without that mark the inliner walks
-all instances of a cell type for each instance, and on this netlist it had not finished
-after an hour. The netlist holds about 570,000 cells (45,000 flops), half of them in
-bmb_mac_array, so the Verilator build needs several GB of memory and runs at ``-j 2``.
+``make gls`` builds every cell from its function in the PDK's Liberty files.
+``dv/gls/gen_cells.py`` writes a model of each cell type that the netlist uses, and a copy
+of the netlist in which every cell instance is replaced by its statements: one continuous
+assignment per output and one ``always_ff`` per flop, the flop state named after the
+instance. ``dv/gls/check_cells.py`` first compares the models with the PDK models in
+Icarus, on every input combination of a combinational cell and on 400 random steps of a
+flop, and the build stops on any difference. Verilator then builds the expanded netlist
+much as it builds the RTL, with the options in ``dv/gls/bmb_gls.f``.
+
+We expand the cells because Verilator spends most of its memory on the cell instances.
+On ten copies of the bmb_kvbuf netlist (52,000 cells), Verilator alone took 815 MB with
+the cells inlined through ``--flatten``, 1.1 GB with the cells kept as modules, and
+383 MB with the netlist expanded. The C++ compiler needs about 100 MB for every MB of the
+largest generated function, so ``bmb_gls.f`` splits the functions and compiles the fast
+code at ``-O1`` and the code that runs once at ``-O0``.
