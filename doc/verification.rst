@@ -412,5 +412,5 @@ code at ``-O1`` and the code that runs once at ``-O0``.
 On the full netlist (560,000 cells, 45,000 flops) the testbench build takes about
 14 minutes. Verilator runs for 6 minutes and peaks at 4.1 GB, which it holds through the
 C++ compile (7 minutes at ``-j 2``), so the build needs about 5 GB. The netlist
-simulates about 400 cycles a second, and four_sequences (19,000 cycles) takes under a
-minute.
+simulates about 400 cycles a second, so four_sequences (19,000 cycles in the RTL) would
+take under a minute at that rate.
