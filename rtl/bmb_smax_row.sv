@@ -313,7 +313,9 @@ module bmb_smax_row
         PART_SHIFT_W'(acc_2_growth_r);
     acc_3_part_shift1_r <= (acc_2_drop_r >= wide_expo_t'(MAX_PART_SHIFT - 1)) ? PART_SHIFT_W'(-MAX_PART_SHIFT) :
         PART_SHIFT_W'(acc_2_growth_r - 1'b1);
-    acc_3_part_grow_r <= PART_SHIFT_W'(acc_2_growth_r[3:0]);
+    // Zero-extended by hand. The synthesis frontend sign-extends a part-select of a
+    // signed typedef, which turned a growth of 8 into a part shift of -8.
+    acc_3_part_grow_r <= {4'b0000, acc_2_growth_r[3:0]};
   end
 
   // Stage 4: candidate bounds
