@@ -90,25 +90,25 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.8 % | `make test` (throughput_decode) |
-| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 53.8 % on the suite's seed (the case spreads by about 10 points between memory seeds) | `make test` (short_prefill) |
-| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 52.6 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
-| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.1 % and 67.9 % | `make test` (decode_g16_d64, decode_g16_d128) |
+| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.7 % | `make test` (throughput_decode) |
+| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 50.4 % on the suite's seed (the case spreads by about 10 points between memory seeds, and its mean over 420 seeds moved by less than a point when the write and read readys were registered) | `make test` (short_prefill) |
+| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 52.3 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
+| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.1 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
 | Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 % | `make accuracy` |
 | Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.0113 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16 (90 with the earlier two-line cache); prefill_causal 3 and prefill_chunks_d128 2, unchanged, because their contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
 | SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 1.97: 71,615 um2 of logic, 36,421 um2 of it in the array | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +432 ps, no failing endpoint | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 70 passed, 0 failed (62 top-level, 8 unit) | `make test` |
-| Mutants | every row killed, at most 2 waived | 29 killed, 1 waived as equivalent | `make mutants` |
+| Logic area outside macros over MAC array area | at most 2.0 | 1.97: 71,780 um2 of logic, 36,363 um2 of it in the array, at commit 44c0fb5 | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +530 ps, no failing endpoint, at commit 44c0fb5 | `make synth` (`make sta`) |
+| Unit and top-level tests | all pass | 86 passed, 0 failed (78 top-level, 8 unit) | `make test` |
+| Mutants | every row killed, at most 2 waived | 31 killed, none waived | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 4 proofs pass (3 unbounded, the append hazard bounded at depth 16), 3 cover runs reach every cover | `make formal` |
 | Protocol models | no error | both passed (320,984 and 5,326 states) and seven rule-removal variants failed as they must; the models do not include PAGE_ALIAS or the no_pages marker | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 10 units or sub-modules laid out, 3 pass (table below) | `make pnr`, `make pnr-report` |
-| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of the RTL before the walker, alias and look-ahead changes described here | `make gls-x` |
-| Netlist through a top-level test (four_sequences), bit-exact | pass | not completed, the Verilator build needs more than 10 GB | `make gls` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 9 units or sub-modules pass, bmb_kvbuf misses setup by 162 ps, and the others are not laid out on the current RTL (table below) | `make pnr`, `make pnr-report` |
+| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 44c0fb5 | `make gls-x` |
+| Netlist through a top-level test (four_sequences), bit-exact | pass | failed at cycle 7297 on the netlist of 44c0fb5, from a synthesis frontend fault in bmb_smax_row that the RTL now avoids; not run again on a new netlist (see Known issues) | `make gls` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
@@ -124,8 +124,8 @@ The read-port use is R-channel beats over cycles, counted from the first read of
 page to the last beat of a KV page read. The accuracy is the error of each output element
 against float64 attention over the dequantized K and V and the BF16 queries, as a share of
 the largest dequantized V magnitude of the row's visible keys. The logic area and the
-SRAM total were measured on the synthesized netlist of the RTL as committed, and the
-slack before placement, so wires add no delay.
+SRAM total were measured on the synthesized netlist of commit 44c0fb5, and the slack
+before placement, so wires add no delay.
 
 ## Area by unit
 
@@ -134,68 +134,91 @@ SRAM macros of the unit and do not count as logic.
 
 | Unit | Flops | Other cells | Logic | Macros |
 |---|---|---|---|---|
-| bmb_mac_array | 5,350 | 31,071 | 36,421 | 0 |
-| bmb_smax | 3,103 | 5,826 | 8,928 | 330 |
-| bmb_norm | 2,178 | 5,773 | 7,952 | 0 |
-| bmb_mac without the array (accumulators, scores, control) | 780 | 4,245 | 5,025 | 5,317 |
-| bmb_sched | 1,678 | 2,401 | 4,079 | 0 |
-| bmb_qload with bmb_quant | 1,010 | 2,966 | 3,976 | 3,952 |
-| bmb_cmdq with bmb_cmdq_abort | 647 | 1,066 | 1,714 | 0 |
-| bmb_rdma | 505 | 548 | 1,053 | 0 |
-| bmb_wdma | 351 | 528 | 880 | 1,147 |
-| bmb_kvbuf | 38 | 537 | 575 | 13,657 |
-| bmb_kvapp | 142 | 320 | 462 | 0 |
-| bmb_bwalk | 133 | 267 | 400 | 494 |
+| bmb_mac_array | 5,350 | 31,013 | 36,363 | 0 |
+| bmb_smax | 3,162 | 5,769 | 8,931 | 330 |
+| bmb_norm | 2,221 | 5,824 | 8,045 | 0 |
+| bmb_mac without the array (accumulators, scores, control) | 792 | 3,979 | 4,772 | 5,317 |
+| bmb_sched | 1,718 | 2,438 | 4,155 | 0 |
+| bmb_qload with bmb_quant | 1,035 | 2,818 | 3,853 | 3,952 |
+| bmb_cmdq with bmb_cmdq_abort | 685 | 1,239 | 1,923 | 0 |
+| bmb_rdma | 506 | 552 | 1,058 | 0 |
+| bmb_wdma | 355 | 540 | 895 | 1,147 |
+| bmb_kvapp | 250 | 366 | 616 | 0 |
+| bmb_kvbuf | 38 | 534 | 572 | 13,657 |
+| bmb_bwalk | 167 | 279 | 446 | 494 |
 | bmb_csr | 58 | 92 | 150 | 0 |
 | Top-level glue | 0 | 0 | 0 | 0 |
-| Total | 15,974 | 55,641 | 71,615 | 24,897 |
+| Total | 16,337 | 55,443 | 71,780 | 24,897 |
 
+These figures are from commit 44c0fb5. The only RTL change after it moves the AND gate
+that refuses a full ABORT from bmb_cmdq_abort into bmb_csr.
 
 ## Place and route
 
 The block is about 570,000 cells, far past the 40,000 cells beyond which the
 requirements let it be laid out unit by unit, so `make pnr UNIT=name` lays out one unit
 as its own top with its macros placed, from the one `syn/config.mk` and
-`syn/constraints.sdc`. A unit past about 40,000 cells goes as its sub-modules. Ports
-that are the block's AXI and APB pins keep the block's delays (500 ps maximum, 50 ps and
-0 ps minimum), and ports between units get 1,250 ps each way, so a path that leaves one
-unit and enters the next has one period. The SDC has no timing exceptions. Slacks are in
-ps after routing, with the parasitics of the layout.
+`syn/constraints.sdc`. A unit past about 40,000 cells goes as its sub-modules, and
+bmb_mac_array goes with one of its 16 lanes (`NUM_LANES`, set by `BMB_ARRAY_LANES` in
+`syn/config.mk`), because one lane is about 18,000 cells and two would not fit a layout
+in the memory of one machine beside other runs. Ports that are the block's AXI and APB
+pins keep the block's delays (500 ps maximum, 50 ps and 0 ps minimum), and ports
+between units get 1,250 ps each way, so a path that leaves one unit and enters the next
+has one period. The SDC has no timing exceptions. Slacks are in ps after routing, with
+the parasitics of the layout, and each line names the commit it was laid out from.
 
-| Unit | Size | Cells | Cell area um2 | Util % | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Commit |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmb_csr | whole | 1,383 | 171.1 | 46.3 | 284.5 | 4.4 | 536.5 | 14.5 | 0 | 0 | b5938d33a6eb |
-| bmb_kvapp | whole | 4,204 | 539.9 | 47.2 | -318.4 | 29.9 | -150.2 | 34.2 | 0 | 0 | b5938d33a6eb |
-| bmb_wdma | whole | 8,569 | 1,033.4 | 26.9 | -586.4 | 23.4 | -273.2 | -2.8 | 0 | 0 | b5938d33a6eb |
-| bmb_rdma | whole | 9,229 | 1,208.0 | 46.3 | -190.9 | 53.1 | -90.7 | 34.2 | 0 | 0 | ae4fb5725b7e |
-| bmb_norm_recip | part of bmb_norm | 9,989 | 1,432.5 | 40.8 | 488.5 | 22.9 | 903.6 | 26.0 | 0 | 0 | ae4fb5725b7e |
-| bmb_smax_exp | part of bmb_smax | 12,622 | 2,020.5 | 43.2 | -43.8 | 21.0 | 649.1 | 20.8 | 0 | 0 | ae4fb5725b7e |
-| bmb_smax_pquant | part of bmb_smax | 2,492 | 432.1 | 43.1 | 373.1 | 19.0 | 855.1 | 24.9 | 0 | 0 | ae4fb5725b7e |
-| bmb_smax_row | part of bmb_smax | 17,301 | 2,445.1 | 42.1 | -510.3 | 17.3 | -260.8 | 22.7 | 0 | 0 | ae4fb5725b7e |
-| bmb_smax_score | part of bmb_smax | 22,913 | 2,797.8 | 41.0 | -49.3 | 50.6 | 634.7 | 29.2 | 0 | 0 | ae4fb5725b7e |
-| bmb_kvbuf | whole | | | | | | | | | | ae4fb5725b7e |
+| Unit | Size | Cells | Cell area um2 | Macros | Util % | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bmb_csr | whole | 1,444 | 178.8 | 0 | 46.7 | 320.8 | 28.7 | 551.0 | 33.8 | 0 | 0 | 4938bccbc99e |
+| bmb_kvapp | whole | 5,168 | 682.1 | 0 | 43.2 | 620.3 | 39.5 | 946.3 | 35.3 | 0 | 0 | 29027735cda1 |
+| bmb_wdma | whole | 8,860 | 1,052.5 | 5 | 27.1 | 444.0 | 60.3 | 879.6 | 17.2 | 0 | 0 | 29027735cda1 |
+| bmb_rdma | whole | 9,266 | 1,209.5 | 0 | 45.9 | 526.5 | 53.2 | 923.0 | 34.8 | 0 | 0 | 29027735cda1 |
+| bmb_bwalk | whole | 4,641 | 536.9 | 6 | 27.5 | 433.2 | 64.8 | 881.0 | 16.1 | 0 | 0 | 327ff94e64cb |
+| bmb_norm_recip | part of bmb_norm | 9,989 | 1,432.5 | 0 | 40.8 | 488.5 | 22.9 | 903.6 | 26.0 | 0 | 0 | ae4fb5725b7e |
+| bmb_smax_pquant | part of bmb_smax | 2,492 | 432.1 | 0 | 43.1 | 373.1 | 19.0 | 855.1 | 24.9 | 0 | 0 | ae4fb5725b7e |
+| bmb_kvbuf | whole | 11,543 | 1,170.8 | 9 | 26.0 | -161.9 | 98.1 | -80.3 | 21.7 | 0 | 0 | 5b3e64ff0b0d |
+| bmb_cmdq | whole | 15,203 | 2,012.9 | 0 | 42.4 | 74.5 | 24.0 | 695.8 | 25.4 | 0 | 0 | 4938bccbc99e |
+| bmb_smax_exp | part of bmb_smax | 12,310 | 2,006.1 | 0 | 42.5 | 326.2 | 21.3 | 821.5 | 25.4 | 0 | 0 | 4938bccbc99e |
+The RTL of every unit in the table is the same at its commit as in the current main
+(commit 29027735cda1 has the RTL of 44c0fb5).
 
-Every unit in the table has the same RTL at those two commits as in the current main,
-where only bmb_bwalk, bmb_cmdq_abort, bmb_mac_ctrl, the sched units and one status code
-in bmb_pkg changed since. The bmb_csr, bmb_kvapp and bmb_wdma runs were made before the flow
-asked for a 20 ps hold margin, which is meant to clear wdma's 2.8 ps hold miss.
+Nine units or sub-modules pass and bmb_kvbuf fails. The readys of bmb_wdma and bmb_rdma and
+the inputs of bmb_kvapp are now registered at the unit boundary, which cleared setup
+misses of -586, -191 and -318 ps at WC in their earlier layouts, and the 20 ps hold margin
+cleared wdma's hold miss of 2.8 ps at BC. bmb_csr makes the PSLVERR of a refused ABORT
+from a flag that bmb_cmdq sets up in the setup cycle, and bmb_smax_exp registers its V
+scales one stage before the fold, which cleared its miss of 44 ps. bmb_kvbuf is routed without DRC
+but misses setup on its shared-bank read grants (o_scale_rd_grant and o_desc_rd_grant).
+They are made in the same cycle from the read and write valids, so a path enters and
+leaves the unit through two gates. Registering them needs the writers to announce a
+write a cycle ahead, or a write buffer in kvbuf, which changes the protocol with rdma,
+cmdq and smax and is not done.
 
-Every failing setup path but one enters through a port between units. In bmb_wdma,
-bmb_rdma and bmb_kvapp the ready outputs come combinationally from an arbiter's grant
-and room check, and in bmb_smax_row the row-state read port is combinational, so a path
-from one unit through another gets only half a period. They need a register at the unit
-boundary in the RTL. In bmb_smax_exp and bmb_smax_score the input comes straight from a
-register of bmb_smax, so the path is likely to fit inside bmb_smax. bmb_kvbuf's detailed
-routing was stopped twice for lack of memory on a machine shared with other runs, so it
-has no sign-off figures. bmb_qload, bmb_norm_lanes, the logic of bmb_smax and bmb_norm
-outside these sub-modules, and bmb_cmdq, bmb_sched, bmb_bwalk and bmb_mac (whose RTL
-changed since) have not been laid out.
+Not laid out on the current RTL: bmb_sched, bmb_qload, bmb_smax_row and
+bmb_smax_score (their earlier layouts missed by 510 and 49 ps, and their new port
+registers take the worst path before placement from -767 and -23 ps to +204 and
++174 ps, but a stopped run of bmb_smax_row showed only +4.9 ps after global routing on
+its row-sum input), bmb_norm_lanes, bmb_mac_array at one lane, bmb_mac_acc,
+bmb_mac_score, bmb_mac_ctrl, and the logic of bmb_smax, bmb_norm and bmb_mac outside
+their sub-modules. Runs of bmb_norm_lanes, bmb_mac_score, bmb_smax_row and bmb_smax_score
+were started but stopped or unfinished. Unit
+synthesis timed with OpenSTA against the same SDC, before placement, shows these paths
+between units still under 400 ps, the margin that the earlier layouts lost in routing:
+bmb_sched's abort into the burst request and cancel (-340 and -279 ps, in bmb_sched_burst),
+the translation ready and the status valid of bmb_sched_seq (both -394 ps), and
+bmb_kvbuf's grants. Everything else in bmb_cmdq, bmb_bwalk, bmb_qload, bmb_mac_acc,
+bmb_norm and the three changed smax sub-modules is above 400 ps, with bmb_cmdq's error
+sequence (371 ps) and bmb_mac_score's score write (491 ps) the closest. The one-lane
+array drives its broadcast and swap nets into one lane, so their full fanout is not
+timed. The flow's hierarchical mode (sub-blocks laid out first and used as macros) can
+lay out the parents' own logic. A dry run on bmb_norm showed that it needs a block
+makefile and the per-corner library names of the abstracts, and it was not run.
 
 ## Known issues
 
 - Tiles with more than 8 rows broadcast 32 query rows per slice (INT8 and residual), so
   the array sets the pace there: decode at G = 16 uses the read port about 65 % of the
-  time, and the long random mix (long_random) went from 85.0 % to 68.4 %.
+  time, and the long random mix (long_random) went from 85.0 % to 68.6 %.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
@@ -212,13 +235,25 @@ changed since) have not been laid out.
   1,024 bytes that the design uses throughout, and above it if a KB is 1,000 bytes.
 - The protocol models of `make model` model neither PAGE_ALIAS nor the no_pages marker
   of tiles without pages. They pass as they are (run again after both were added).
-- Place and route has run for some units only, and six of the ten laid out miss setup
-  on paths between units (see Place and route). The failing paths are still to be fixed
-  in the RTL, and bmb_kvbuf has to be laid out again.
-- `make gls` has not completed. The Verilator build of the 568,586-cell netlist needs
-  more than 10 GB and did not finish on a machine shared with layouts. `make gls-x`
-  passed on the netlist of the RTL before the walker, alias and look-ahead
-  changes and has not been run on the current netlist.
+- Place and route does not pass yet for every unit (see Place and route). bmb_kvbuf
+  misses setup by 162 ps at WC on its read grants, bmb_sched has three paths between
+  units under the margin before placement, and several units and sub-modules have not
+  been laid out on the current RTL. No release is stated until they pass.
+- `make gls` builds and runs the full netlist (about 14 minutes to build, 4.1 GB), but
+  four_sequences failed on the netlists of 44c0fb5 and 5b3e64f alike: at cycle 7297, 31
+  of the 32 bytes of one output beat differ. The cause is in the synthesis frontend. It
+  sign-extends a part-select of a signal declared with a signed typedef, which the
+  language zero-extends, so bmb_smax_row's partial shift for a growth of 8 became -8 in
+  the netlist. The RTL now zero-extends that select by hand, and the smax unit
+  testbench passes with a netlist of bmb_smax_row synthesized from it, where it failed
+  with the earlier one. `make synth` and `make gls` have not been run again since, and
+  the rest of the RTL has not been searched for selects of signed typedefs that are
+  widened the same way. No release is stated while this stands.
+- bmb_kvapp, like bmb_norm, acts on the abort flags a cycle after they rise, so one
+  append burst raised in that cycle can still be taken by the write master and appear on
+  AXI after the abort. It writes only the descriptor's own token slots, which the host
+  treats as unknown after an abort, but it is one burst more than Interface, Errors and
+  abort, allows for.
 
 ## Tools
 
@@ -242,7 +277,7 @@ with the ASAP7 platform, found through `FLOW_HOME`.
 | `make sta` | Setup timing of the synthesized netlist at the slow corner, failing on negative slack (not in CI) |
 | `make pnr UNIT=name` | Place and route of one unit as its own top (default `bmb_top`) with the stock flow, then its sign-off timing at WC and BC and its line of the table (not in CI) |
 | `make pnr-report` | The sign-off table of every unit laid out in `BUILD`, failing on any miss, missing report or unparsed line |
-| `make gls` | The netlist of `make synth` with cell models built from the Liberty files, run through the top-level testbench on `GLS_TESTS` (default four_sequences) (not in CI) |
+| `make gls` | The netlist of `make synth` with every cell expanded into its Liberty function, run through the top-level testbench on `GLS_TESTS` (default four_sequences) (not in CI) |
 | `make gls-x` | The netlist of `make synth` in Icarus from unknown state, checking that every control output is known from the first cycle after reset (not in CI) |
 | `make accuracy` | The full 2,000-head accuracy run (not in CI) |
 | `make tables` | Regenerates `rtl/bmb_tables_pkg.sv` from `rtl/gen_tables.py` |
