@@ -921,9 +921,8 @@ own consumer still owns, and the slot is released in order (DR-5).
 A fetch error or a completion-record error stops the ring as Interface, section Ring
 errors, describes. cmdq also keeps ERR_STATUS and ERR_INDEX and raises SEQ_ABORT with
 each record whose status is an abort status. bmb_csr holds the registers and passes ABORT
-and CLEAR writes to cmdq. cmdq tells csr from a flop, set up in the setup cycle, whether
-an ABORT of ABORT_SEQ would be refused, and csr gives the PSLVERR of a refused ABORT in
-the same access.
+and CLEAR writes to cmdq. csr gives the PSLVERR of a refused ABORT in the same access,
+from cmdq's PRESENT and FULL, which come from flops set up in the setup cycle.
 
 Throughput
 ----------

@@ -57,7 +57,6 @@ module bmb_cmdq_abort
     input  logic                   i_abort_valid,
     input  logic                   i_abort_clear,
     input  logic [   SEQ_ID_W-1:0] i_abort_seq,
-    output logic                   o_abort_refusable,
     output logic                   o_abort_present,
     output logic                   o_abort_full,
     output logic [SET_COUNT_W-1:0] o_abort_count,
@@ -110,8 +109,6 @@ module bmb_cmdq_abort
   logic [QUEUE_DEPTH-1:0]                  host_entry_match_r;
   logic [   SET_SIZE-1:0]                  host_set_match_nxt;
   logic [   SET_SIZE-1:0]                  host_set_match_r;
-  logic [SET_COUNT_W-1:0]                  set_count_nxt;
-  logic                                    refusable_r;
 
   // Shared seq_id operand
   logic [QUEUE_DEPTH-1:0]                  host_entry_match;
@@ -172,7 +169,6 @@ module bmb_cmdq_abort
   assign o_abort_present = |host_set_match_r;
   assign o_abort_full = set_full;
   assign o_abort_count = set_count_r;
-  assign o_abort_refusable = refusable_r;
 
   // Operand select
   // Landing takes the operand first. A pending insertion waits for a cycle without a
@@ -228,19 +224,13 @@ module bmb_cmdq_abort
     end
   end
 
-  // A refused ABORT is known from flops too, so only the write decode reaches PSLVERR
-  assign set_count_nxt = set_count_r + SET_COUNT_W'(host_insert || error_insert) -
-      SET_COUNT_W'(host_remove);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       host_entry_match_r <= '0;
       host_set_match_r   <= '0;
-      refusable_r        <= 1'b0;
     end else begin
       host_entry_match_r <= host_entry_match_nxt;
       host_set_match_r   <= host_set_match_nxt;
-      refusable_r        <= host_set_match_nxt == '0 && set_count_nxt == SET_COUNT_W'(SET_SIZE);
     end
   end
 
@@ -508,11 +498,6 @@ module bmb_cmdq_abort
   a_abort_seq_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_probe |-> $stable(i_abort_seq))
   else $error("bmb_cmdq_abort: ABORT_SEQ changed in the cycle of its probe");
-
-  a_refusable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort_probe |-> refusable_r == (!o_abort_present && set_full))
-  else $error("bmb_cmdq_abort: registered refusal differs from the set");
 
   a_host_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

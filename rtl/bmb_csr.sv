@@ -40,7 +40,6 @@ module bmb_csr
     output logic                   o_abort_valid,
     output logic                   o_abort_clear,
     output logic [   SEQ_ID_W-1:0] o_abort_seq,
-    input  logic                   i_abort_refusable,
     input  logic                   i_abort_present,
     input  logic                   i_abort_full,
     input  logic [SET_COUNT_W-1:0] i_abort_count,
@@ -278,10 +277,10 @@ module bmb_csr
   assign o_err_clear = write && reg_addr == REG_ERR_STATUS && i_pwdata[ERR_VALID];
 
   // Outputs
-  // No transfer can complete while the block is in reset. cmdq tells from flops, set
-  // up in the setup cycle, whether an ABORT of ABORT_SEQ would be refused, so only our
-  // own write decode is on the PSLVERR path.
-  assign abort_refused = o_abort_valid && !o_abort_clear && i_abort_refusable;
+  // No transfer can complete while the block is in reset. cmdq's PRESENT and FULL come
+  // from flops, set up in the setup cycle, so only our own write decode is on the
+  // PSLVERR path of a refused ABORT.
+  assign abort_refused = o_abort_valid && !o_abort_clear && !i_abort_present && i_abort_full;
   assign o_pready = i_rst_n;
   assign o_pslverr = access && (!mapped || abort_refused);
   assign o_prdata = read_data;

@@ -69,7 +69,6 @@ module bmb_top
   logic                  host_abort_valid;
   logic                  host_abort_clear;
   logic [          15:0] host_abort_seq;
-  logic                  host_abort_refusable;
   logic                  host_abort_present;
   logic                  host_abort_full;
   logic [           4:0] host_abort_count;
@@ -314,7 +313,6 @@ module bmb_top
       .o_abort_valid (host_abort_valid),
       .o_abort_clear (host_abort_clear),
       .o_abort_seq   (host_abort_seq),
-      .i_abort_refusable(host_abort_refusable),
       .i_abort_present(host_abort_present),
       .i_abort_full  (host_abort_full),
       .i_abort_count (host_abort_count),
@@ -345,7 +343,6 @@ module bmb_top
       .i_abort_valid      (host_abort_valid),
       .i_abort_clear      (host_abort_clear),
       .i_abort_seq        (host_abort_seq),
-      .o_abort_refusable  (host_abort_refusable),
       .o_abort_present    (host_abort_present),
       .o_abort_full       (host_abort_full),
       .o_abort_count      (host_abort_count),

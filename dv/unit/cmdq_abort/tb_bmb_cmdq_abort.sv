@@ -59,7 +59,6 @@ module tb_bmb_cmdq_abort;
   logic                                    abort_valid = 1'b0;
   logic                                    abort_clear = 1'b0;
   logic       [SEQ_W-1:0]                  abort_seq = '0;
-  logic                                    abort_refusable;
   logic                                    abort_refused;
   logic                                    abort_present;
   logic                                    abort_full;
@@ -107,7 +106,6 @@ module tb_bmb_cmdq_abort;
       .i_abort_valid      (abort_valid),
       .i_abort_clear      (abort_clear),
       .i_abort_seq        (abort_seq),
-      .o_abort_refusable  (abort_refusable),
       .o_abort_present    (abort_present),
       .o_abort_full       (abort_full),
       .o_abort_count      (abort_count),
@@ -120,8 +118,8 @@ module tb_bmb_cmdq_abort;
       .o_older            (older)
   );
 
-  // bmb_csr refuses an ABORT write with the flag cmdq set up in the setup cycle
-  assign abort_refused = abort_valid && !abort_clear && abort_refusable;
+  // bmb_csr refuses an ABORT write from PRESENT and FULL
+  assign abort_refused = abort_valid && !abort_clear && !abort_present && abort_full;
 
   // Random numbers
   logic [63:0] rng_state;

@@ -180,13 +180,15 @@ the parasitics of the layout, and each line names the commit it was laid out fro
 | bmb_cmdq | whole | 15,203 | 2,012.9 | 0 | 42.4 | 74.5 | 24.0 | 695.8 | 25.4 | 0 | 0 | 4938bccbc99e |
 | bmb_smax_exp | part of bmb_smax | 12,310 | 2,006.1 | 0 | 42.5 | 326.2 | 21.3 | 821.5 | 25.4 | 0 | 0 | 4938bccbc99e |
 The RTL of every unit in the table is the same at its commit as in the current main
-(commit 29027735cda1 has the RTL of 44c0fb5).
+(commit 29027735cda1 has the RTL of 44c0fb5), except that bmb_csr and bmb_cmdq were laid
+out with a separate refusal flag from cmdq, since folded into PRESENT and FULL (one flop
+and one port fewer).
 
 Nine units or sub-modules pass and bmb_kvbuf fails. The readys of bmb_wdma and bmb_rdma and
 the inputs of bmb_kvapp are now registered at the unit boundary, which cleared setup
 misses of -586, -191 and -318 ps at WC in their earlier layouts, and the 20 ps hold margin
 cleared wdma's hold miss of 2.8 ps at BC. bmb_csr makes the PSLVERR of a refused ABORT
-from a flag that bmb_cmdq sets up in the setup cycle, and bmb_smax_exp registers its V
+from bmb_cmdq's PRESENT and FULL flags, which come from flops, and bmb_smax_exp registers its V
 scales one stage before the fold, which cleared its miss of 44 ps. bmb_kvbuf is routed without DRC
 but misses setup on its shared-bank read grants (o_scale_rd_grant and o_desc_rd_grant).
 They are made in the same cycle from the read and write valids, so a path enters and
