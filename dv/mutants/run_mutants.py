@@ -93,8 +93,14 @@ def run_test(work, row, command, timeout):
     if status is None:
         return "killed (timeout)"
     if status == 0 and not re.search(r"^(FAIL|KNOWN-FAIL|ERROR)\b", log, re.M):
-        return "survived"
-    return "killed"
+        outcome = "survived"
+    else:
+        outcome = "killed"
+
+    # Keep the disk use of a full run down: only a surviving mutant keeps its build
+    if row is None or outcome == "killed":
+        shutil.rmtree(work / "build", ignore_errors=True)
+    return outcome
 
 
 def main():
