@@ -20,6 +20,7 @@ rtl/bmb_mac_array.sv
 rtl/bmb_mac_ctrl.sv
 rtl/bmb_mac_score.sv
 rtl/bmb_norm.sv
+rtl/bmb_norm_ctrl.sv
 rtl/bmb_norm_lanes.sv
 rtl/bmb_norm_recip.sv
 rtl/bmb_qload.sv

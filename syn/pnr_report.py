@@ -14,6 +14,7 @@ SIZE_NOTES = {
     "bmb_smax_pquant": "part of bmb_smax",
     "bmb_smax_row": "part of bmb_smax",
     "bmb_smax_score": "part of bmb_smax",
+    "bmb_norm_ctrl": "part of bmb_norm",
     "bmb_norm_lanes": "part of bmb_norm",
     "bmb_norm_recip": "part of bmb_norm",
     "bmb_mac_acc": "part of bmb_mac",

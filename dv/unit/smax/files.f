@@ -4,6 +4,7 @@ $RTL/common/bmb_ram_1r1w.sv
 $RTL/bmb_norm_pkg.sv
 $RTL/bmb_norm_recip.sv
 $RTL/bmb_norm_lanes.sv
+$RTL/bmb_norm_ctrl.sv
 $RTL/bmb_norm.sv
 $RTL/bmb_smax_pkg.sv
 $RTL/bmb_smax_score.sv
