@@ -63,7 +63,7 @@ request.
      - Score scaling, masks, running maximum, four exp lanes, P quantization,
        accumulator control and the two P buffers
      - sched, mac, qload, kvbuf, norm
-   * - bmb_norm (norm_recip, norm_lanes)
+   * - bmb_norm (norm_ctrl, norm_recip, norm_lanes)
      - Reciprocal and log-sum-exp per row, eight output lanes, output and LSE bursts
      - sched, smax, mac, wdma, cmdq
    * - bmb_kvapp
@@ -136,6 +136,15 @@ of the query rows. The Q scales and the smax row state are flops.
 smax writes a P row into its RAM in one piece when the row's accumulator control comes
 out of the row stage, seven cycles after the row's last weights. Rows issue at most one
 every four cycles, so a stage of three rows holds the weights until then.
+
+bmb_norm is wiring only. Its control, row factors, accumulator landing and beat packing
+are in bmb_norm_ctrl, and the two pipelines are bmb_norm_recip and bmb_norm_lanes, so each
+of the three can be laid out as its own unit. No input of bmb_norm_ctrl reaches one of its
+outputs through logic. A taken row state is therefore registered before it enters the
+reciprocal pipeline, which puts one more cycle between a row take and its factors. The
+first half of an output beat waits in its own register, and the lanes hold only while that
+half and a finished beat both wait. The lane stall then comes from flops, not from the
+write ready of wdma, and a beat still leaves every two cycles while wdma takes it.
 
 Program order
 -------------

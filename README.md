@@ -200,8 +200,8 @@ Not laid out on the current RTL: bmb_sched, bmb_qload, bmb_smax_row and
 bmb_smax_score (their earlier layouts missed by 510 and 49 ps, and their new port
 registers take the worst path before placement from -767 and -23 ps to +204 and
 +174 ps, but a stopped run of bmb_smax_row showed only +4.9 ps after global routing on
-its row-sum input), bmb_norm_lanes, bmb_mac_array at one lane, bmb_mac_acc,
-bmb_mac_score, bmb_mac_ctrl, and the logic of bmb_smax, bmb_norm and bmb_mac outside
+its row-sum input), bmb_norm_lanes, bmb_norm_ctrl, bmb_mac_array at one lane,
+bmb_mac_acc, bmb_mac_score, bmb_mac_ctrl, and the logic of bmb_smax and bmb_mac outside
 their sub-modules. Runs of bmb_norm_lanes, bmb_mac_score, bmb_smax_row and bmb_smax_score
 were started but stopped or unfinished. Unit
 synthesis timed with OpenSTA against the same SDC, before placement, shows these paths
