@@ -11,5 +11,6 @@ $RTL/bmb_smax_score.sv
 $RTL/bmb_smax_exp.sv
 $RTL/bmb_smax_pquant.sv
 $RTL/bmb_smax_row.sv
+$RTL/bmb_smax_ctrl.sv
 $RTL/bmb_smax.sv
 dv/unit/smax/tb_bmb_smax.sv

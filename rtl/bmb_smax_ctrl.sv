@@ -1,0 +1,743 @@
+// Control of bmb_smax. The command stage fetches each page's K and V scales, the row
+// issuer reads the page's scores four at a time and feeds the score lanes, and each
+// row's P weights wait here for their control before going into the P buffers. At the
+// end of a tile the row states go to norm through a registered stream. Every output
+// comes from a flop or from a RAM, so nothing passes straight through this module.
+module bmb_smax_ctrl
+  import bmb_pkg::*;
+  import bmb_smax_pkg::*;
+(
+    input  logic                                                         i_clk,
+    input  logic                                                         i_rst_n,
+    // sched
+    input  logic                                                         i_cmd_valid,
+    output logic                                                         o_cmd_ready,
+    input  smax_cmd_t                                                    i_cmd,
+    // mac scores
+    input  logic        [             1:0]                               i_score_full,
+    output logic                                                         o_score_rd_valid,
+    output logic                                                         o_score_rd_bank,
+    output row_t                                                         o_score_rd_row,
+    output logic                                                         o_score_release_valid,
+    output logic                                                         o_score_release_bank,
+    // mac P rows
+    output logic        [             1:0]                               o_p_full,
+    input  logic                                                         i_p_rd_valid,
+    input  logic                                                         i_p_rd_buf,
+    input  row_t                                                         i_p_rd_row,
+    output p_row_t                                                       o_p_rd_data,
+    input  logic                                                         i_p_release_valid,
+    input  logic                                                         i_p_release_buf,
+    input  logic                                                         i_qbuf_marker_valid,
+    // qload
+    input  logic        [             1:0]                               i_qbuf_ready,
+    input  logic        [             1:0][   MAX_ROWS-1:0][QMANT_W-1:0] i_qscale_mant,
+    input  expo_t       [             1:0][   MAX_ROWS-1:0]              i_qscale_exp,
+    output logic                                                         o_qbuf_release_valid,
+    output logic                                                         o_qbuf_release_buf,
+    // kvbuf
+    output logic                                                         o_scale_rd_valid,
+    output word_addr_t                                                   o_scale_rd_word,
+    input  logic                                                         i_scale_rd_grant,
+    input  logic        [  AXI_DATA_W-1:0]                               i_scale_rd_data,
+    output logic                                                         o_release_valid,
+    output slot_t                                                        o_release_slot,
+    // norm
+    output logic                                                         o_row_valid,
+    input  logic                                                         i_row_ready,
+    output row_state_t                                                   o_row,
+    // smax_score
+    output logic                                                         o_grp_valid,
+    output smax_grp_t                                                    o_grp,
+    output logic        [     QMANT_W-1:0]                               o_qmant,
+    output expo_t                                                        o_qexp,
+    output logic        [  SMAX_LANES-1:0][     BF16_W-1:0]              o_kscale,
+    // smax_exp
+    output logic        [             1:0][PAGE_TOKENS-1:0][ BF16_W-1:0] o_vscale,
+    // smax_pquant
+    input  logic                                                         i_pw_valid,
+    // Only the group number is needed from the P weight record
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  smax_grp_t                                                    i_pw_grp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [  SMAX_LANES-1:0][        P_W-1:0]              i_pw_data,
+    // smax_row
+    input  logic                                                         i_ctl_valid,
+    // Only some fields of the control record are needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  smax_grp_t                                                    i_ctl_grp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                         i_ctl_clear,
+    input  logic        [ OLD_SHIFT_W-1:0]                               i_ctl_old_shift,
+    input  logic signed [PART_SHIFT_W-1:0]                               i_ctl_part_shift,
+    output logic                                                         o_state_read,
+    output row_t                                                         o_state_row,
+    input  row_state_t                                                   i_state
+);
+
+  localparam int SCALE_LINE_W = PAGE_TOKENS * BF16_W;
+  localparam int GROUP_SCALE_W = SMAX_LANES * BF16_W;
+  localparam logic [SMAX_GROUP_W-1:0] LAST_GROUP = SMAX_GROUP_W'(SMAX_GROUPS - 1);
+  localparam int P_STAGE_ROWS = 3;
+  localparam int P_WORDS = 2 * MAX_ROWS;
+  localparam row_state_t EMPTY_ROW = '{
+      row_sum: '0,
+      row_max: '0,
+      acc_exp: '0,
+      empty: 1'b1,
+      started: 1'b0
+  };
+
+  typedef enum logic [2:0] {
+    SETUP_IDLE,
+    SETUP_WAIT,
+    SETUP_KEYS,
+    SETUP_VALUES,
+    SETUP_LAST,
+    SETUP_HAND,
+    SETUP_EMPTY
+  } setup_e;
+
+  // Command stage
+  setup_e                                          setup_state_r;
+  // The positions become gaps as the command is taken, so their bits are not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  smax_cmd_t                                       setup_cmd_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                            setup_window_on_r;
+  gap_t                                            setup_causal_gap_r;
+  gap_t                                            setup_window_gap_r;
+  gap_t                                            setup_ctx_gap_r;
+  logic                                            key_data_r;
+  logic                                            value_data_r;
+  logic       [             1:0][SCALE_LINE_W-1:0] kscale_r;
+  logic       [             1:0][SCALE_LINE_W-1:0] vscale_r;
+  logic       [             1:0]                   bank_busy_r;
+  logic       [             1:0]                   p_full_r;
+  logic                                            pend_valid_r;
+  smax_page_t                                      pend_page_r;
+  smax_page_t                                      setup_page;
+  logic                                            setup_start;
+  logic                                            setup_hand;
+  logic                                            empty_start;
+  logic       [             1:0]                   marker_count_r;
+
+  // Row issuer
+  logic                                            issue_active_r;
+  smax_page_t                                      issue_page_r;
+  row_t                                            issue_row_r;
+  logic       [SMAX_GROUP_W-1:0]                   issue_group_r;
+  logic       [     GROUP_W-1:0]                   issue_head_r;
+  logic       [    MAX_ROWS-1:0]                   inflight_r;
+  logic                                            tile_hold_r;
+  logic                                            issue_fire;
+  logic                                            issue_row_end;
+  logic                                            issue_page_end;
+  logic                                            issue_load;
+  logic       [  SMAX_LANES-1:0]                   issue_masked;
+  logic                                            issue_qbuf_nxt;
+  row_t                                            issue_row_nxt;
+  logic       [     QMANT_W-1:0]                   qmant_r;
+  expo_t                                           qexp_r;
+  logic                                            f1_valid_r;
+  smax_grp_t                                       f1_grp_r;
+
+  // Row stream to norm
+  logic                                            stream_active_r;
+  logic                                            stream_empty_r;
+  row_t                                            stream_row_r;
+  row_t                                            stream_last_r;
+  logic                                            stream_load;
+  logic                                            fetch;
+  logic                                            fetch_done_r;
+  row_t                                            fetch_row_r;
+  logic                                            state_valid_r;
+  row_state_t                                      state_row;
+  logic                                            skid_load;
+  logic                                            skid_valid_r;
+  row_state_t                                      skid_row_r;
+  logic                                            row_valid_r;
+  row_state_t                                      row_r;
+  logic                                            qbuf_release_r;
+  logic                                            qbuf_release_buf_r;
+
+  // P buffers
+  logic                                            page_done;
+  logic                                            tile_done;
+  logic       [     P_ROW_W-1:0]                   p_stage_r          [P_STAGE_ROWS];
+  logic       [             1:0]                   p_stage_wr_r;
+  logic       [             1:0]                   p_stage_rd_r;
+  p_row_t                                          p_wr_data;
+  p_row_t                                          p_ram_rd;
+  row_t       [             1:0]                   p_rows_m1_r;
+  logic                                            p_rd_zero_r;
+
+  // Command stage
+  assign o_cmd_ready = setup_state_r == SETUP_IDLE;
+  assign setup_start = setup_state_r == SETUP_WAIT && !setup_cmd_r.no_pages && i_score_full[setup_cmd_r.bank] &&
+      i_qbuf_ready[setup_cmd_r.qbuf] && !p_full_r[setup_cmd_r.bank] && !bank_busy_r[setup_cmd_r.bank];
+  assign setup_hand = setup_state_r == SETUP_HAND && (!pend_valid_r || issue_load);
+  assign empty_start = setup_state_r == SETUP_EMPTY && i_qbuf_ready[setup_cmd_r.qbuf] &&
+      marker_count_r != '0 && !pend_valid_r && !issue_active_r && !tile_hold_r && !stream_active_r;
+
+  // Markers mac has taken that no no_pages start has matched yet. An empty tile's
+  // buffer goes back only after its marker, and mac takes a marker only on a fresh
+  // fill, so at most one per Q buffer is waiting here.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marker_count_r <= '0;
+    end else begin
+      marker_count_r <= marker_count_r + 2'(i_qbuf_marker_valid) - 2'(empty_start);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_state_r <= SETUP_IDLE;
+    end else begin
+      unique case (setup_state_r)
+        SETUP_IDLE: begin
+          if (i_cmd_valid) begin
+            setup_state_r <= SETUP_WAIT;
+          end
+        end
+        SETUP_WAIT: begin
+          if (setup_cmd_r.no_pages) begin
+            setup_state_r <= SETUP_EMPTY;
+          end else if (setup_start) begin
+            setup_state_r <= SETUP_KEYS;
+          end
+        end
+        SETUP_KEYS: begin
+          if (i_scale_rd_grant) begin
+            setup_state_r <= SETUP_VALUES;
+          end
+        end
+        SETUP_VALUES: begin
+          if (i_scale_rd_grant) begin
+            setup_state_r <= SETUP_LAST;
+          end
+        end
+        SETUP_LAST: begin
+          setup_state_r <= SETUP_HAND;
+        end
+        SETUP_HAND: begin
+          if (setup_hand) begin
+            setup_state_r <= SETUP_IDLE;
+          end
+        end
+        SETUP_EMPTY: begin
+          if (empty_start) begin
+            setup_state_r <= SETUP_IDLE;
+          end
+        end
+        // Unreachable, setup_state_r only holds the listed states
+        /* verilator coverage_off */
+        default: begin
+          setup_state_r <= SETUP_IDLE;
+        end
+        /* verilator coverage_on */
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_cmd_ready && i_cmd_valid) begin
+      setup_cmd_r        <= i_cmd;
+      setup_window_on_r  <= i_cmd.window != '0;
+      setup_causal_gap_r <= gap_t'(i_cmd.row_pos) - gap_t'(i_cmd.key_pos);
+      setup_ctx_gap_r    <= gap_t'(i_cmd.ctx_len) - gap_t'(i_cmd.key_pos);
+    end
+  end
+
+  // Three operands are too slow from sched's port, so we take the window off the causal
+  // gap a cycle later. The page is handed over no earlier than four cycles after that.
+  always_ff @(posedge i_clk) begin
+    if (setup_state_r == SETUP_WAIT) begin
+      setup_window_gap_r <= setup_causal_gap_r - gap_t'(setup_cmd_r.window);
+    end
+  end
+
+  // Scale words: K at 2*slot, V at 2*slot+1, data one cycle after the grant
+  assign o_scale_rd_valid = setup_state_r == SETUP_KEYS || setup_state_r == SETUP_VALUES;
+  assign o_scale_rd_word  = word_addr_t'({setup_cmd_r.k_slot, setup_state_r == SETUP_VALUES});
+  assign o_release_valid  = setup_state_r == SETUP_LAST;
+  assign o_release_slot   = setup_cmd_r.k_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_data_r   <= 1'b0;
+      value_data_r <= 1'b0;
+    end else begin
+      key_data_r   <= setup_state_r == SETUP_KEYS && i_scale_rd_grant;
+      value_data_r <= setup_state_r == SETUP_VALUES && i_scale_rd_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (key_data_r) begin
+      kscale_r[setup_cmd_r.bank] <= i_scale_rd_data[SCALE_LINE_W-1:0];
+    end
+    if (value_data_r) begin
+      vscale_r[setup_cmd_r.bank] <= i_scale_rd_data[SCALE_LINE_W-1:0];
+    end
+  end
+
+  // Page handed to the issuer
+  assign setup_page.bank       = setup_cmd_r.bank;
+  assign setup_page.qbuf       = setup_cmd_r.qbuf;
+  assign setup_page.rows_m1    = setup_cmd_r.rows_m1;
+  assign setup_page.group      = setup_cmd_r.group;
+  assign setup_page.causal     = setup_cmd_r.causal;
+  assign setup_page.window_on  = setup_window_on_r;
+  assign setup_page.tile_first = setup_cmd_r.tile_first;
+  assign setup_page.tile_last  = setup_cmd_r.tile_last;
+  assign setup_page.causal_gap = setup_causal_gap_r;
+  assign setup_page.window_gap = setup_window_gap_r;
+  assign setup_page.ctx_gap    = setup_ctx_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+    end else if (setup_hand) begin
+      pend_valid_r <= 1'b1;
+    end else if (issue_load) begin
+      pend_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup_hand) begin
+      pend_page_r <= setup_page;
+    end
+  end
+
+  // Bank busy from the scale read until the page's last control write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_busy_r <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (setup_start && setup_cmd_r.bank == bank[0]) begin
+          bank_busy_r[bank] <= 1'b1;
+        end else if (page_done && i_ctl_grp.bank == bank[0]) begin
+          bank_busy_r[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Row issuer. A row's four groups always issue back to back. Row r of a page
+  // waits while row r of the previous page is still in the pipeline, because
+  // the row state is read and written at several stages.
+  assign issue_fire = issue_active_r && (issue_group_r != '0 || !inflight_r[issue_row_r]);
+  assign issue_row_end = issue_fire && issue_group_r == LAST_GROUP;
+  assign issue_page_end = issue_row_end && issue_row_r == issue_page_r.rows_m1;
+  assign issue_load = pend_valid_r && !tile_hold_r &&
+      (!issue_active_r || (issue_page_end && !issue_page_r.tile_last));
+
+  for (genvar lane = 0; lane < SMAX_LANES; lane++) begin : g_mask
+    gap_t token;
+
+    assign token = gap_t'({issue_group_r, 2'(lane)});
+    assign issue_masked[lane] = token >= issue_page_r.ctx_gap ||
+        (issue_page_r.causal && token > issue_page_r.causal_gap) ||
+        (issue_page_r.window_on && token <= issue_page_r.window_gap);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_active_r <= 1'b0;
+      tile_hold_r    <= 1'b0;
+    end else begin
+      if (issue_load) begin
+        issue_active_r <= 1'b1;
+      end else if (issue_page_end) begin
+        issue_active_r <= 1'b0;
+      end
+      if ((issue_page_end && issue_page_r.tile_last) || empty_start) begin
+        tile_hold_r <= 1'b1;
+      end else if (stream_load && stream_row_r == stream_last_r) begin
+        tile_hold_r <= 1'b0;
+      end
+    end
+  end
+
+  // Row r of the tile is query token r / G: the gaps step by one every G rows
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_row_r   <= '0;
+      issue_group_r <= '0;
+      issue_head_r  <= '0;
+    end else if (issue_load) begin
+      issue_row_r   <= '0;
+      issue_group_r <= '0;
+      issue_head_r  <= '0;
+    end else if (issue_fire) begin
+      issue_group_r <= issue_group_r + 1'b1;
+      if (issue_row_end) begin
+        issue_row_r <= issue_row_r + 1'b1;
+        if (issue_head_r == issue_page_r.group - 1'b1) begin
+          issue_head_r <= '0;
+        end else begin
+          issue_head_r <= issue_head_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_load) begin
+      issue_page_r <= pend_page_r;
+    end else if (issue_row_end && issue_head_r == issue_page_r.group - 1'b1) begin
+      issue_page_r.causal_gap <= issue_page_r.causal_gap + 1'b1;
+      issue_page_r.window_gap <= issue_page_r.window_gap + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inflight_r <= '0;
+    end else begin
+      for (int row = 0; row < MAX_ROWS; row++) begin
+        if (issue_fire && issue_group_r == '0 && issue_row_r == row_t'(row)) begin
+          inflight_r[row] <= 1'b1;
+        end else if (i_ctl_valid && i_ctl_grp.row == row_t'(row)) begin
+          inflight_r[row] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_score_rd_valid = issue_fire;
+  assign o_score_rd_bank  = issue_page_r.bank;
+  assign o_score_rd_row   = issue_row_r;
+
+  // Score data arrives the cycle after the read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f1_valid_r <= 1'b0;
+    end else begin
+      f1_valid_r <= issue_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f1_grp_r.row        <= issue_row_r;
+    f1_grp_r.group      <= issue_group_r;
+    f1_grp_r.bank       <= issue_page_r.bank;
+    f1_grp_r.qbuf       <= issue_page_r.qbuf;
+    f1_grp_r.last_row   <= issue_row_r == issue_page_r.rows_m1;
+    f1_grp_r.tile_first <= issue_page_r.tile_first;
+    f1_grp_r.tile_last  <= issue_page_r.tile_last;
+    f1_grp_r.masked     <= issue_masked;
+  end
+
+  assign o_score_release_valid = f1_valid_r && f1_grp_r.last_row && f1_grp_r.group == LAST_GROUP;
+  assign o_score_release_bank  = f1_grp_r.bank;
+
+  // Scales for the score lanes. u_score registers them at its port on the cycle of the
+  // read, one cycle ahead of the group.
+  assign o_grp_valid = f1_valid_r;
+  assign o_grp       = f1_grp_r;
+  assign o_qmant     = qmant_r;
+  assign o_qexp      = qexp_r;
+  assign o_kscale    = kscale_r[issue_page_r.bank][GROUP_SCALE_W*issue_group_r+:GROUP_SCALE_W];
+  assign o_vscale    = vscale_r;
+
+  // The Q scales come straight from qload's flops, so we select them a cycle early,
+  // with the issuer's next buffer and row, to keep qload's outputs off u_score's
+  // inputs. A buffer's scales hold still from its setup to its release, so the value
+  // is the one the issue cycle would have selected.
+  assign issue_qbuf_nxt = issue_load ? pend_page_r.qbuf : issue_page_r.qbuf;
+  assign issue_row_nxt  = issue_load ? '0 : issue_row_r + row_t'(issue_row_end);
+
+  always_ff @(posedge i_clk) begin
+    qmant_r <= i_qscale_mant[issue_qbuf_nxt][issue_row_nxt];
+    qexp_r  <= i_qscale_exp[issue_qbuf_nxt][issue_row_nxt];
+  end
+
+  // P buffers: weights per group, control per row
+  assign page_done = i_ctl_valid && i_ctl_grp.last_row;
+  assign tile_done = page_done && i_ctl_grp.tile_last;
+
+  // A row's weights wait here until its control comes out of the row stage, seven
+  // cycles after its last group, and then go into the RAM as one word. Rows issue
+  // at most one every four cycles, so three rows can be waiting at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_stage_wr_r <= '0;
+      p_stage_rd_r <= '0;
+    end else begin
+      if (i_pw_valid && i_pw_grp.group == LAST_GROUP) begin
+        p_stage_wr_r <= p_stage_wr_r == 2'(P_STAGE_ROWS - 1) ? '0 : p_stage_wr_r + 1'b1;
+      end
+      if (i_ctl_valid) begin
+        p_stage_rd_r <= p_stage_rd_r == 2'(P_STAGE_ROWS - 1) ? '0 : p_stage_rd_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pw_valid) begin
+      p_stage_r[p_stage_wr_r][SMAX_LANES*P_W*i_pw_grp.group+:SMAX_LANES*P_W] <= i_pw_data;
+    end
+  end
+
+  assign p_wr_data = '{
+          p: p_stage_r[p_stage_rd_r],
+          clear: i_ctl_clear,
+          old_shift: i_ctl_old_shift,
+          part_shift: i_ctl_part_shift
+      };
+
+  // Both buffers in one RAM, word {buffer, row}
+  bmb_ram_1r1w #(
+      .DEPTH(P_WORDS),
+      .WIDTH($bits(p_row_t))
+  ) u_p_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_p_rd_valid),
+      .i_raddr({i_p_rd_buf, i_p_rd_row}),
+      .o_rdata(p_ram_rd),
+      .i_we   (i_ctl_valid),
+      .i_waddr({i_ctl_grp.bank, i_ctl_grp.row}),
+      .i_wdata(p_wr_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (issue_load) begin
+      p_rows_m1_r[pend_page_r.bank] <= pend_page_r.rows_m1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_full_r <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (page_done && i_ctl_grp.bank == bank[0]) begin
+          p_full_r[bank] <= 1'b1;
+        end else if (i_p_release_valid && i_p_release_buf == bank[0]) begin
+          p_full_r[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Rows beyond the page's last read as zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_rd_zero_r <= 1'b0;
+    end else if (i_p_rd_valid) begin
+      p_rd_zero_r <= i_p_rd_row > p_rows_m1_r[i_p_rd_buf];
+    end
+  end
+
+  assign o_p_full    = p_full_r;
+  assign o_p_rd_data = p_rd_zero_r ? '0 : p_ram_rd;
+
+  // Row states to norm at the end of a tile. A row read from u_row is in its port
+  // register on the next cycle and moves from there into the output register, or into
+  // the skid register while norm holds the output. We read only while the skid
+  // register is free, so i_row_ready never reaches u_row in the same cycle.
+  assign fetch        = stream_active_r && !fetch_done_r && (!state_valid_r || !skid_valid_r);
+  assign stream_load  = (!row_valid_r || i_row_ready) && (state_valid_r || skid_valid_r);
+  assign skid_load    = state_valid_r && (skid_valid_r ? stream_load : !stream_load);
+  assign state_row    = stream_empty_r ? EMPTY_ROW : i_state;
+  assign o_state_read = fetch && !stream_empty_r;
+  assign o_state_row  = fetch_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_active_r <= 1'b0;
+      row_valid_r     <= 1'b0;
+      qbuf_release_r  <= 1'b0;
+    end else begin
+      if (tile_done || empty_start) begin
+        stream_active_r <= 1'b1;
+      end else if (stream_load && stream_row_r == stream_last_r) begin
+        stream_active_r <= 1'b0;
+      end
+      if (stream_load) begin
+        row_valid_r <= 1'b1;
+      end else if (i_row_ready) begin
+        row_valid_r <= 1'b0;
+      end
+      qbuf_release_r <= tile_done || empty_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_empty_r     <= 1'b0;
+      stream_row_r       <= '0;
+      stream_last_r      <= '0;
+      qbuf_release_buf_r <= 1'b0;
+    end else if (tile_done) begin
+      stream_empty_r     <= 1'b0;
+      stream_row_r       <= '0;
+      stream_last_r      <= i_ctl_grp.row;
+      qbuf_release_buf_r <= i_ctl_grp.qbuf;
+    end else if (empty_start) begin
+      stream_empty_r     <= 1'b1;
+      stream_row_r       <= '0;
+      stream_last_r      <= setup_cmd_r.rows_m1;
+      qbuf_release_buf_r <= setup_cmd_r.qbuf;
+    end else if (stream_load) begin
+      stream_row_r <= stream_row_r + 1'b1;
+    end
+  end
+
+  // Reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_done_r <= 1'b0;
+      fetch_row_r  <= '0;
+    end else if (!stream_active_r) begin
+      fetch_done_r <= 1'b0;
+      fetch_row_r  <= '0;
+    end else if (fetch) begin
+      fetch_done_r <= fetch_row_r == stream_last_r;
+      fetch_row_r  <= fetch_row_r + 1'b1;
+    end
+  end
+
+  // Port and skid registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_valid_r <= 1'b0;
+      skid_valid_r  <= 1'b0;
+    end else begin
+      if (fetch) begin
+        state_valid_r <= 1'b1;
+      end else if (stream_load || !skid_valid_r) begin
+        state_valid_r <= 1'b0;
+      end
+      if (skid_load) begin
+        skid_valid_r <= 1'b1;
+      end else if (stream_load) begin
+        skid_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (skid_load) begin
+      skid_row_r <= state_row;
+    end
+    if (stream_load) begin
+      row_r <= skid_valid_r ? skid_row_r : state_row;
+    end
+  end
+
+  assign o_row_valid          = row_valid_r;
+  assign o_row                = row_r;
+  assign o_qbuf_release_valid = qbuf_release_r;
+  assign o_qbuf_release_buf   = qbuf_release_buf_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_row_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_row_valid && !i_row_ready |=> o_row_valid && $stable(o_row))
+  else $error("bmb_smax_ctrl: row state changed while waiting for norm");
+
+  a_scale_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_scale_rd_valid && !i_scale_rd_grant |=> o_scale_rd_valid && $stable(o_scale_rd_word))
+  else $error("bmb_smax_ctrl: scale read dropped before its grant");
+
+  a_score_bank_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_score_rd_valid |-> i_score_full[o_score_rd_bank])
+  else $error("bmb_smax_ctrl: score read from bank %0d that is not full", o_score_rd_bank);
+
+  a_qscale_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire |-> i_qbuf_ready[issue_page_r.qbuf])
+  else $error("bmb_smax_ctrl: Q scales of buffer %0d read while not ready", issue_page_r.qbuf);
+
+  a_qbuf_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      f1_valid_r |-> i_qbuf_ready[f1_grp_r.qbuf])
+  else $error("bmb_smax_ctrl: Q scales of buffer %0d used while not ready", f1_grp_r.qbuf);
+
+  a_p_release_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_p_release_valid |-> p_full_r[i_p_release_buf])
+  else $error("bmb_smax_ctrl: P buffer %0d released while not full", i_p_release_buf);
+
+  a_p_full_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      page_done |-> !p_full_r[i_ctl_grp.bank] && bank_busy_r[i_ctl_grp.bank])
+  else $error("bmb_smax_ctrl: P buffer %0d finished twice", i_ctl_grp.bank);
+
+  a_inflight_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctl_valid |-> inflight_r[i_ctl_grp.row])
+  else $error("bmb_smax_ctrl: control for row %0d that is not in flight", i_ctl_grp.row);
+
+  a_stream_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tile_done || empty_start |-> !stream_active_r && !(tile_done && empty_start))
+  else $error("bmb_smax_ctrl: row stream started while one is running");
+
+  a_marker_count_over :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qbuf_marker_valid && !empty_start |-> marker_count_r < 2'd2)
+  else $error("bmb_smax_ctrl: more than two no_pages markers waiting");
+
+  a_marker_count_under :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_start |-> marker_count_r != '0)
+  else $error("bmb_smax_ctrl: no_pages start without its marker");
+
+  // Rows between their first weights and their control
+  logic [2:0] p_stage_rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_stage_rows_r <= '0;
+    end else begin
+      p_stage_rows_r <= p_stage_rows_r + 3'(i_pw_valid && i_pw_grp.group == '0) - 3'(i_ctl_valid);
+    end
+  end
+
+  a_p_stage_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p_stage_rows_r <= 3'(P_STAGE_ROWS))
+  else $error("bmb_smax_ctrl: more than %0d rows waiting for their control", P_STAGE_ROWS);
+
+  a_p_stage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctl_valid |-> p_stage_rows_r != '0)
+  else $error("bmb_smax_ctrl: control for row %0d before its weights", i_ctl_grp.row);
+
+  a_p_write_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctl_valid |-> bank_busy_r[i_ctl_grp.bank] && !p_full_r[i_ctl_grp.bank])
+  else $error("bmb_smax_ctrl: P row written into buffer %0d while mac may read it", i_ctl_grp.bank);
+
+  a_issue_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire && issue_group_r != LAST_GROUP |=> issue_fire)
+  else $error("bmb_smax_ctrl: gap inside a row");
+
+  a_qscale_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire |-> qmant_r == i_qscale_mant[issue_page_r.qbuf][issue_row_r] &&
+      qexp_r == i_qscale_exp[issue_page_r.qbuf][issue_row_r])
+  else $error("bmb_smax_ctrl: Q scale of row %0d changed after it was selected", issue_row_r);
+
+  a_state_read_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_state_read |-> tile_hold_r && !issue_active_r && !f1_valid_r)
+  else $error("bmb_smax_ctrl: row state read while rows of the tile may be in the pipeline");
+
+  a_stream_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_load && stream_row_r == stream_last_r |-> fetch_done_r && !(state_valid_r && skid_valid_r))
+  else $error("bmb_smax_ctrl: row stream ended with rows still read out");
+`endif
+
+endmodule
