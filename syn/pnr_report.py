@@ -10,6 +10,7 @@ CORNERS = ("WC", "BC")
 
 # Units that are not laid out whole
 SIZE_NOTES = {
+    "bmb_smax_ctrl": "part of bmb_smax",
     "bmb_smax_exp": "part of bmb_smax",
     "bmb_smax_pquant": "part of bmb_smax",
     "bmb_smax_row": "part of bmb_smax",
