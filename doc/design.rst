@@ -59,7 +59,7 @@ request.
    * - bmb_mac (mac_ctrl, mac_array, mac_score, mac_acc)
      - Phase controller, 16 x 32 array, two partial-score banks, accumulator file
      - sched, kvbuf, qload, smax, norm
-   * - bmb_smax (smax_score, smax_row, smax_exp, smax_pquant)
+   * - bmb_smax (smax_ctrl, smax_score, smax_row, smax_exp, smax_pquant)
      - Score scaling, masks, running maximum, four exp lanes, P quantization,
        accumulator control and the two P buffers
      - sched, mac, qload, kvbuf, norm
@@ -136,6 +136,18 @@ of the query rows. The Q scales and the smax row state are flops.
 smax writes a P row into its RAM in one piece when the row's accumulator control comes
 out of the row stage, seven cycles after the row's last weights. Rows issue at most one
 every four cycles, so a stage of three rows holds the weights until then.
+
+bmb_smax is wiring only. Its command stage, row issuer, P staging, P buffers and
+row stream to norm are in bmb_smax_ctrl, and every output of bmb_smax_ctrl comes from a
+flop or from the P buffer RAM, so smax can be laid out as its sub-modules. Two paths
+are registered in bmb_smax_ctrl for this. The Q scales of the next group are selected
+from qload's flops one cycle early, with the issuer's next buffer and row, which gives
+the same values because a buffer's scales do not change while it is ready. The row
+states go to norm through an output register with a skid register behind it, and a
+row is read from smax_row only while the skid register is free, so norm's ready never
+reaches smax_row in the same cycle. A tile's first row state reaches norm three cycles
+after the tile's last control word, and the next tile still waits until the last row
+state is in the output register.
 
 bmb_norm is wiring only. Its control, row factors, accumulator landing and beat packing
 are in bmb_norm_ctrl, and the two pipelines are bmb_norm_recip and bmb_norm_lanes, so each
