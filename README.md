@@ -200,17 +200,17 @@ Not laid out on the current RTL: bmb_sched, bmb_qload, bmb_smax_row and
 bmb_smax_score (their earlier layouts missed by 510 and 49 ps, and their new port
 registers take the worst path before placement from -767 and -23 ps to +204 and
 +174 ps, but a stopped run of bmb_smax_row showed only +4.9 ps after global routing on
-its row-sum input), bmb_norm_lanes, bmb_norm_ctrl, bmb_mac_array at one lane,
-bmb_mac_acc, bmb_mac_score, bmb_mac_ctrl, and the logic of bmb_smax and bmb_mac outside
-their sub-modules. Runs of bmb_norm_lanes, bmb_mac_score, bmb_smax_row and bmb_smax_score
+its row-sum input), bmb_norm_lanes, bmb_norm_ctrl, bmb_smax_ctrl, bmb_mac_array at one
+lane, bmb_mac_acc, bmb_mac_score, bmb_mac_ctrl, and the logic of bmb_mac outside its
+sub-modules. Runs of bmb_norm_lanes, bmb_mac_score, bmb_smax_row and bmb_smax_score
 were started but stopped or unfinished. Unit
 synthesis timed with OpenSTA against the same SDC, before placement, shows these paths
 between units still under 400 ps, the margin that the earlier layouts lost in routing:
 bmb_sched's abort into the burst request and cancel (-340 and -279 ps, in bmb_sched_burst),
 the translation ready and the status valid of bmb_sched_seq (both -394 ps), and
 bmb_kvbuf's grants. Everything else in bmb_cmdq, bmb_bwalk, bmb_qload, bmb_mac_acc,
-bmb_norm and the three changed smax sub-modules is above 400 ps, with bmb_cmdq's error
-sequence (371 ps) and bmb_mac_score's score write (491 ps) the closest. The one-lane
+bmb_norm, bmb_smax_ctrl and the three changed smax sub-modules is above 400 ps, with
+bmb_cmdq's error sequence (371 ps) and bmb_mac_score's score write (491 ps) the closest. The one-lane
 array drives its broadcast and swap nets into one lane, so their full fanout is not
 timed. The flow's hierarchical mode (sub-blocks laid out first and used as macros) can
 lay out the parents' own logic. A dry run on bmb_norm showed that it needs a block
