@@ -6,7 +6,7 @@ SIM_LIST := rtl/bmb_sim.f
 SYN_LIST := rtl/bmb_syn.f
 MACRO_LIST := rtl/bmb_macros.f
 
-.PHONY: lint test elab model mutants formal coverage synth sta pnr pnr-report gls gls-x accuracy tables clean
+.PHONY: lint test elab model mutants formal coverage synth sta pnr pnr-report gls gls-x netlist-sim accuracy tables clean
 
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module bmb_top -f $(SIM_LIST)
@@ -89,6 +89,16 @@ gls-x:
 	iverilog -g2012 -s tb_bmb_gls_x -o $(BUILD)/gls/tb_x.vvp $(ASAP7_MODELS) rtl/bmb_pkg.sv $(GLS_NETLIST) \
 	  rtl/macros/*.sv dv/gls/tb_bmb_gls_x.sv > $(BUILD)/gls/tb_x_build.log 2>&1 || (grep -i error $(BUILD)/gls/tb_x_build.log | head; false)
 	vvp -n $(BUILD)/gls/tb_x.vvp
+
+# Generic netlist of bmb_top from the synthesis frontend, through the top-level testbench
+NETLIST_TESTS ?= four_sequences,mixed_dims,long_random,accuracy_ci,prefill_causal,decode_g16_d128,err_random_1,abort_clear
+
+netlist-sim:
+	mkdir -p $(BUILD)/netlist/rtl
+	yosys -q -l $(BUILD)/netlist/yosys.log -s dv/gls/bmb_netlist.ys -p 'write_verilog -noattr $(BUILD)/netlist/rtl/bmb_top.v'
+	printf '%s\n' -f $(abspath dv/gls/bmb_gls.f rtl/bmb_pkg.sv $(BUILD)/netlist/rtl/bmb_top.v $(wildcard rtl/macros/*.sv)) \
+	  > $(BUILD)/netlist/rtl/bmb_sim.f
+	python3 dv/run_tests.py --rtl $(BUILD)/netlist/rtl --build $(BUILD)/netlist/tb --only $(NETLIST_TESTS) --jobs 2
 
 accuracy:
 	python3 dv/run_tests.py --build $(BUILD)/tb --only accuracy_full

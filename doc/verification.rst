@@ -414,3 +414,32 @@ On the full netlist (560,000 cells, 45,000 flops) the testbench build takes abou
 C++ compile (7 minutes at ``-j 2``), so the build needs about 5 GB. The netlist
 simulates about 400 cycles a second, so four_sequences (19,000 cycles in the RTL) would
 take under a minute at that rate.
+
+Frontend netlist check
+----------------------
+
+``make netlist-sim`` looks for RTL that the synthesis frontend reads differently from
+Verilator, without running synthesis. Yosys reads the RTL through ``read_slang`` with the
+file list, defines and options of ``make synth``, and writes the elaborated design as a
+generic netlist of Yosys cells with the hierarchy kept (``dv/gls/bmb_netlist.ys``). The
+top-level testbench then runs on that netlist with the macro models, as in ``make gls``,
+on the tests named in ``NETLIST_TESTS`` (a comma list). It does not run in CI. Yosys
+writes the netlist in a few seconds, Verilator allocates about 0.9 GB to build the
+testbench on it, and it simulates at a little over half the speed of the RTL.
+
+Part-selects at a variable offset (the ``$shift`` and ``$shiftx`` cells) are mapped to
+multiplexers before the netlist is written. Yosys would write them back as part-selects
+that can start below bit 0, for which Verilator returns zero in every bit, so the netlist
+would fail where the logic is right.
+
+The fault this check was written for is a bit-select or part-select of a signal whose type
+is a signed typedef (``expo_t``, ``score_t``, ``wide_expo_t``, ``gap_t`` and
+``norm_expo_t``, also as struct fields and array elements). The language makes the
+select unsigned, but the frontend gives it the sign of the typedef. Where the select is
+widened, indexes an array, or meets a signed operand (an integer constant, a signed
+parameter or another such select), the netlist then treats it as signed. For example, with
+``expo_t e`` holding 8, ``8'(e[3:0])`` is ``8'h08`` in Verilator and ``8'hf8`` in the
+netlist, and ``e[3:0] > 7`` is true in Verilator and false in the netlist. We zero-extend
+such selects by hand (``{4'b0000, e[3:0]}``) or wrap them in ``$unsigned()``, which the
+frontend reads correctly. A select used as a shift amount or inside a concatenation is
+read the same by both tools.
