@@ -109,6 +109,7 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 9 units or sub-modules pass, bmb_kvbuf misses setup by 162 ps, and the others are not laid out on the current RTL (table below) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 44c0fb5 | `make gls-x` |
 | Netlist through a top-level test (four_sequences), bit-exact | pass | failed at cycle 7297 on the netlist of 44c0fb5, from a synthesis frontend fault in bmb_smax_row that the RTL now avoids; not run again on a new netlist (see Known issues) | `make gls` |
+| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | 78 of 78 pass on the RTL of 433ed0e (every top-level test but accuracy_full) | `make netlist-sim` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
@@ -246,11 +247,12 @@ makefile and the per-corner library names of the abstracts, and it was not run.
   of the 32 bytes of one output beat differ. The cause is in the synthesis frontend. It
   sign-extends a part-select of a signal declared with a signed typedef, which the
   language zero-extends, so bmb_smax_row's partial shift for a growth of 8 became -8 in
-  the netlist. The RTL now zero-extends that select by hand, and the smax unit
-  testbench passes with a netlist of bmb_smax_row synthesized from it, where it failed
-  with the earlier one. `make synth` and `make gls` have not been run again since, and
-  the rest of the RTL has not been searched for selects of signed typedefs that are
-  widened the same way. No release is stated while this stands.
+  the netlist. The RTL now zero-extends that select by hand. The other selects of signed
+  typedefs in the RTL are shift amounts or concatenation operands, which the frontend
+  reads correctly, and the generic netlist of `make netlist-sim` passes every top-level
+  test. With the old select put back, that netlist fails four_sequences at cycle 7297
+  as the synthesized one did. `make synth` and `make gls` have not been run again since,
+  so the mapped netlist is not confirmed. No release is stated while this stands.
 - bmb_kvapp, like bmb_norm, acts on the abort flags a cycle after they rise, so one
   append burst raised in that cycle can still be taken by the write master and appear on
   AXI after the abort. It writes only the descriptor's own token slots, which the host
@@ -281,6 +283,7 @@ with the ASAP7 platform, found through `FLOW_HOME`.
 | `make pnr-report` | The sign-off table of every unit laid out in `BUILD`, failing on any miss, missing report or unparsed line |
 | `make gls` | The netlist of `make synth` with every cell expanded into its Liberty function, run through the top-level testbench on `GLS_TESTS` (default four_sequences) (not in CI) |
 | `make gls-x` | The netlist of `make synth` in Icarus from unknown state, checking that every control output is known from the first cycle after reset (not in CI) |
+| `make netlist-sim` | A generic netlist of bmb_top from the synthesis frontend, run through the top-level testbench on `NETLIST_TESTS` (not in CI) |
 | `make accuracy` | The full 2,000-head accuracy run (not in CI) |
 | `make tables` | Regenerates `rtl/bmb_tables_pkg.sv` from `rtl/gen_tables.py` |
 
