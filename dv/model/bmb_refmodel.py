@@ -258,17 +258,6 @@ class HostPlan:
     first_tail: int = 0
     posted_records: list = field(default_factory=list)
 
-    def aborts(self, seq):
-        return [a for a in self.actions if a.kind == "abort" and a.arg == seq and not a.refused]
-
-    def clears(self, seq):
-        return [a for a in self.actions if a.kind == "clear" and a.arg == seq]
-
-    def window_start(self, seq, index):
-        """First ring index whose descriptors of SEQ share a clear window with INDEX."""
-        starts = [c.tail for c in self.clears(seq) if c.tail <= index]
-        return max(starts, default=0)
-
 
 @dataclass
 class ModelResult:
@@ -402,6 +391,21 @@ def decide(footprints, faults, plan):
     reaches = []
     errors = []
     certain = False
+
+    # Host aborts and clears per sequence with their place in the plan, and the earlier descriptors
+    # of each sequence. An abort counts from the first action equal to it.
+    first_place = {}
+    aborts = {}
+    clears = {}
+    for place, action in enumerate(plan.actions):
+        key = (action.kind, action.arg, action.records, action.tail, action.refused, action.once)
+        first_place.setdefault(key, place)
+        if action.kind == "abort" and not action.refused:
+            aborts.setdefault(action.arg, []).append((first_place[key], action))
+        if action.kind == "clear":
+            clears.setdefault(action.arg, []).append((place, action))
+    earlier = {}
+
     for k, fp in enumerate(footprints):
         if fp.malformed:
             sets.append({ST_MALFORMED})
@@ -421,16 +425,18 @@ def decide(footprints, faults, plan):
             events.append((ST_WRITE_ERROR, True))
 
         reach = REACH_NONE
-        for action in plan.aborts(fp.seq):
-            later = plan.actions[plan.actions.index(action) + 1:]
-            cleared = any(c.kind == "clear" and c.arg == fp.seq and c.tail <= k for c in later)
+        seq_clears = clears.get(fp.seq, [])
+        for place, action in aborts.get(fp.seq, []):
+            cleared = any(c_place > place and c.tail <= k for c_place, c in seq_clears)
             if cleared or k < action.records:
                 continue
             reach = max(reach, REACH_FETCHED if k >= action.tail else REACH_MAYBE)
         posted = plan.posted_records[k] if k < len(plan.posted_records) else 0
-        for j in range(plan.window_start(fp.seq, k), k):
+        start = max((c.tail for _, c in seq_clears if c.tail <= k), default=0)
+        same = earlier.setdefault(fp.seq, [])
+        for j in same:
             other = footprints[j]
-            if other.seq != fp.seq or other.malformed:
+            if j < start or other.malformed:
                 continue
             if ST_OK not in sets[j]:
                 reach = max(reach, REACH_FETCHED if j < posted else REACH_QUEUED)
@@ -453,6 +459,7 @@ def decide(footprints, faults, plan):
             errors += [(code, fp.seq, k) for code, _ in events]
         sets.append(status)
         reaches.append(reach)
+        same.append(k)
     return sets, reaches, errors, certain
 
 
