@@ -7,6 +7,15 @@ class bmb_record_check;
   bmb_axi_burst open[$];
 endclass
 
+// A host ABORT as seen on APB, and the sequence's requests that came after it reached the request paths
+class bmb_abort_window;
+  int unsigned seq;
+  longint unsigned cycle;
+  string phase;
+  int unsigned late_reads;
+  int unsigned late_beats;
+endclass
+
 class bmb_axi_monitor;
   virtual bmb_axi_if vif;
   virtual bmb_apb_if apb;
@@ -56,6 +65,17 @@ class bmb_axi_monitor;
   bmb_record_check record_checks[$];
   // latest descriptor whose output or log-sum-exp beat was written
   int unsigned last_output;
+
+  // host aborts: ABORT_SEQ as last written, the open aborts, and requests per sequence since its last CLEAR
+  int unsigned abort_seq_reg;
+  bmb_abort_window aborts[$];
+  int unsigned seq_reads[int unsigned];
+  int unsigned seq_writes[int unsigned];
+  int unsigned abort_phases[string];
+  longint unsigned tail_written;
+  bit abort_delays[longint unsigned];
+  int unsigned most_late_reads;
+  int unsigned most_late_beats;
 
   // cover points
   cover_events_t events;
@@ -107,6 +127,11 @@ class bmb_axi_monitor;
     run_cycles = 0;
     last_append_page = '0;
     last_append_b = 0;
+    abort_seq_reg = 0;
+    foreach (aborts[i]) close_abort(i);
+    aborts.delete();
+    seq_reads.delete();
+    seq_writes.delete();
     sb.restart();
   endfunction
 
@@ -131,9 +156,10 @@ class bmb_axi_monitor;
       bmb_report::fail($sformatf("RREADY=%0b BREADY=%0b out of reset", vif.rready, vif.bready));
 
     if (trace) show(now);
+    if (apb.psel && apb.penable && apb.pready && apb.pwrite && !apb.pslverr) take_apb_write(now);
     if (vif.arvalid && vif.arready) take_ar(now);
     if (vif.rvalid && vif.rready) take_r(now);
-    if (vif.awvalid && vif.awready) take_aw();
+    if (vif.awvalid && vif.awready) take_aw(now);
     if (vif.wvalid && vif.wready) take_w();
     if (vif.bvalid && vif.bready) take_b(now);
   endfunction
@@ -215,6 +241,8 @@ class bmb_axi_monitor;
       end
     end
 
+    check_abort_read(now, start);
+
     begin
       axi_addr_t page;
       if (kv && tc.page_of(start, page)) page_issued[page] = (page_issued.exists(page) ? page_issued[page] : 0) + int'(vif.arlen) + 1;
@@ -266,7 +294,7 @@ class bmb_axi_monitor;
     if (burst.beat > burst.len) rd_open.delete(index);
   endfunction
 
-  function void take_aw();
+  function void take_aw(longint unsigned now);
     bmb_axi_burst burst = new(vif.awid, vif.awaddr, int'(vif.awlen));
     axi_addr_t start = vif.awaddr;
 
@@ -284,6 +312,7 @@ class bmb_axi_monitor;
       if (tc.slot_owner.exists(b)) slot_written[tc.slot_owner[b]] = 1;
     end
     if (start >= cpl_base_now && start < tc.cpl_base + 32 * tc.cpl_size) check_record_order(epoch_start + int'((start - cpl_base_now) >> 5));
+    else check_abort_write(now, start, burst.len + 1);
     wr_open.push_back(burst);
 
     // W beats that came ahead of their address
@@ -351,6 +380,15 @@ class bmb_axi_monitor;
   function void check_record_order(int unsigned index);
     bmb_record_check check = new();
     check.index = index;
+
+    // a read that only this or an earlier descriptor can have issued must have returned
+    foreach (rd_open[i]) begin
+      beat_t b = rd_open[i].addr >> 5;
+      if (tc.read_last_desc.exists(b) && tc.read_last_desc[b] <= index)
+        bmb_report::fail($sformatf("completion record %0d issued while the read at %010h of descriptor %0d or earlier is outstanding",
+                                   index, rd_open[i].addr, tc.read_last_desc[b]));
+    end
+
     if (tc.desc_writes.exists(index)) begin
       foreach (tc.desc_writes[index].bytes[b]) begin
         strb_t have = acked.exists(b) ? acked[b] : '0;
@@ -387,6 +425,139 @@ class bmb_axi_monitor;
       bmb_report::fail($sformatf("completion record %0d with status OK written before the B of all its writes", check.index));
     if (tc.desc_regions.exists(check.index) && app_source_error.exists(check.index) && !slot_written.exists(check.index))
       events.withdrawn_append = 1;
+  endfunction
+
+  // Host aborts
+
+  // ABORT_SEQ as last written, and an ABORT or CLEAR that took effect. A write with both bits set changes nothing.
+  function void take_apb_write(longint unsigned now);
+    if (apb.paddr == REG_RING_TAIL) tail_written = now;
+    if (apb.paddr == REG_ABORT_SEQ) abort_seq_reg = apb.pwdata[15:0];
+    if (apb.paddr != REG_ABORT_CTRL) return;
+    if (apb.pwdata[ABORT_BIT] && !apb.pwdata[CLEAR_BIT]) open_abort(now);
+    if (apb.pwdata[CLEAR_BIT] && !apb.pwdata[ABORT_BIT]) begin
+      foreach (aborts[i]) if (aborts[i].seq == abort_seq_reg) close_abort(i);
+      aborts = aborts.find(w) with (w.seq != abort_seq_reg);
+      seq_reads.delete(abort_seq_reg);
+      seq_writes.delete(abort_seq_reg);
+    end
+  endfunction
+
+  // How far the sequence had come when the host aborted it, for the summary at the end
+  function void open_abort(longint unsigned now);
+    bmb_abort_window window;
+    int unsigned seq = abort_seq_reg;
+    bit busy = 0;
+    foreach (aborts[i]) if (aborts[i].seq == seq) return;
+    foreach (rd_open[i]) if (read_seq_of(rd_open[i].addr) == int'(seq)) busy = 1;
+    foreach (wr_open[i]) if (write_seq_of(wr_open[i].addr) == int'(seq)) busy = 1;
+    window = new();
+    window.seq = seq;
+    window.cycle = now;
+    abort_delays[now - tail_written] = 1;
+    if (!seq_reads.exists(seq)) window.phase = "before its first read";
+    else if (!seq_writes.exists(seq)) window.phase = "while reading";
+    else if (busy) window.phase = "while writing";
+    else window.phase = "with nothing outstanding";
+    aborts.push_back(window);
+  endfunction
+
+  function void close_abort(int index);
+    bmb_abort_window window = aborts[index];
+    abort_phases[window.phase] = (abort_phases.exists(window.phase) ? abort_phases[window.phase] : 0) + 1;
+    if (window.late_reads > most_late_reads) most_late_reads = window.late_reads;
+    if (window.late_beats > most_late_beats) most_late_beats = window.late_beats;
+    if (trace)
+      $display("abort of sequence %0d at cycle %0d %s, %0d reads and %0d write beats after it reached the request paths",
+               window.seq, window.cycle, window.phase, window.late_reads, window.late_beats);
+  endfunction
+
+  function int read_seq_of(axi_addr_t addr);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    return tc.read_seq.exists(b) ? int'(tc.read_seq[b]) : -1;
+  endfunction
+
+  function int write_seq_of(axi_addr_t addr);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    return tc.write_seq.exists(b) ? int'(tc.write_seq[b]) : -1;
+  endfunction
+
+  // Cycle in which a descriptor and every one before it in the ring had arrived, 0 while one has not
+  function longint unsigned fetched_at(int unsigned index);
+    longint unsigned last = 0;
+    for (int unsigned j = epoch_start; j <= index; j++) begin
+      if (!desc_landed.exists(j)) return 0;
+      if (desc_landed[j] > last) last = desc_landed[j];
+    end
+    return last;
+  endfunction
+
+  // A descriptor fetched in the cycle of its sequence's ABORT or later reads and writes nothing
+  function void check_fetched_after(int unsigned index, axi_addr_t addr, string kind);
+    longint unsigned fetched;
+    if (index < epoch_start) return;
+    fetched = fetched_at(index);
+    if (fetched == 0) return;
+    foreach (aborts[i]) begin
+      if (aborts[i].seq == tc.desc_seq[index] && fetched >= aborts[i].cycle)
+        bmb_report::fail($sformatf("%s %010h of descriptor %0d, fetched at cycle %0d after the ABORT of sequence %0d at cycle %0d",
+                                   kind, addr, index, fetched, aborts[i].seq, aborts[i].cycle));
+    end
+  endfunction
+
+  // Once the abort has reached the read path, only the reads of the address queue may still go out
+  function void check_abort_read(longint unsigned now, axi_addr_t addr);
+    int seq = read_seq_of(addr);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    if (seq < 0) return;
+    seq_reads[seq] = (seq_reads.exists(seq) ? seq_reads[seq] : 0) + 1;
+    if (tc.read_desc.exists(b)) check_fetched_after(tc.read_desc[b], addr, "AR");
+    foreach (aborts[i]) begin
+      if (aborts[i].seq != seq || now <= aborts[i].cycle + ABORT_REACH_CYCLES) continue;
+      aborts[i].late_reads++;
+      if (aborts[i].late_reads > ABORT_READ_QUEUE)
+        bmb_report::fail($sformatf("AR %010h is read %0d of sequence %0d issued more than %0d cycles after its ABORT at cycle %0d, at most %0d allowed",
+                                   addr, aborts[i].late_reads, seq, ABORT_REACH_CYCLES, aborts[i].cycle, ABORT_READ_QUEUE));
+    end
+  endfunction
+
+  // and only the bursts already in the write buffer
+  function void check_abort_write(longint unsigned now, axi_addr_t addr, int unsigned beats);
+    int seq = write_seq_of(addr);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    if (seq < 0) return;
+    seq_writes[seq] = (seq_writes.exists(seq) ? seq_writes[seq] : 0) + 1;
+    if (tc.output_owner.exists(b)) check_fetched_after(tc.output_owner[b], addr, "AW");
+    foreach (aborts[i]) begin
+      if (aborts[i].seq != seq || now <= aborts[i].cycle + ABORT_REACH_CYCLES) continue;
+      aborts[i].late_beats += beats;
+      if (aborts[i].late_beats > WRITE_BUFFER_BEATS)
+        bmb_report::fail($sformatf("AW %010h takes sequence %0d to %0d write beats issued more than %0d cycles after its ABORT at cycle %0d, at most %0d allowed",
+                                   addr, seq, aborts[i].late_beats, ABORT_REACH_CYCLES, aborts[i].cycle, WRITE_BUFFER_BEATS));
+    end
+  endfunction
+
+  // Where the aborts fell, counted from the last RING_TAIL write, and the most any of them let through
+  function string abort_summary();
+    string text = "";
+    int unsigned total = 0;
+    longint unsigned last = 0;
+    longint unsigned gap = 0;
+    bit any = 0;
+    foreach (aborts[i]) close_abort(i);
+    aborts.delete();
+    foreach (abort_phases[phase]) begin
+      if (text != "") text = {text, ", "};
+      text = {text, $sformatf("%0d %s", abort_phases[phase], phase)};
+      total += abort_phases[phase];
+    end
+    foreach (abort_delays[delay]) begin
+      if (any && delay - last > gap) gap = delay - last;
+      last = delay;
+      any = 1;
+    end
+    return $sformatf("%0d (%s), %0d delays after RING_TAIL up to %0d cycles with gaps of at most %0d, at most %0d reads and %0d write beats after the reach",
+                     total, text, abort_delays.size(), last, gap, most_late_reads, most_late_beats);
   endfunction
 
   // Host abort or error response: reads of that sequence in flight, and pages it has only partly requested
@@ -475,6 +646,7 @@ class bmb_axi_monitor;
     if (differ != 0) bmb_report::fail($sformatf("%0d KV-pool beats read the wrong number of times, first: %s", differ, first));
     sb.final_check();
     check_walks();
+    if (abort_phases.size() != 0 || aborts.size() != 0) bmb_report::note($sformatf("host aborts: %s", abort_summary()));
   endfunction
 
   // Block-table beats per table against the sum over its descriptors

@@ -230,7 +230,7 @@ class bmb_host;
     bmb_report::note($sformatf("host %s %0d after %0d records", action.kind, action.arg, received));
     case (action.kind)
       "tail": post(action.arg);
-      "abort": abort_seq(action.arg, action.refused);
+      "abort": abort_seq(action.arg, action.refused, action.check);
       "clear": clear_seq(action.arg);
       "both": begin
         write(REG_ABORT_SEQ, action.arg);
@@ -250,11 +250,12 @@ class bmb_host;
     end
   endtask
 
-  task abort_seq(int unsigned seq, bit refused);
-    logic [APB_DATA_W-1:0] unused;
+  task abort_seq(int unsigned seq, bit refused, bit check);
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] want;
     bit slverr;
     write(REG_ABORT_SEQ, seq);
-    apb.access(1, REG_ABORT_CTRL, 1 << ABORT_BIT, unused, slverr);
+    apb.access(1, REG_ABORT_CTRL, 1 << ABORT_BIT, value, slverr);
     if (apb.aborted) return;
     mon.cover_abort(int'(seq));
     if (refused && !slverr) bmb_report::fail($sformatf("ABORT of sequence %0d into a full set taken without PSLVERR", seq));
@@ -263,6 +264,18 @@ class bmb_host;
       in_set[seq] = 1;
       abort_time[seq] = bmb_report::cycle;
     end
+    if (!check) return;
+
+    // The ABORT takes effect in its own access, so the next read already shows it. Only for cases
+    // whose set changes by host actions alone, because an error event would enter it at any time.
+    read(REG_ABORT_CTRL, value);
+    if (apb.aborted) return;
+    want = '0;
+    want[ABORT_PRESENT] = in_set.exists(seq);
+    want[ABORT_FULL] = set_count() == ABORT_SET_SIZE;
+    want[ABORT_COUNT+:5] = 5'(set_count());
+    if (value != want)
+      bmb_report::fail($sformatf("ABORT_CTRL %08h right after the ABORT of sequence %0d, expected %08h", value, seq, want));
   endtask
 
   // Restores every page an aborted append of the sequence may have touched, then clears it

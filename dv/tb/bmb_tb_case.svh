@@ -80,6 +80,13 @@ class bmb_case;
   int unsigned slot_owner[beat_t];
   int unsigned output_owner[beat_t];
 
+  // Owners by beat: the sequence a read or write belongs to, the descriptor of a Q row or append
+  // source beat, and the last descriptor in ring order that may read a beat
+  int unsigned read_seq[beat_t];
+  int unsigned read_desc[beat_t];
+  int unsigned read_last_desc[beat_t];
+  int unsigned write_seq[beat_t];
+
   // cover point lookups, also only for ST_OK descriptors
   range_t lse_ranges[$];
   range_t append_page[beat_t];
@@ -112,6 +119,7 @@ class bmb_case;
     load_faults();
     load_host();
     find_desc_writes();
+    find_read_owners();
   endfunction
 
   function bit status_allowed(int unsigned index, int unsigned status);
@@ -281,11 +289,22 @@ class bmb_case;
     fd = open("host.txt");
     while ($fgets(line, fd)) begin
       if ($sscanf(line, "%s %h %s %h %s", trigger, value, kind, arg, flags) != 5) continue;
-      actions.push_back('{trigger: trigger, value: value, kind: kind, arg: arg,
-                          refused: flags.len() >= 7 && flags.substr(0, 6) == "refused",
-                          once: flags.len() >= 4 && (flags.substr(flags.len() - 4, flags.len() - 1) == "once")});
+      actions.push_back('{trigger: trigger, value: value, kind: kind, arg: arg, refused: has_flag(flags, "refused"),
+                          once: has_flag(flags, "once"), check: has_flag(flags, "check")});
     end
     $fclose(fd);
+  endfunction
+
+  // Flags of a host action are a comma list, or - for none
+  static function bit has_flag(string flags, string name);
+    int start = 0;
+    for (int i = 0; i <= flags.len(); i++) begin
+      if (i == flags.len() || flags[i] == ",") begin
+        if (i > start && flags.substr(start, i - 1) == name) return 1;
+        start = i + 1;
+      end
+    end
+    return 0;
   endfunction
 
   // Counts of overlapping KV lines add up
@@ -364,6 +383,7 @@ class bmb_case;
 
       regions.add(d.out_ptr, 2 * dim * rows);
       regions.add(d.lse_ptr, 4 * rows);
+      for (int unsigned n = 0; n < 2 * dim * rows; n += BEAT_BYTES) add_read_owner(d.q_ptr + axi_addr_t'(n), k, 1);
       for (int unsigned n = 0; n < 2 * dim * rows; n += BEAT_BYTES) output_owner[beat_t'((d.out_ptr + axi_addr_t'(n)) >> 5)] = k;
       for (int unsigned n = 0; n < 4 * rows; n += BEAT_BYTES) output_owner[beat_t'((d.lse_ptr + axi_addr_t'(n)) >> 5)] = k;
       for (int unsigned i = 0; i < d.app_count; i++) begin
@@ -418,6 +438,24 @@ class bmb_case;
       end
       desc_writes[k] = writes;
     end
+  endfunction
+
+  function void add_read_owner(axi_addr_t addr, int unsigned desc, bit own);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    read_seq[b] = desc_seq[desc];
+    if (own) read_desc[b] = desc;
+    if (!read_last_desc.exists(b) || read_last_desc[b] < desc) read_last_desc[b] = desc;
+  endfunction
+
+  // Pages, scale lines and block tables belong to a sequence, Q rows and append sources to one descriptor
+  function void find_read_owners();
+    foreach (kv_ranges[i])
+      for (axi_addr_t a = kv_ranges[i].base; a < kv_ranges[i].limit; a += BEAT_BYTES) add_read_owner(a, kv_ranges[i].desc, 0);
+    foreach (walks[i])
+      for (axi_addr_t a = walks[i].base; a < walks[i].limit; a += BEAT_BYTES) add_read_owner(a, walks[i].desc, 0);
+    foreach (app_sources[i])
+      for (axi_addr_t a = app_sources[i].base; a < app_sources[i].limit; a += BEAT_BYTES) add_read_owner(a, app_sources[i].seq, 1);
+    foreach (desc_regions[k]) foreach (desc_regions[k].bytes[b]) write_seq[b] = desc_seq[k];
   endfunction
 
   function bit in_lse(axi_addr_t addr);

@@ -36,6 +36,12 @@ package bmb_tb_pkg;
   // Cycles from an append's B to a read of its page that still counts as having waited for it
   localparam int APPEND_READ_WINDOW = 32;
 
+  // A host ABORT reaches the read and write request paths this many cycles after its APB access.
+  // After that only the read master's address queue and the bursts in the write buffer drain.
+  localparam int ABORT_REACH_CYCLES = 8;
+  localparam int ABORT_READ_QUEUE = 2;
+  localparam int WRITE_BUFFER_BEATS = 64;
+
   // Register offsets
   localparam logic [11:0] REG_VERSION = 12'h000;
   localparam logic [11:0] REG_CTRL = 12'h004;
@@ -95,6 +101,7 @@ package bmb_tb_pkg;
     int unsigned arg;
     bit refused;
     bit once;
+    bit check;
   } host_action_t;
 
   typedef struct {
