@@ -47,8 +47,10 @@ A case can set block-table entries after the random placement, out of range with
      - Programs the rings, raises RING_TAIL at once, in steps or at scripted points, services
        the interrupt and checks every completion record (seq_id, ring index, status in the
        allowed set, zero flags and reserved bytes). It runs the case's host actions (ABORT,
-       CLEAR, both bits, checks of ABORT_CTRL, a reset) when a record count, a cycle or idle
-       is reached. It restarts the rings after a ring error as Ring errors describes and
+       CLEAR, both bits, checks of ABORT_CTRL, a reset) when a record count, a cycle, a delay
+       after the previous action or idle is reached. An ABORT marked ``check`` is followed by a
+       read of ABORT_CTRL, whose PRESENT, FULL and COUNT must match the host's own view of the
+       set. It restarts the rings after a ring error as Ring errors describes and
        checks ERR_STATUS, ERR_INDEX, INT_STATUS and STATUS.FETCH_STOPPED on the way. The
        run ends when every record is in and IDLE is set
    * - Scoreboard
@@ -65,13 +67,23 @@ A case can set block-table entries after the random placement, out of range with
        block-table beats of each table as the walker rule allows (below), no read of a beat
        with an append write still waiting for its B (DR-1), no write to a beat with a read
        outstanding, completion records in ring order and only after the B of every
-       write of their descriptor, AXI burst rules, RREADY and BREADY high out of reset,
+       write of their descriptor and the data of every read that only their descriptor or
+       an earlier one can have issued, AXI burst rules, RREADY and BREADY high out of reset,
        nothing accepted or driven during reset
    * - Sequence rules
      - Once a record of a sequence carries PAGE_RANGE, PAGE_ALIAS, READ_ERROR, WRITE_ERROR or
        ABORTED, no later descriptor of it completes OK until the host clears it. A
        descriptor whose fetch returned after the host's ABORT of its sequence must not
        complete OK
+   * - Host aborts
+     - The monitor takes each ABORT and CLEAR from APB. An ABORT reaches the read and write
+       request paths within 8 cycles of its access phase. From then until the CLEAR, at most
+       two AR (the read master's address queue) and 64 write beats (the write master's
+       buffer) of the sequence may still be issued. A descriptor whose fetch completed in
+       the cycle of the ABORT or later reads no Q row or append source and writes no output
+       row or log-sum-exp value. Requests are attributed by address: pages, scale lines and
+       block tables to their sequence, Q rows, append sources and outputs to their
+       descriptor
    * - Reset
      - ``+reset_at`` or a host action resets the block in mid-traffic, checks the ports during
        reset and an APB access in the first cycle after it, then runs the whole case again
@@ -209,6 +221,9 @@ settings. Each runs one case.
    * - abort_clear, abort_after_records, abort_idle_clear, abort_set_full, abort_reset,
        abort_reset_early
      - Host aborts, CLEAR, the full aborted set and reset during an abort
+   * - abort_sweep_decode, abort_sweep_prefill_even, abort_sweep_prefill_odd,
+       abort_sweep_slow
+     - Host aborts at every delay across the life of a descriptor (below)
    * - ring_fetch_error, ring_cpl_error
      - Ring errors and the host's restart
    * - err_random_1, err_random_2, err_random_3
@@ -332,6 +347,20 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
      - Reset about ten (abort_reset) or six (abort_reset_early) cycles after an ABORT with
        pages in flight. The first APB access after reset reads ABORT_CTRL (empty set), then
        the case runs again without the abort
+   * - abort_sweep_decode
+     - One victim at a time, aborted by the host 0 to 1,150 cycles after the RING_TAIL write
+       that posts it, in steps of one cycle. The victim is a D = 128 decode with 8 rows and
+       a window of 40 that appends one token, and every third one has a second descriptor of
+       its sequence behind it. A decode of another sequence follows each victim and overlaps
+       the next one. Read latency of 1 to 8 cycles with AR, R and W backpressure
+   * - abort_sweep_prefill_even, abort_sweep_prefill_odd
+     - The same with a causal D = 64 prefill of 9 tokens in two tiles that appends 9 tokens
+       across a page boundary, on even and odd delays from 0 to 1,701 cycles, with a second
+       descriptor behind every fourth victim, W backpressure, WREADY holds and slow B
+       responses
+   * - abort_sweep_slow
+     - The decode and prefill victims and a D = 128 decode with 16 rows, every 10 cycles
+       from 0 to 2,400, with the default read latency and backpressure
    * - ring_fetch_error
      - SLVERR on the second beat of descriptor 3's fetch. The host waits for IDLE, checks
        FETCH_ERROR, RING_HEAD and FETCH_STOPPED, and restarts the rings at descriptor 3
@@ -357,6 +386,16 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
      - 60 random descriptors over 8 sequences (the long_random mix) with 5 random faults
        (a read or write beat, SLVERR or DECERR, or an out-of-range entry) and one host
        abort at a random cycle, with backpressure
+
+A sweep case (``abort_sweep`` in its JSON file) gives the delays, the victim and
+background descriptors, and how often a victim has a second descriptor behind it. The
+victims take 48 sequences in turn. Every sixteen victims fill the aborted set, so
+ABORT_CTRL must show FULL right after the sixteenth ABORT. The host then checks the set,
+has a seventeenth ABORT refused, and clears the sixteen sequences. Each victim may complete
+OK or ABORTED, and every other descriptor must complete OK and bit-exact. At the end the
+run prints where the aborts fell (before the victim's first read, while it reads, while it
+writes, with nothing outstanding), how many distinct delays after RING_TAIL were reached
+and the largest gap between them, and the most reads and write beats any abort let through.
 
 Tests of this list that fail on the current engine are kept in
 ``dv/tests/known_failures.txt`` with the reason. The other top-level tests use the same

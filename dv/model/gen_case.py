@@ -139,6 +139,63 @@ def expand_random(spec, rng):
     return descs
 
 
+def expand_sweep(spec):
+    """Groups of one victim descriptor that the host aborts at a swept delay after its RING_TAIL write.
+
+    Group g takes victim template g mod T at offset g div T, on sequence 101 + g mod S. Sixteen
+    groups make a round that fills the aborted set, and the round ends with a check of the set, a
+    refused ABORT and a CLEAR of each of its sequences. Background descriptors of other sequences
+    follow each victim, and the next group is posted once the victim's sequence is done.
+    """
+    first, last, step = spec["offsets"]
+    victims = spec["victims"]
+    background = spec.get("background", [])
+    per_group = spec.get("background_per_group", 1)
+    follow_every = spec.get("follow_every", 0)
+    sequences = spec.get("sequences", 16)
+    if sequences % 16 or sequences % len(victims):
+        raise ValueError("the victim sequences must be a multiple of 16 and of the victim templates")
+
+    descs = []
+    actions = []
+    length = {}
+
+    # every descriptor appends after the one before it on its sequence
+    def add(template, seq):
+        app = template.get("app_count", 0)
+        length[seq] = length.get(seq, template["ctx_len"] - app) + app
+        descs.append(dict(template, seq=seq, ctx_len=length[seq]))
+
+    offsets = list(range(first, last + 1, step))
+    groups = len(offsets) * len(victims)
+    records = 0
+    round_seqs = []
+    used = 0
+    for g in range(groups):
+        template = victims[g % len(victims)]
+        seq = 101 + g % sequences
+        add(template, seq)
+        if follow_every and g % follow_every == follow_every - 1:
+            add(dict(template, q_count=1, app_count=1, causal=False), seq)
+        done = len(descs)
+        for _ in range(per_group if background else 0):
+            extra = background[used % len(background)]
+            add(extra, extra["seq"])
+            used += 1
+        actions.append({"records": records, "tail": len(descs)})
+        actions.append({"after": offsets[g // len(victims)], "abort": seq, "check": True})
+        records = done
+        round_seqs.append(seq)
+        if len(round_seqs) == 16 or g == groups - 1:
+            actions.append({"records": len(descs), "check_set": 0})
+            if len(round_seqs) == 16:
+                actions.append({"now": 0, "abort": 999, "refused": True})
+            actions += [{"now": 0, "clear": s} for s in round_seqs]
+            records = len(descs)
+            round_seqs = []
+    return descs, actions
+
+
 def normalize(entry):
     desc = dict(entry)
     desc.setdefault("group", 1)
@@ -160,8 +217,12 @@ class CaseBuilder:
         self.rng = np.random.default_rng(case.get("seed", 1))
         self.alloc = Allocator(self.rng)
         self.mem = ref.Memory()
+        sweep_actions = []
         if "random" in case:
             self.descs = [normalize(e) for e in expand_random(case["random"], self.rng)]
+        elif "abort_sweep" in case:
+            descs, sweep_actions = expand_sweep(case["abort_sweep"])
+            self.descs = [normalize(e) for e in descs]
         else:
             self.descs = [normalize(e) for e in case["descriptors"]]
         self.seqs = {}
@@ -169,7 +230,7 @@ class CaseBuilder:
         self.fields = []
         self.faults = ref.Faults()
         self.fault_lines = []
-        self.actions = list(case.get("host", []))
+        self.actions = list(case.get("host", [])) + sweep_actions
 
     def build(self):
         self.plan_sequences()
@@ -452,7 +513,7 @@ class CaseBuilder:
     def host_plan(self):
         """Records known in and RING_TAIL in force at each host action, in list order."""
         ndesc = len(self.descs)
-        tail = self.case.get("first_tail", ndesc)
+        tail = self.case.get("first_tail", 0 if "abort_sweep" in self.case else ndesc)
         records = 0
         plan = ref.HostPlan(first_tail=tail, posted_records=[0] * ndesc)
         self.host_lines = []
@@ -475,7 +536,7 @@ class CaseBuilder:
                     raise ValueError(f"CLEAR of sequence {arg} before the record of descriptor {late[0]}")
             action = ref.HostAction(kind, arg, records, tail, bool(item.get("refused")), bool(item.get("once")))
             plan.actions.append(action)
-            flags = ",".join(name for name in ("refused", "once") if item.get(name)) or "-"
+            flags = ",".join(name for name in ("refused", "once", "check") if item.get(name)) or "-"
             self.host_lines.append(f"{trigger} {value:x} {kind} {arg:x} {flags}")
         if tail < ndesc:
             raise ValueError(f"the host posts only {tail} of {ndesc} descriptors")
