@@ -272,38 +272,91 @@ module bmb_kvbuf
 
   // Descriptor and scale macro
   // Descriptor word w of queue entry e sits at 2e + w and the scale line of slot s at
-  // 32 + 2s and 33 + 2s. R-channel writes win, then smax, then cmdq, and a reader that
-  // loses repeats its read.
+  // 32 + 2s and 33 + 2s. Both read grants are flops, so no path runs from a port of
+  // this unit to another. Every beat written here waits one cycle in a write buffer,
+  // and no read is granted in the cycle that it goes into the macro.
   localparam int SHARED_DEPTH = 64;
   localparam int SCALE_INDEX_W = WORD_ADDR_W - 1;
 
   word_addr_t                  shared_addr;
-  word_addr_t                  scale_addr;
-  word_addr_t                  desc_addr;
   logic                        shared_write;
   logic                        shared_read;
-  logic       [AXI_DATA_W-1:0] shared_wdata;
   logic       [AXI_DATA_W-1:0] shared_rdata;
   slot_t                       scale_slot;
   logic                        scale_zero_r;
 
-  assign scale_addr = {
-    1'b1, i_scale_wr_valid ? i_scale_wr_word[SCALE_INDEX_W-1:0] : i_scale_rd_word[SCALE_INDEX_W-1:0]
-  };
-  assign desc_addr = i_desc_wr_valid ? {1'b0, i_desc_wr_qid, i_desc_wr_word} : i_desc_rd_word;
-  assign shared_write = i_scale_wr_valid || i_desc_wr_valid;
-  assign o_scale_rd_grant = i_scale_rd_valid && !shared_write;
-  assign o_desc_rd_grant = i_desc_rd_valid && !shared_write && !i_scale_rd_valid;
-  assign shared_read = o_scale_rd_grant || o_desc_rd_grant;
-  assign shared_addr = i_scale_wr_valid || o_scale_rd_grant ? scale_addr : desc_addr;
-  assign shared_wdata = i_scale_wr_valid ? i_scale_wr_data : i_desc_wr_data;
+  // Write buffer
+  logic                        write_valid;
+  word_addr_t                  write_addr;
+  logic                        buffer_valid_r;
+  word_addr_t                  buffer_addr_r;
+  logic       [AXI_DATA_W-1:0] buffer_data_r;
+
+  assign write_valid = i_scale_wr_valid || i_desc_wr_valid;
+  assign write_addr = i_scale_wr_valid ? {1'b1, i_scale_wr_word[SCALE_INDEX_W-1:0]} :
+      {1'b0, i_desc_wr_qid, i_desc_wr_word};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_valid_r <= 1'b0;
+    end else begin
+      buffer_valid_r <= write_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    buffer_addr_r <= write_addr;
+    buffer_data_r <= i_scale_wr_valid ? i_scale_wr_data : i_desc_wr_data;
+  end
+
+  // Read grants
+  // The scale grant works as a ready and can be high with no scale request. The
+  // descriptor grant is high only for a request, because cmdq takes it without its
+  // valid. It is given a cycle ahead for a request that is held, or for the odd word
+  // that both readers ask for right after an even one.
+  logic scale_grant_r;
+  logic scale_grant_nxt;
+  logic desc_grant_r;
+  logic desc_grant_nxt;
+  logic scale_fire;
+  logic scale_next;
+  logic desc_next;
+
+  assign scale_fire = i_scale_rd_valid && scale_grant_r;
+  assign scale_next = i_scale_rd_valid && (!scale_grant_r || !i_scale_rd_word[0]);
+  assign desc_next = i_desc_rd_valid && (!desc_grant_r || !i_desc_rd_word[0]);
+  assign desc_grant_nxt = desc_next && !scale_next && !write_valid;
+  assign scale_grant_nxt = !write_valid && !desc_grant_nxt;
   assign scale_slot = i_scale_rd_word[SLOT_W:1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scale_zero_r <= 1'b0;
-    end else if (o_scale_rd_grant) begin
-      scale_zero_r <= cancelled_r[scale_slot];
+      scale_grant_r <= 1'b0;
+      desc_grant_r  <= 1'b0;
+      scale_zero_r  <= 1'b0;
+    end else begin
+      scale_grant_r <= scale_grant_nxt;
+      desc_grant_r  <= desc_grant_nxt;
+      if (scale_fire) begin
+        scale_zero_r <= cancelled_r[scale_slot];
+      end
+    end
+  end
+
+  assign o_scale_rd_grant = scale_grant_r;
+  assign o_desc_rd_grant = desc_grant_r;
+
+  // Macro port
+  assign shared_read = scale_fire || desc_grant_r;
+  assign shared_write = buffer_valid_r;
+
+  always_comb begin
+    if (scale_fire) begin
+      shared_addr = {1'b1, i_scale_rd_word[SCALE_INDEX_W-1:0]};
+    end else if (desc_grant_r) begin
+      shared_addr = i_desc_rd_word;
+    end else begin
+      shared_addr = buffer_addr_r;
     end
   end
 
@@ -315,7 +368,7 @@ module bmb_kvbuf
       .i_ce   (shared_write || shared_read),
       .i_we   (shared_write),
       .i_addr (shared_addr),
-      .i_wdata(shared_wdata),
+      .i_wdata(buffer_data_r),
       .o_rdata(shared_rdata)
   );
 
@@ -332,6 +385,10 @@ module bmb_kvbuf
 
   assign scale_wr_owned = 32'(i_scale_wr_word) < SCALE_SLOT_WORDS;
   assign scale_wr_owner = i_scale_wr_word[SLOT_W:1];
+
+  word_addr_t desc_odd_word;
+
+  assign desc_odd_word = {i_desc_rd_word[WORD_ADDR_W-1:1], 1'b1};
 
   a_read_select_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -359,6 +416,36 @@ module bmb_kvbuf
       i_desc_rd_word
   ))
   else $error("bmb_kvbuf: descriptor read dropped or changed before its grant");
+
+  a_grants_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(scale_grant_r && desc_grant_r))
+  else $error("bmb_kvbuf: scale and descriptor reads granted in the same cycle");
+
+  a_desc_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_grant_r |-> i_desc_rd_valid)
+  else $error("bmb_kvbuf: descriptor grant with no descriptor read");
+
+  a_desc_odd_word_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_desc_rd_valid && o_desc_rd_grant && !i_desc_rd_word[0] |=>
+      i_desc_rd_valid && i_desc_rd_word == $past(desc_odd_word))
+  else $error("bmb_kvbuf: descriptor word %0d not followed by its odd word", $past(i_desc_rd_word));
+
+  a_buffer_before_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      buffer_valid_r |-> !scale_grant_r && !desc_grant_r)
+  else $error("bmb_kvbuf: read granted while a write waits in the buffer");
+
+  a_read_write_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shared_read && write_valid |-> shared_addr != write_addr)
+  else $error("bmb_kvbuf: word %0d read in the cycle it arrives for writing", write_addr);
+
+  a_scale_read_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scale_fire |-> state_r[scale_slot] == SLOT_READY)
+  else
+    $error("bmb_kvbuf: scale read of slot %0d in state %s", scale_slot, state_r[scale_slot].name());
 
   a_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -55,6 +55,7 @@ module bmb_kvbuf_formal
   logic                           done_valid;
   logic                           load_valid;
   logic                           quant_valid;
+  logic                           scale_rd_valid;
   logic                           cancel_valid;
   logic       [SLOT_BURSTS_W-1:0] cancel_bursts;
 
@@ -90,7 +91,7 @@ module bmb_kvbuf_formal
       .i_quant_rd_slot      (i_quant_slot),
       .i_quant_rd_word      ('0),
       .o_quant_rd_data      (),
-      .i_scale_rd_valid     (i_scale_rd_go),
+      .i_scale_rd_valid     (scale_rd_valid),
       .i_scale_rd_word      (WORD_ADDR_W'(i_scale_rd_word[SLOT_W:0])),
       .o_scale_rd_grant     (),
       .o_scale_rd_data      (),
@@ -164,6 +165,8 @@ module bmb_kvbuf_formal
   assign cancel_bursts = issued_r[i_cancel_slot];
   assign cancel_hit = cancel_valid ? NUM_SLOTS'(1) << i_cancel_slot : '0;
   assign load_valid = i_load_go && slot_ready[i_load_slot];
+  // smax reads the scales of a slot only while it is READY
+  assign scale_rd_valid = i_scale_rd_go && slot_ready[i_scale_rd_word[SLOT_W:1]];
   assign quant_valid = i_quant_go && slot_ready[i_quant_slot] && !(load_valid && i_load_slot == i_quant_slot);
 
   always_ff @(posedge i_clk) begin

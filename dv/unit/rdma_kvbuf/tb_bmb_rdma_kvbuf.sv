@@ -253,6 +253,32 @@ module tb_bmb_rdma_kvbuf;
       .i_cancel_bursts      (cancel_bursts)
   );
 
+  // Shared macro grants
+  // Both grants are flops. Every write goes into the macro in the cycle after it arrives,
+  // and that cycle has no grant. The descriptor grant goes to a held request or to the
+  // odd word after a granted even word, unless smax has one of those, and the scale
+  // grant is high whenever the descriptor grant is not.
+  logic model_scale_grant;
+  logic model_desc_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_scale_grant <= 1'b0;
+      model_desc_grant  <= 1'b0;
+    end else begin
+      logic write;
+      logic scale_next;
+      logic desc_next;
+      logic desc_grant;
+      write = scale_wr_valid || desc_beat_valid;
+      scale_next = scale_rd_valid && (!scale_rd_grant || !scale_rd_word[0]);
+      desc_next = desc_rd_valid && (!desc_rd_grant || !desc_rd_word[0]);
+      desc_grant = desc_next && !scale_next && !write;
+      model_scale_grant <= !write && !desc_grant;
+      model_desc_grant  <= desc_grant;
+    end
+  end
+
   // Random numbers and memory contents
   logic [63:0] rng_state;
   logic [63:0] salt;
@@ -425,6 +451,7 @@ module tb_bmb_rdma_kvbuf;
   int read_error_events = 0;
   int desc_reads = 0;
   int desc_denials = 0;
+  int writes_beside_reads = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -878,13 +905,21 @@ module tb_bmb_rdma_kvbuf;
     end
   endfunction
 
-  // The descriptor port loses to R-channel writes and to smax
   function automatic void take_desc_read();
-    bit grant = desc_rd_valid && !scale_wr_valid && !desc_beat_valid && !scale_rd_valid;
-    if (desc_rd_grant != grant) begin
-      fail($sformatf("descriptor read grant %0b, expected %0b", desc_rd_grant, grant));
+    if (scale_rd_grant !== model_scale_grant) begin
+      fail($sformatf("scale read grant %0b, expected %0b", scale_rd_grant, model_scale_grant));
     end
-    if (desc_rd_valid && !grant) begin
+    if (desc_rd_grant !== model_desc_grant) begin
+      fail($sformatf("descriptor read grant %0b, expected %0b", desc_rd_grant, model_desc_grant));
+    end
+    if (desc_rd_grant && !desc_rd_valid) begin
+      fail("descriptor read grant with no descriptor read");
+    end
+    if ((scale_wr_valid || desc_beat_valid) &&
+        (scale_rd_valid && scale_rd_grant || desc_rd_valid && desc_rd_grant)) begin
+      writes_beside_reads++;
+    end
+    if (desc_rd_valid && !desc_rd_grant) begin
       desc_denials++;
     end
     if (desc_rd_valid && desc_rd_grant) begin
@@ -1255,9 +1290,6 @@ module tb_bmb_rdma_kvbuf;
           smax_release_valid;
       if (c == SMAX && scale_rd_valid && !scale_rd_grant) begin
         scale_denials++;
-        if (!scale_wr_valid && !desc_beat_valid) begin
-          fail("scale read denied with no write to the shared macro");
-        end
       end
       if (read_fire) begin
         int word = consumer_words[c].pop_front();
@@ -1418,11 +1450,13 @@ module tb_bmb_rdma_kvbuf;
         busy_cancels, full_pool_cancels, cancelled_reads);
     $display("coverage: %0d read error events, %0d descriptor read-backs, %0d denied",
              read_error_events, desc_reads, desc_denials);
+    $display("coverage: %0d shared macro writes in a cycle with a read", writes_beside_reads);
     if (max_allocated != NUM_RD_IDS || pool_full_stalls == 0 || interleaves == 0 ||
         out_of_order == 0 || error_bursts_seen == 0 || scale_denials == 0 ||
         multi_releases == 0 || shared_releases == 0 || cancels == 0 || zero_cancels == 0 ||
         busy_cancels == 0 || full_pool_cancels == 0 || cancelled_reads == 0 ||
-        read_error_events == 0 || desc_reads == 0 || desc_denials == 0) begin
+        read_error_events == 0 || desc_reads == 0 || desc_denials == 0 ||
+        writes_beside_reads == 0) begin
       fail("a coverage target was not reached");
     end
     if (errors != 0) begin
