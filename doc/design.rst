@@ -605,15 +605,56 @@ bmb_mac_score, bmb_smax and bmb_qload check these rules.
      - cmdq through the kvbuf descriptor port, handing the descriptor to sched
      - Retirement
 
-The scale bank is the one exception. It is a single port shared by R-channel scale
-writes and smax reads of other slots' words, so a write always wins and smax repeats its
-read until ``o_scale_rd_grant`` is high. The descriptor words share that macro. An
-R-channel write (scale or descriptor beat) always wins, then the smax scale read, then
-the cmdq descriptor read, and a reader that loses repeats its read in the next cycle.
-Only scale and descriptor beats write the macro, and with 24 reads outstanding at most 48
-of them can arrive in a row, so a reader waits a bounded time. A page slot is
-never read by both the load port and the quantizer port, because a slot holds either
-page data or BF16 rows.
+The scale bank is the one exception. It is one single-port macro that holds the
+descriptor words (word w of queue entry e at 2e + w) and the scale lines (slot s at 32 + 2s
+and 33 + 2s). rdma writes scale and descriptor beats into it, smax reads scale words and
+cmdq reads descriptor words. Both read grants come from flops, because a grant made from
+the valids of the same cycle is a path that enters kvbuf from rdma and leaves it for smax
+or cmdq, and the port delays between units leave such a path no time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Register
+     - Meaning
+   * - ``scale_grant_r``
+     - Drives ``o_scale_rd_grant``. It works as a ready: smax takes a read in a cycle where
+       its valid and the grant are both high, and the grant may be high with no request.
+       It is high in every cycle that a buffered write or a descriptor grant has not
+       claimed.
+   * - ``desc_grant_r``
+     - Drives ``o_desc_rd_grant``. It is high only for a request, because cmdq acts on the
+       grant alone. A request that was held without a grant, or the odd word that follows
+       a granted even word, gets the next cycle unless smax has one of those too.
+   * - ``buffer_valid_r``, ``buffer_addr_r``, ``buffer_data_r``
+     - The beat that arrived in the previous cycle. It goes into the macro in this
+       cycle, and both grants are low.
+
+R-channel beats cannot be held back, so every scale and descriptor beat is taken into the
+write buffer as it arrives and written in the next cycle. The grants of that cycle were
+already low, because kvbuf saw the beat arrive when it set them, so each beat takes one
+cycle from the readers. Only scale and descriptor beats write the macro, and with 24 reads outstanding at most 48 of them can
+arrive in a row, so a reader waits a bounded time. The two readers ask for word pairs (K
+then V scale, descriptor word 0 then word 1), and the odd word always follows a granted
+even word in the next cycle, which lets kvbuf grant it a cycle ahead.
+
+For example, smax asks for the K scale of slot 3 (address 38) in cycle 10 with the grant
+high, so the read is taken and the data arrives in cycle 11. A descriptor beat that
+arrives in cycle 10 is written in cycle 11, so the grant is low in cycle 11 and the V
+scale (address 39) is read in cycle 12. A cmdq request that starts in cycle 20 is granted
+in cycle 21 at the earliest, and its word 1 in cycle 22.
+
+Reads and writes stay in order without forwarding. No read is granted while a write is in
+the buffer, so every beat that arrived before a read is in the macro by then. A read and
+a beat of the same word in one cycle would return the old word, and the protocol rules it
+out: rdma writes a slot's scale words only before the slot is READY, smax reads them only
+while it is READY, and cmdq reads a descriptor only after its fetch has completed. The
+assertions at the end of bmb_kvbuf check the buffer rule, the same-word rule and the READY
+rule.
+
+A page slot is never read by both the load port and the quantizer port, because a slot
+holds either page data or BF16 rows.
 
 Block-table walker
 ------------------
