@@ -90,10 +90,10 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.7 % | `make test` (throughput_decode) |
-| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 50.4 % on the suite's seed (the case spreads by about 10 points between memory seeds, and its mean over 420 seeds moved by less than a point when the write and read readys were registered) | `make test` (short_prefill) |
-| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 52.3 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
-| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.1 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
+| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.8 % | `make test` (throughput_decode) |
+| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 53.1 % on the suite's seed (the case spreads by about 10 points between memory seeds, and its mean over 420 seeds moved by less than a point when the write and read readys were registered, and from 52.7 % to 52.5 % when the shared-bank read grants were) | `make test` (short_prefill) |
+| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 51.1 % on the suite's seed (32.5 % before run-ahead reads). Registering the shared-bank read grants took the suite's seed from 52.3 %, because a descriptor handoff now starts a cycle later, and its mean over 420 seeds from 51.1 % to 51.2 % | `make test` (short_decode_mix) |
+| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
 | Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 % | `make accuracy` |
 | Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.0113 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
@@ -106,7 +106,7 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 4 proofs pass (3 unbounded, the append hazard bounded at depth 16), 3 cover runs reach every cover | `make formal` |
 | Protocol models | no error | both passed (320,984 and 5,326 states) and seven rule-removal variants failed as they must; the models do not include PAGE_ALIAS or the no_pages marker | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 9 units or sub-modules pass, bmb_kvbuf misses setup by 162 ps, and the others are not laid out on the current RTL (table below) | `make pnr`, `make pnr-report` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 9 units or sub-modules pass, bmb_kvbuf missed setup by 162 ps before its read grants were registered, and the others are not laid out on the current RTL (table below) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 44c0fb5 | `make gls-x` |
 | Netlist through a top-level test (four_sequences), bit-exact | pass | failed at cycle 7297 on the netlist of 44c0fb5, from a synthesis frontend fault in bmb_smax_row that the RTL now avoids; not run again on a new netlist (see Known issues) | `make gls` |
 
@@ -184,17 +184,18 @@ The RTL of every unit in the table is the same at its commit as in the current m
 out with a separate refusal flag from cmdq, since folded into PRESENT and FULL (one flop
 and one port fewer).
 
-Nine units or sub-modules pass and bmb_kvbuf fails. The readys of bmb_wdma and bmb_rdma and
+Nine units or sub-modules pass and bmb_kvbuf failed. The readys of bmb_wdma and bmb_rdma and
 the inputs of bmb_kvapp are now registered at the unit boundary, which cleared setup
 misses of -586, -191 and -318 ps at WC in their earlier layouts, and the 20 ps hold margin
 cleared wdma's hold miss of 2.8 ps at BC. bmb_csr makes the PSLVERR of a refused ABORT
 from bmb_cmdq's PRESENT and FULL flags, which come from flops, and bmb_smax_exp registers its V
-scales one stage before the fold, which cleared its miss of 44 ps. bmb_kvbuf is routed without DRC
-but misses setup on its shared-bank read grants (o_scale_rd_grant and o_desc_rd_grant).
-They are made in the same cycle from the read and write valids, so a path enters and
-leaves the unit through two gates. Registering them needs the writers to announce a
-write a cycle ahead, or a write buffer in kvbuf, which changes the protocol with rdma,
-cmdq and smax and is not done.
+scales one stage before the fold, which cleared its miss of 44 ps. bmb_kvbuf was routed without DRC
+but missed setup on its shared-bank read grants (o_scale_rd_grant and o_desc_rd_grant),
+which were made in the same cycle from the read and write valids. The grants are now
+flops, and every beat into the shared macro waits a cycle in a write buffer (Design,
+Slot pool). The unit synthesis of bmb_kvbuf, timed before placement, has no path from an
+input to an output, 808 ps of worst slack from an input and 913 ps to an output. The unit
+has not been laid out again.
 
 Not laid out on the current RTL: bmb_sched, bmb_qload, bmb_smax_row and
 bmb_smax_score (their earlier layouts missed by 510 and 49 ps, and their new port
@@ -206,9 +207,8 @@ their sub-modules. Runs of bmb_norm_lanes, bmb_mac_score, bmb_smax_row and bmb_s
 were started but stopped or unfinished. Unit
 synthesis timed with OpenSTA against the same SDC, before placement, shows these paths
 between units still under 400 ps, the margin that the earlier layouts lost in routing:
-bmb_sched's abort into the burst request and cancel (-340 and -279 ps, in bmb_sched_burst),
-the translation ready and the status valid of bmb_sched_seq (both -394 ps), and
-bmb_kvbuf's grants. Everything else in bmb_cmdq, bmb_bwalk, bmb_qload, bmb_mac_acc,
+bmb_sched's abort into the burst request and cancel (-340 and -279 ps, in bmb_sched_burst)
+and bmb_sched_seq's translation ready and status valid (both -394 ps). Everything else in bmb_cmdq, bmb_bwalk, bmb_qload, bmb_mac_acc,
 bmb_norm and the three changed smax sub-modules is above 400 ps, with bmb_cmdq's error
 sequence (371 ps) and bmb_mac_score's score write (491 ps) the closest. The one-lane
 array drives its broadcast and swap nets into one lane, so their full fanout is not
@@ -238,7 +238,7 @@ makefile and the per-corner library names of the abstracts, and it was not run.
 - The protocol models of `make model` model neither PAGE_ALIAS nor the no_pages marker
   of tiles without pages. They pass as they are (run again after both were added).
 - Place and route does not pass yet for every unit (see Place and route). bmb_kvbuf
-  misses setup by 162 ps at WC on its read grants, bmb_sched has three paths between
+  has not been laid out since its read grants were registered, bmb_sched has three paths between
   units under the margin before placement, and several units and sub-modules have not
   been laid out on the current RTL. No release is stated until they pass.
 - `make gls` builds and runs the full netlist (about 14 minutes to build, 4.1 GB), but
