@@ -242,7 +242,8 @@ Without the hold in smax, empty_tiles_qbuf, empty_tiles_qbuf_fast and
 empty_tiles_random_2 hang.
 
 Unit testbenches cover the hardest units in more detail: the read master with the slot
-pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel), the
+pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel, and
+both shared-bank read grants checked every cycle against a model of the grant rule), the
 sequencer with the walker (the protocol models' cases as directed tests), the MAC
 (back-to-back single-page tiles, a half-size tile followed by a full-size one, tiles
 without pages whose Q buffer is handed back late), the softmax with normalization
@@ -269,6 +270,7 @@ Formal and mutants
 SymbiYosys proves the reorder buffer (ID pool, beat steering, burst credits, slot states,
 slot cancel, and that no beat lands in a slot owned by anyone but the issuer of its
 burst) and the slot pool with cancel and zero-burst slots, both unbounded by k-induction.
+The slot-pool harness reads scale words only from READY slots, as smax does.
 The append hazard is checked over the sequencer, the pending-append table, the park queue
 and the burst stage with aborts and withdraws, as a bounded proof of depth 16: no page
 read while a write owed to it by its own or an older descriptor lacks its B, every table
