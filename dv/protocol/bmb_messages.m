@@ -1,17 +1,21 @@
 -- Read reorder, append hazard and abort, message level
 --
 -- Two descriptors A and B of one sequence, two physical pages, three slots and two
--- read IDs. A appends to page 1 and reads pages 0 and 1, B appends to page 0 and
--- reads page 1. Every read and write may complete in any order and any read
--- or write response may carry an error. The host may abort the sequence at any time.
+-- read IDs. A appends two chunks to page 1 and reads pages 0 and 1, B appends to page
+-- 0 and reads page 1. The block table gives A's second chunk the same page as its
+-- first, either on the next logical page or on a later one, and the start state picks
+-- which. Every read and write may complete in any order and any read or write response
+-- may carry an error. The host may abort the sequence at any time.
 
 const
-  NUM_ITEMS: 5;
+  NUM_ITEMS: 6;
   NUM_PAGES: 2;
   NUM_SLOTS: 3;
   NUM_IDS: 2;
   NUM_DESC: 2;
   WRITE_BURSTS: 2;
+  -- A logical page holds one chunk here, so only an aliased page can pass the limit
+  PEND_MAX: WRITE_BURSTS;
 
 type
   item_t: 0..NUM_ITEMS-1;
@@ -21,6 +25,7 @@ type
   page_t: 0..NUM_PAGES-1;
   burst_count_t: 0..2;
   write_count_t: 0..WRITE_BURSTS;
+  pend_count_t: 0..2*WRITE_BURSTS;
   landed_t: 0..NUM_DESC*WRITE_BURSTS;
   step_t: enum {WAITING, SKIPPED, ALLOCATED, WRITING, DONE};
 
@@ -52,27 +57,34 @@ var
   slots: array [slot_t] of slot_r;
   ids: array [id_t] of id_r;
   landed: array [page_t] of landed_t;
-  pending: array [desc_t] of write_count_t;
+  pending: array [desc_t] of pend_count_t;
   aborted: array [desc_t] of boolean;
   bad_data: array [desc_t] of boolean;
   retired: array [desc_t] of boolean;
   quiet: boolean;
   next_item: 0..NUM_ITEMS;
+  adjacent: boolean;
 
 -- Program
 function is_append(i: item_t): boolean;
 begin
-  return i = 0 | i = 3;
+  return i = 0 | i = 1 | i = 4;
+end;
+
+-- A's second chunk opens its page again
+function reopens(i: item_t): boolean;
+begin
+  return i = 1;
 end;
 
 function owner(i: item_t): desc_t;
 begin
-  if i <= 2 then return 0; else return 1; endif;
+  if i <= 3 then return 0; else return 1; endif;
 end;
 
 function page_of(i: item_t): page_t;
 begin
-  if i = 1 | i = 3 then return 0; else return 1; endif;
+  if i = 2 | i = 4 then return 0; else return 1; endif;
 end;
 
 function append_page(d: desc_t): page_t;
@@ -90,8 +102,10 @@ function data_good(i: item_t): boolean;
 var writes: landed_t;
 begin
   writes := 0;
-  for d: desc_t do
-    if d <= owner(i) & append_page(d) = page_of(i) then writes := writes + WRITE_BURSTS; endif;
+  for j: item_t do
+    if is_append(j) & owner(j) <= owner(i) & append_page(owner(j)) = page_of(i) then
+      writes := writes + WRITE_BURSTS;
+    endif;
   endfor;
   return landed[page_of(i)] = writes;
 end;
@@ -118,6 +132,19 @@ begin
     if slot_free(s) then return s; endif;
   endfor;
   error "no free slot";
+end;
+
+-- Checks of an append step that abort with PAGE_ALIAS
+function page_alias(i: item_t): boolean;
+begin
+  if !is_append(i) then return false; endif;
+  if reopens(i) & adjacent then return true; endif;
+  return pending[owner(i)] + WRITE_BURSTS > PEND_MAX;
+end;
+
+function repeats_page(d: desc_t): boolean;
+begin
+  return adjacent & exists i: item_t do reopens(i) & owner(i) = d endexists;
 end;
 
 function blocked(i: item_t): boolean;
@@ -193,31 +220,36 @@ begin
   endif;
 end;
 
-startstate
-begin
-  for i: item_t do
-    undefine items[i];
-    items[i].step := WAITING;
-  endfor;
-  for s: slot_t do undefine slots[s]; endfor;
-  for r: id_t do
-    undefine ids[r];
-    ids[r].busy := false;
-  endfor;
-  for p: page_t do landed[p] := 0; endfor;
-  for d: desc_t do
-    pending[d] := 0;
-    aborted[d] := false;
-    bad_data[d] := false;
-    retired[d] := false;
-  endfor;
-  quiet := false;
-  next_item := 0;
-end;
+-- Start state: A's second chunk on the next logical page or a later one
+ruleset next_page: boolean do
+  startstate
+  begin
+    adjacent := next_page;
+    for i: item_t do
+      undefine items[i];
+      items[i].step := WAITING;
+    endfor;
+    for s: slot_t do undefine slots[s]; endfor;
+    for r: id_t do
+      undefine ids[r];
+      ids[r].busy := false;
+    endfor;
+    for p: page_t do landed[p] := 0; endfor;
+    for d: desc_t do
+      pending[d] := 0;
+      aborted[d] := false;
+      bad_data[d] := false;
+      retired[d] := false;
+    endfor;
+    quiet := false;
+    next_item := 0;
+  end;
+endruleset;
 
 -- Sched steps in program order
 rule "step"
-  next_item < NUM_ITEMS & !aborted[owner(next_item)] & any_free_slot()
+  next_item < NUM_ITEMS & !aborted[owner(next_item)] & !page_alias(next_item)
+  & any_free_slot()
 ==>
 var i: item_t;
 var s: slot_t;
@@ -252,6 +284,16 @@ begin
   items[i].step := ALLOCATED;
   items[i].slot := s;
   items[i].issued := 0;
+  next_item := next_item + 1;
+endrule;
+
+-- A chunk that fails a PAGE_ALIAS check is skipped and adds nothing to its entry
+rule "page alias"
+  next_item < NUM_ITEMS & !aborted[owner(next_item)] & page_alias(next_item)
+==>
+begin
+  aborted[owner(next_item)] := true;
+  items[next_item].step := SKIPPED;
   next_item := next_item + 1;
 endrule;
 
@@ -373,6 +415,7 @@ ruleset i: item_t do
     items[i].step = WRITING & items[i].write_left > 0 & !aborted[owner(i)] & war_clear(i)
   ==>
   begin
+    assert !(reopens(i) & adjacent) "token written to a repeated page";
     items[i].write_left := items[i].write_left - 1;
     items[i].aw_count := items[i].aw_count + 1;
   endrule;
@@ -417,6 +460,7 @@ ruleset d: desc_t do
   begin
     assert pending[d] = 0 "append entry left behind";
     assert aborted[d] | !bad_data[d] "stale or early page data";
+    assert aborted[d] | !repeats_page(d) "repeated append page completed OK";
     retired[d] := true;
   endrule;
 endruleset;
@@ -435,6 +479,9 @@ invariant "slot owned by exactly its item"
   forall i: item_t do
     items[i].step != ALLOCATED | (!slot_free(items[i].slot) & slots[items[i].slot].owner = i)
   endforall;
+
+invariant "pending count within its limit"
+  forall d: desc_t do pending[d] <= PEND_MAX endforall;
 
 invariant "everything free at the end"
   (forall d: desc_t do retired[d] endforall) ->

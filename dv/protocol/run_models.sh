@@ -16,6 +16,8 @@ variants=(
   "cancel_to_done#bmb_messages#s/expected := items\[i\]\.issued;/expected := slots[items[i].slot].done;/; s/assert slots\[s\]\.done < slots\[s\]\.expected[^;]*;//#burst delivered to a slot its item no longer owns"
   "no_cancel#bmb_messages#s/slots\[items\[i\]\.slot\]\.expected := items\[i\]\.issued;//#liveness property \"every descriptor retires\" violated"
   "no_withdraw#bmb_messages#s/pending\[owner\(i\)\] := pending\[owner\(i\)\] - items\[i\]\.write_left;//#append entry left behind"
+  "no_repeat_check#bmb_messages#s/if reopens\(i\) & adjacent then return true; endif;//#token written to a repeated page"
+  "no_count_limit#bmb_messages#s/return pending\[owner\(i\)\] \+ WRITE_BURSTS > PEND_MAX;/return false;/#invariant \"pending count within its limit\" failed"
 )
 
 check() {
