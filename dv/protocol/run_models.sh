@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Model-check the read-reorder, append-hazard and abort protocol with rumur
+# Model-check the read-reorder, append-hazard, abort and Q buffer hand-over protocols with rumur
 set -euo pipefail
 build=${1:-build/model}
 here=$(cd "$(dirname "$0")" && pwd)
@@ -18,6 +18,8 @@ variants=(
   "no_withdraw#bmb_messages#s/pending\[owner\(i\)\] := pending\[owner\(i\)\] - items\[i\]\.write_left;//#append entry left behind"
   "no_repeat_check#bmb_messages#s/if reopens\(i\) & adjacent then return true; endif;//#token written to a repeated page"
   "no_count_limit#bmb_messages#s/return pending\[owner\(i\)\] \+ WRITE_BURSTS > PEND_MAX;/return false;/#invariant \"pending count within its limit\" failed"
+  "no_marker#bmb_qbuf_handover#s/(rule \"take marker\").*?endrule;/\$1 input_tile < NUM_TILES & !pages[input_tile] ==> begin input_tile := input_tile + 1; endrule;/s; s/ & marker_count > 0//; s/marker_count := marker_count - 1;//#QK on another tile's queries"
+  "no_hold#bmb_qbuf_handover#s/ & marker_count > 0//; s/marker_count := marker_count [-+] 1;//g#marker took another tile's fill"
 )
 
 check() {
@@ -32,7 +34,7 @@ check() {
 }
 
 status=0
-for model in bmb_messages bmb_issue_pipeline; do
+for model in bmb_messages bmb_issue_pipeline bmb_qbuf_handover; do
   check "$model" "$here/$model.m"
   if grep -q "No error found" "$build/$model.log"; then
     echo "PASS $model: $states, $seconds s"
