@@ -1029,11 +1029,11 @@ norm (8R or 16R above the array time), and tiles of two pages or more are not.
 Protocol models
 ---------------
 
-The read reorder, the append hazards and the abort path are model-checked with rumur.
-``make model`` builds both models and runs each with a five-minute limit, and each must
-report no error. It then builds variants that each drop one rule, and every variant must
-fail with the error the rule prevents, so a model that has stopped checking something
-shows up as a failing variant.
+The read reorder, the append hazards, the abort path and the Q buffer hand-over are
+model-checked with rumur. ``make model`` builds the three models and runs each with a
+five-minute limit, and each must report no error. It then builds variants that each
+drop one rule, and every variant must fail with the error the rule prevents, so a model
+that has stopped checking something shows up as a failing variant.
 
 .. code-block:: text
 
@@ -1057,10 +1057,14 @@ shows up as a failing variant.
        event. An aborted descriptor skips what it has not started, closes a started
        tile with a slot that expects no burst, cancels its slots with the bursts issued
        and withdraws the appends it will not write. kvapp takes the rows of an aborted
-       chunk without waiting for the write-after-read rule.
-     - A appends to page 1 and reads pages 0 and 1, B of the same sequence appends to
-       page 0 and reads page 1. Five items, three slots, two read IDs, two bursts per
-       page read and two writes per chunk.
+       chunk without waiting for the write-after-read rule. A chunk step that repeats
+       the page before, or whose add would take its entry past the limit, aborts its
+       descriptor (PAGE_ALIAS) and is skipped.
+     - A appends two chunks to page 1 and reads pages 0 and 1, B of the same sequence
+       appends to page 0 and reads page 1. A's second chunk is either on the next
+       logical page (a repeated page) or on a later one, where only the count limit
+       applies. Six items, three slots, two read IDs, two bursts per page read, two
+       writes per chunk and a limit of one chunk per entry.
    * - bmb_issue_pipeline
      - Cycle level, with every decision taken on the registers of the cycle before.
        The sequencer fires one step a cycle, a blocked page read parks and its step
@@ -1074,8 +1078,16 @@ shows up as a failing variant.
      - A and B of one sequence both append to page 1 and read it, and C of another
        sequence between them reads page 0. Five items, four slots, two read IDs, a
        park queue of 2 and a segment FIFO of 2.
+   * - bmb_qbuf_handover
+     - Message level. qload fills the two Q buffers in tile order, each once smax has
+       handed it back. mac takes QK and PV into its load stage in order and takes a
+       no_pages marker straight from its input on a buffer that is ready and not
+       spent. smax hands a buffer back after the tile's page, or for a tile without
+       pages after the marker pulse, and then passes the rows to norm, which may hold
+       them for any time.
+     - Five one-page or empty tiles on alternating buffers, in all 32 patterns.
 
-Both models assert the same properties:
+The message and pipeline models assert the same properties:
 
 - A slot has one owner, and an item that holds a slot is its owner (message model),
   and slots and IDs are all accounted for (pipeline model).
@@ -1088,11 +1100,17 @@ Both models assert the same properties:
 - At the end every slot, read ID and entry is free.
 - Every descriptor retires.
 
-The last property is a rumur liveness property, which holds when every descriptor can
-still retire from every reachable state. An abort always lets a run finish, so with an
-abort possible in every state the check would pass even over a hang. Each model
-therefore has a rule that turns further errors and host aborts off, and the check must
-hold after it too.
+The message model also asserts that no pending-append count passes its limit, that no
+token of a repeated page is written, and that a descriptor with a repeated append page
+never completes without an abort. The hand-over model asserts that a tile's QK and a
+marker only ever use their own tile's fill, that at most two markers wait in smax, and
+that every tile is written.
+
+That every descriptor retires and that every tile is written are rumur liveness
+properties, which hold when the goal can still be reached from every reachable state.
+An abort always lets a run finish, so with an abort possible in every state the check
+would pass even over a hang. The message and pipeline models therefore have a rule that
+turns further errors and host aborts off, and the check must hold after it too.
 
 The last run gave these results:
 
@@ -1106,39 +1124,59 @@ The last run gave these results:
      - Time
    * - bmb_messages
      - No error
-     - 320,984
-     - 24 s
+     - 357,230
+     - 13 s
    * - bmb_issue_pipeline
      - No error
      - 5,326
-     - 39 s
+     - 22 s
+   * - bmb_qbuf_handover
+     - No error
+     - 5,528
+     - 0 s
    * - Pipeline, one shared entry per page
      - Livelock
      - 4,196
-     - 34 s
+     - 18 s
    * - Pipeline, write-after-read rule ignores parked reads
      - Stale or early data
-     - 9,699
-     - 25 s
+     - 10,247
+     - 12 s
    * - Messages, a read waits for its own entries only
      - Stale or early data
-     - 543,616
-     - 14 s
+     - 339,041
+     - 5 s
    * - Messages, no write-after-read rule
      - Stale or early data
-     - 46,025
-     - 1 s
+     - 66,672
+     - 0 s
    * - Messages, cancel with the bursts done instead of issued
      - Burst in a slot its item no longer owns
-     - 525
+     - 4,610
      - 0 s
    * - Messages, dropped segment not cancelled
      - Hang
-     - 176,994
-     - 16 s
+     - 203,700
+     - 20 s
    * - Messages, no withdraw
      - Append entry left behind
-     - 1,452
+     - 338
+     - 0 s
+   * - Messages, no repeated-page check
+     - Token written to a repeated page
+     - 9,636
+     - 0 s
+   * - Messages, no count limit
+     - Pending count past its limit
+     - 5
+     - 0 s
+   * - Hand-over, no marker
+     - QK on another tile's queries
+     - 712
+     - 0 s
+   * - Hand-over, no hold in smax
+     - Marker took another tile's fill
+     - 491
      - 0 s
 
 The variants stop at their first error, so their state counts vary between runs. The
@@ -1155,13 +1193,22 @@ then reads B's token. The message model showed that a cancelled slot must expect
 bursts that rdma accepted, because with the count of bursts done a late beat lands in
 the slot's next owner.
 
+The hand-over model reproduces both failures of tiles without pages. Without the
+marker, a tile's first QK finds its buffer ready and not spent while it still holds the
+fill of an empty tile, and computes on that tile's queries. Without the hold in smax,
+an empty tile's buffer goes back and is filled for the next tile on it before mac takes
+the marker, which then spends that fill.
+
 The models leave out burst splitting (a page read is two bursts, a chunk source read one
 and a chunk two writes), the D = 128 split into K and V slots with the second lookup of
 the V half, Q rows and their slots, translations and the walker, the QK and PV
-interleave and the hand-over of Q buffers, score banks and accumulators, the shared
-quantizer, the two users of a page slot, the table's capacity of 16 entries and its
-count limit, a second chunk of one descriptor on the same page (so an add never meets a
-B response or a withdraw on one entry), the aborted set, fetch and ring errors, and
-completion records. Aborts are modeled as flags with the later-descriptor rule, without
-statuses. A chunk touches one page. Skipping the rest of an aborted tile has no effect on
-the message model's properties, because the compute hand-over it protects is left out.
+interleave of tiles with more than one page, the hand-over of score banks, P buffers
+and accumulators, the shared quantizer, the two users of a page slot, the table's
+capacity of 16 entries, the aborted set, fetch and ring errors, and completion records.
+Aborts are modeled as flags with the later-descriptor rule, without statuses. A chunk
+touches one page, so the fold of a repeated second page into the chunk's first entry is
+left out. The pipeline model has one chunk per descriptor, so an add never meets a B
+response or a withdraw on one entry in the same cycle. The hand-over model has no aborts,
+because mac, smax and qload never see them. Skipping the rest of an aborted tile has no
+effect on the message model's properties, because the compute hand-over it protects is
+not part of that model.

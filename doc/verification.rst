@@ -292,6 +292,10 @@ run as concurrent assertions in Verilator. Thirty-one one-line faults drawn acro
 are kept in ``dv/mutants/mutants.tsv``, each with the test that should catch it. Rows
 whose line was rewritten left the table and later draws added new rows.
 
+The read reorder, the append hazards with PAGE_ALIAS, the abort path and the Q buffer
+hand-over with no_pages markers are also model-checked with rumur (``make model``, see
+Design, section Protocol models).
+
 Error tests
 -----------
 
