@@ -105,7 +105,7 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Mutants | every row killed, at most 2 waived | 31 killed, none waived | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 4 proofs pass (3 unbounded, the append hazard bounded at depth 16), 3 cover runs reach every cover | `make formal` |
-| Protocol models | no error | both passed (320,984 and 5,326 states) and seven rule-removal variants failed as they must; the models do not include PAGE_ALIAS or the no_pages marker | `make model` |
+| Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must | `make model` |
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 9 units or sub-modules pass, bmb_kvbuf missed setup by 162 ps before its read grants were registered, and the others are not laid out on the current RTL (table below) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 44c0fb5 | `make gls-x` |
 | Netlist through a top-level test (four_sequences), bit-exact | pass | failed at cycle 7297 on the netlist of 44c0fb5, from a synthesis frontend fault in bmb_smax_row that the RTL now avoids; not run again on a new netlist (see Known issues) | `make gls` |
@@ -237,8 +237,6 @@ makefile and the per-corner library names of the abstracts, and it was not run.
   outstanding on that page, and which of the two depends on write timing.
 - The SRAM macros hold 40,848 bytes, which is within the 40 KB budget with the KB of
   1,024 bytes that the design uses throughout, and above it if a KB is 1,000 bytes.
-- The protocol models of `make model` model neither PAGE_ALIAS nor the no_pages marker
-  of tiles without pages. They pass as they are (run again after both were added).
 - Place and route does not pass yet for every unit (see Place and route). bmb_kvbuf
   has not been laid out since its read grants were registered, bmb_sched has three paths between
   units under the margin before placement, and several units and sub-modules have not
@@ -277,7 +275,7 @@ with the ASAP7 platform, found through `FLOW_HOME`.
 | `make mutants` | Applies each enabled mutant of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make formal` | SymbiYosys proofs of the reorder buffer and the append hazard |
 | `make coverage` | Builds the testbenches with coverage, runs the whole suite as `make test` does, then the coverage report, and ends with `N passed, N failed` |
-| `make model` | The two rumur models of the read reorder and append hazards (not in CI) |
+| `make model` | The three rumur models of the read reorder, append hazard and Q buffer hand-over, with their rule-removal variants (not in CI) |
 | `make synth` | OpenROAD synthesis on ASAP7 with the hierarchy kept, then the area report and `make sta` (not in CI) |
 | `make sta` | Setup timing of the synthesized netlist at the slow corner, failing on negative slack (not in CI) |
 | `make pnr UNIT=name` | Place and route of one unit as its own top (default `bmb_top`) with the stock flow, then its sign-off timing at WC and BC and its line of the table (not in CI) |
