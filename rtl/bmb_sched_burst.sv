@@ -5,6 +5,8 @@
 // beats and keeps them inside a 4 KB page, and a page segment ends with its 2-beat scale
 // burst. Before each burst we check the abort flag of the segment's queue entry, and on
 // abort the rest of the segment is dropped and the slot cancelled with the bursts issued.
+// The flags are registered on the way in, so a burst can still start in the first cycle
+// of an abort.
 module bmb_sched_burst
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -41,6 +43,8 @@ module bmb_sched_burst
   localparam int PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
   localparam int BUSY_W = $clog2(PARK_DEPTH + SEG_DEPTH + 2);
   localparam int PAGE_BEATS = 64;
+
+  logic [QUEUE_DEPTH-1:0] aborted_r;
 
   // Segment FIFO
   logic fifo_push;
@@ -86,6 +90,16 @@ module bmb_sched_burst
 
   logic [BUSY_W-1:0] busy_r[QUEUE_DEPTH];
 
+  // We register the flags because they reach us late from cmdq, and the request and cancel
+  // ports must leave for rdma and kvbuf early in the same period
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aborted_r <= '0;
+    end else begin
+      aborted_r <= i_aborted;
+    end
+  end
+
   assign fifo_push = i_seg_valid && !i_seg_park;
   assign park_push = i_seg_valid && i_seg_park;
 
@@ -109,7 +123,7 @@ module bmb_sched_burst
   always_comb begin
     for (int k = 0; k < PARK_DEPTH; k++) begin
       park_valid[k] = PARK_COUNT_W'(k) < park_count_r;
-      park_aborted[k] = park_valid[k] && i_aborted[park_r[k].qid];
+      park_aborted[k] = park_valid[k] && aborted_r[park_r[k].qid];
     end
   end
 
@@ -195,7 +209,7 @@ module bmb_sched_burst
   end
 
   // A request already shown stays until it is taken, so the flag is checked only before it
-  assign abort = active_r && !held_r && i_aborted[qid_r];
+  assign abort = active_r && !held_r && aborted_r[qid_r];
   assign o_rd_req_valid = active_r && !abort;
   assign accept = o_rd_req_valid && i_rd_req_ready;
   assign finish = abort || (accept && (scale_phase_r || (data_last && !scale_r)));
@@ -301,7 +315,7 @@ module bmb_sched_burst
 
   a_park_leaves_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      park_pop |-> i_aborted[park_leave.qid] || (park_leave.mask & i_live) == '0)
+      park_pop |-> aborted_r[park_leave.qid] || (park_leave.mask & i_live) == '0)
   else $error("bmb_sched_burst: parked segment left while blocked");
 
   a_cancel_partial :
@@ -309,7 +323,7 @@ module bmb_sched_burst
       o_cancel_valid |-> issued_r < SLOT_BURSTS_W'(6))
   else $error("bmb_sched_burst: cancel after %0d bursts", issued_r);
 
-  for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_busy
+  for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_entry
     a_busy_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         active_r && finish && qid_r == qid_t'(q) |-> busy_r[q] != '0)
@@ -319,6 +333,13 @@ module bmb_sched_burst
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         32'(busy_r[q]) <= PARK_DEPTH + SEG_DEPTH + 1)
     else $error("bmb_sched_burst: busy count of entry %0d overflows", q);
+
+    // Once a flag has been up for a cycle, only a request already shown goes out for it
+    a_abort_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $past(i_rst_n) && $past(i_aborted[q]) && active_r && !held_r && qid_r == qid_t'(q) |->
+        !o_rd_req_valid)
+    else $error("bmb_sched_burst: new burst for entry %0d a cycle after its abort", q);
   end
 `endif
 

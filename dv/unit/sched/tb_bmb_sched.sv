@@ -1040,6 +1040,7 @@ module tb_bmb_sched;
   int abort_item = -1;
   int grant_hold = 0;
   bit req_pending = 1'b0;
+  logic [QUEUE_DEPTH-1:0] abort_before = '0;
 
   // rdma model
   rd_flight_t flights[$];
@@ -1137,7 +1138,9 @@ module tb_bmb_sched;
     it = slot_item[slot];
     if (int'(r.qid) != descs[items[it].desc].qid) fail("read carries the wrong qid");
     if (items[it].zero || item_cancel[it]) fail($sformatf("read for empty or cancelled item %0d", it));
-    if (i_abort[r.qid] && !req_pending)
+    // An abort may take one cycle to reach the burst stage. From the second cycle of the
+    // flag on, only a burst that was already waiting may start.
+    if (i_abort[r.qid] && abort_before[r.qid] && !req_pending)
       fail($sformatf("burst of item %0d started after its abort", it));
     for (int j = 0; j < it; j++) begin
       if (waiting_read(j)) begin
@@ -1720,6 +1723,7 @@ module tb_bmb_sched;
       if (o_norm_cmd_valid && i_norm_cmd_ready) check_norm(o_norm_cmd);
       if (o_kvapp_cmd_valid && i_kvapp_cmd_ready) check_kvapp(o_kvapp_cmd);
       req_pending = o_rd_req_valid && !i_rd_req_ready;
+      abort_before = i_abort;
 
       // Page segments parked on appends, and cycles a page waits in the park queue
       if (u_sched.seg_push_valid && u_sched.seg_push_park) cov_parked++;
