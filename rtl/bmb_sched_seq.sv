@@ -5,7 +5,9 @@
 // instead of waiting, so only the read falls behind. Page items run K(0), K(1), V(0),
 // K(2), ... in the array's order. Once the descriptor is aborted, items not yet started
 // are skipped, a started item finishes all its steps, and a started tile closes at its
-// next page. Translations of aborted entries are dropped whenever they show up.
+// next page. Translations of aborted entries are dropped whenever they show up. The
+// translation ready comes from a spare register in front of the stage, and the status is
+// registered, so neither output waits on a step.
 module bmb_sched_seq
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -119,16 +121,22 @@ module bmb_sched_seq
   logic [QUEUE_DEPTH-1:0] local_abort_r;
   logic desc_abort_r;
 
-  // Staged translation
+  // Staged translation and the spare behind it
   logic xlat_valid_r;
   qid_t xlat_qid_r;
   page_t xlat_page_r;
   logic xlat_range_r;
   logic xlat_skip_r;
   logic xlat_bad;
+  logic xlat_free;
   logic xlat_load;
   logic xlat_drop;
   logic xlat_take;
+  logic spare_valid_r;
+  walk_xlat_t spare_r;
+  walk_xlat_t xlat_next;
+  logic spare_load;
+  logic spare_keep;
   logic alloc_wait;
 
   // Append chunk
@@ -200,6 +208,14 @@ module bmb_sched_seq
   logic alias_abort;
   logic step_abort;
 
+  // Status
+  logic status_valid_nxt;
+  qid_t status_qid_nxt;
+  status_e status_nxt;
+  logic status_valid_r;
+  qid_t status_qid_r;
+  status_e status_r;
+
   assign rec_desc = rec_desc_t'(i_rec.payload[REC_DESC_W-1:0]);
   assign rec_chunk = rec_chunk_t'(i_rec.payload[REC_CHUNK_W-1:0]);
   assign rec_tile = rec_tile_t'(i_rec.payload[REC_TILE_W-1:0]);
@@ -208,9 +224,16 @@ module bmb_sched_seq
   // while staged, except one held by a step whose slot request is up. A bad page number
   // is kept but never reaches an address or the table.
   assign xlat_drop = xlat_valid_r && o_aborted[xlat_qid_r] && !(o_alloc_valid && consume_xlat);
-  assign o_xlat_ready = !xlat_valid_r || xlat_take || xlat_drop;
-  assign xlat_load = i_xlat_valid && !o_aborted[i_xlat.qid];
+  assign xlat_free = !xlat_valid_r || xlat_take || xlat_drop;
   assign xlat_bad = xlat_range_r || xlat_skip_r;
+
+  // The ready is only "spare empty", so bwalk never waits on a step. The spare goes first,
+  // and nothing is taken from bwalk while it is full, which keeps the order.
+  assign o_xlat_ready = !spare_valid_r;
+  assign xlat_next = spare_valid_r ? spare_r : i_xlat;
+  assign xlat_load = xlat_free && (spare_valid_r || i_xlat_valid) && !o_aborted[xlat_next.qid];
+  assign spare_load = !xlat_free && !spare_valid_r && i_xlat_valid && !o_aborted[i_xlat.qid];
+  assign spare_keep = !xlat_free && spare_valid_r && !o_aborted[spare_r.qid];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -219,22 +242,35 @@ module bmb_sched_seq
       xlat_page_r  <= '0;
       xlat_range_r <= 1'b0;
       xlat_skip_r  <= 1'b0;
-    end else if (o_xlat_ready) begin
+    end else if (xlat_free) begin
       xlat_valid_r <= xlat_load;
       if (xlat_load) begin
-        xlat_qid_r   <= i_xlat.qid;
-        xlat_page_r  <= i_xlat.page;
-        xlat_range_r <= i_xlat.out_of_range;
-        xlat_skip_r  <= i_xlat.skip;
+        xlat_qid_r   <= xlat_next.qid;
+        xlat_page_r  <= xlat_next.page;
+        xlat_range_r <= xlat_next.out_of_range;
+        xlat_skip_r  <= xlat_next.skip;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spare_valid_r <= 1'b0;
+    end else begin
+      spare_valid_r <= spare_load || spare_keep;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (spare_load) begin
+      spare_r <= i_xlat;
     end
   end
 
   // The key depends on desc_r.d128, so a new descriptor makes the compare stale as a new
   // translation does.
   assign o_lookup_page = pend_key(xlat_page_r, desc_r.d128);
-  assign o_lookup_load = (o_xlat_ready && xlat_load) ||
-      (fire && state_r == S_FIRST && i_rec.kind == REC_DESC);
+  assign o_lookup_load = xlat_load || (fire && state_r == S_FIRST && i_rec.kind == REC_DESC);
   assign o_own_qid = desc_r.qid;
 
   // Aborted entries
@@ -604,19 +640,39 @@ module bmb_sched_seq
   assign alias_abort = fire && alias_found;
   assign step_abort = xlat_abort || alias_abort;
 
-  // Status. Only the valid waits for the step to fire, so the entry and code reach cmdq
-  // early. Both are meaningless while the valid is low.
+  // Status, registered for cmdq. The step fires on the slot grant, so an unregistered
+  // valid would run from kvbuf through us to cmdq in one period. The step that ends the
+  // descriptor comes later, so cmdq still has the status before the descriptor completes.
   always_comb begin
-    o_status_qid = desc_r.qid;
-    o_status = (use_xlat && xlat_bad) ? ST_PAGE_RANGE : ST_PAGE_ALIAS;
+    status_qid_nxt = desc_r.qid;
+    status_nxt = (use_xlat && xlat_bad) ? ST_PAGE_RANGE : ST_PAGE_ALIAS;
     if (state_r == S_FIRST && i_rec.kind == REC_DESC) begin
-      o_status_qid = rec_desc.qid;
-      o_status = ST_MALFORMED;
+      status_qid_nxt = rec_desc.qid;
+      status_nxt = ST_MALFORMED;
     end
   end
 
-  assign o_status_valid = report_range || alias_abort ||
+  assign status_valid_nxt = report_range || alias_abort ||
       (fire && state_r == S_FIRST && i_rec.kind == REC_DESC && rec_desc.malformed);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_valid_r <= 1'b0;
+    end else begin
+      status_valid_r <= status_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (status_valid_nxt) begin
+      status_qid_r <= status_qid_nxt;
+      status_r <= status_nxt;
+    end
+  end
+
+  assign o_status_valid = status_valid_r;
+  assign o_status_qid = status_qid_r;
+  assign o_status = status_r;
 
   // Abort flags. The step view is registered, and a bad or aliased page counts at once.
   // The view is held while a slot request waits, so the request keeps the bursts it
@@ -781,9 +837,27 @@ module bmb_sched_seq
 
   a_status_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_status_valid |-> o_status == (report_range ? ST_PAGE_RANGE :
+      status_valid_nxt |-> status_nxt == (report_range ? ST_PAGE_RANGE :
       alias_abort ? ST_PAGE_ALIAS : ST_MALFORMED))
-  else $error("bmb_sched_seq: status %0d for entry %0d", o_status, o_status_qid);
+  else $error("bmb_sched_seq: status %0d for entry %0d", status_nxt, status_qid_nxt);
+
+  a_status_before_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      status_valid_nxt |-> !(o_norm_valid && o_norm.desc_end))
+  else $error("bmb_sched_seq: status of entry %0d decided in its end step", status_qid_nxt);
+
+  a_spare_behind_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> xlat_valid_r)
+  else $error("bmb_sched_seq: spare translation with the stage empty");
+
+  a_spare_moves_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      spare_valid_r && xlat_load |=> xlat_valid_r && xlat_qid_r == $past(
+      spare_r.qid
+  ) && xlat_page_r == $past(
+      spare_r.page
+  ))
+  else $error("bmb_sched_seq: translation passed the spare");
 
   a_alias_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
