@@ -1,8 +1,9 @@
 // Descriptor planner: checks each descriptor and cuts it into scheduler records.
-// We hold the descriptor at the cmdq port until its end record is written, so its
-// fields are read in place. A descriptor record is followed by the append chunks, then
-// by one record per tile with its page range, then by an end record. Walk jobs go
-// to bmb_bwalk from here, so translations can be fetched while earlier records issue.
+// We take each descriptor from cmdq into a register and work from there, so cmdq can
+// hand over the next one while we plan. A descriptor record is followed by the append
+// chunks, then by one record per tile with its page range, then by an end record. Walk
+// jobs go to bmb_bwalk from here, so translations can be fetched while earlier records
+// issue.
 module bmb_sched_plan
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -41,10 +42,14 @@ module bmb_sched_plan
     P_END
   } state_e;
 
-  // seq_id is cmdq's business
+  // seq_id and the ring index are cmdq's business
   /* verilator lint_off UNUSEDSIGNAL */
+  desc_cmd_t desc_cmd_r;
   desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic desc_valid_r;
+  logic desc_take;
+  logic desc_done;
   logic d128;
   logic causal;
   logic [GROUP_W-1:0] group;
@@ -93,7 +98,30 @@ module bmb_sched_plan
 
   logic rec_push;
 
-  assign desc   = i_desc.desc;
+  // Descriptor register. The planner's adders and checks would otherwise start at
+  // cmdq's port. The next descriptor is taken in the cycle the end record goes, which
+  // lets cmdq fetch it from its RAM while this one is planned.
+  assign desc_done = state_r == P_END && i_rec_ready && !job_valid_r;
+  assign o_desc_ready = !desc_valid_r || desc_done;
+  assign desc_take = i_desc_valid && o_desc_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_valid_r <= 1'b0;
+    end else if (desc_take) begin
+      desc_valid_r <= 1'b1;
+    end else if (desc_done) begin
+      desc_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (desc_take) begin
+      desc_cmd_r <= i_desc;
+    end
+  end
+
+  assign desc   = desc_cmd_r.desc;
   assign d128   = desc.flags[DESC_FLAG_D128];
   assign causal = desc.flags[DESC_FLAG_CAUSAL];
   assign group  = desc.group[GROUP_W-1:0];
@@ -175,7 +203,7 @@ module bmb_sched_plan
 
   always_comb begin
     desc_rec = '0;
-    desc_rec.qid = i_desc.qid;
+    desc_rec.qid = desc_cmd_r.qid;
     desc_rec.malformed = malformed;
     desc_rec.d128 = d128;
     desc_rec.causal = causal;
@@ -206,15 +234,14 @@ module bmb_sched_plan
     o_rec_valid = 1'b0;
     o_rec = '0;
     job_load = 1'b0;
-    o_desc_ready = 1'b0;
     state_nxt = state_r;
 
     case (state_r)
       P_IDLE: begin
-        o_rec_valid = i_desc_valid;
+        o_rec_valid = desc_valid_r;
         o_rec.kind = REC_DESC;
         o_rec.payload = REC_PAYLOAD_W'(desc_rec);
-        if (i_desc_valid && i_rec_ready) begin
+        if (desc_valid_r && i_rec_ready) begin
           if (malformed) state_nxt = P_END;
           else if (desc.app_count != '0) state_nxt = P_APPEND_JOB;
           else if (desc.q_count != '0) state_nxt = P_TILE_SIZE;
@@ -252,10 +279,9 @@ module bmb_sched_plan
 
       // The descriptor stays until its last walk job is taken
       P_END: begin
-        o_rec_valid  = !job_valid_r;
-        o_rec.kind   = REC_END;
-        o_desc_ready = i_rec_ready && !job_valid_r;
-        if (i_rec_ready && !job_valid_r) state_nxt = P_IDLE;
+        o_rec_valid = !job_valid_r;
+        o_rec.kind  = REC_END;
+        if (desc_done) state_nxt = P_IDLE;
       end
 
       default: state_nxt = P_IDLE;
@@ -286,7 +312,7 @@ module bmb_sched_plan
 
   always_ff @(posedge i_clk) begin
     if (job_load) begin
-      job_qid_r <= i_desc.qid;
+      job_qid_r <= desc_cmd_r.qid;
       job_bt_ptr_r <= desc.bt_ptr;
       job_pool_pages_r <= desc.pool_pages;
     end
@@ -310,7 +336,7 @@ module bmb_sched_plan
       high_pos_r <= '0;
     end else begin
       // New descriptor
-      if (state_r == P_IDLE && i_desc_valid && i_rec_ready) begin
+      if (state_r == P_IDLE && desc_valid_r && i_rec_ready) begin
         ctx_last_pos_r <= CTX_POS_W'(desc.ctx_len - pos_t'(1));
         ctx_last_page_r <= LPAGE_W'((desc.ctx_len - pos_t'(1)) >> 4);
         chunk_pos_r <= app_pos;
@@ -360,8 +386,13 @@ module bmb_sched_plan
   else $error("bmb_sched_plan: descriptor changed while held");
 
   a_desc_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != P_IDLE |-> i_desc_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != P_IDLE |-> desc_valid_r)
   else $error("bmb_sched_plan: descriptor dropped before its end record");
+
+  a_desc_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      desc_take |-> !desc_valid_r || state_nxt == P_IDLE)
+  else $error("bmb_sched_plan: descriptor taken over one still in work");
 
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -372,9 +403,9 @@ module bmb_sched_plan
 
   a_job_of_desc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_job_valid |-> i_desc_valid && o_job.qid == i_desc.qid && o_job.bt_ptr == desc.bt_ptr &&
-      o_job.pool_pages == desc.pool_pages)
-  else $error("bmb_sched_plan: walk job fields differ from the held descriptor");
+      o_job_valid |-> desc_valid_r && o_job.qid == desc_cmd_r.qid &&
+      o_job.bt_ptr == desc.bt_ptr && o_job.pool_pages == desc.pool_pages)
+  else $error("bmb_sched_plan: walk job fields differ from the descriptor in work");
 
   a_tile_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
