@@ -146,7 +146,10 @@ the descriptor (the rules are in Interface, section Descriptor) and writes recor
 a two-deep FIFO: a descriptor record, the append chunks, one record per tile with its
 page range, and an end record. It also sends bmb_bwalk one walk job for the append range
 and one for each tile with pages, so translations are fetched while earlier records are
-still issuing.
+still issuing. The planner takes each descriptor from cmdq into a register, when it is
+idle or in the cycle its end record goes. cmdq then reads the next descriptor from its
+store while the current one is planned, and none of the planner's adders starts at
+cmdq's port.
 
 bmb_sched_seq turns records into steps. A step waits until everything it needs is there
 at once (a free slot, its translation, room in the segment path and in every command
@@ -154,6 +157,12 @@ FIFO it writes) and then does all of it in one cycle. Steps fire strictly in pro
 order, so slots are allocated and consumer commands are pushed in program order. Only
 the read of a page may fall behind: a K or V segment whose page still has appends owed
 to it is parked, and the reads of later steps go out past it (see Run-ahead reads).
+
+A step takes its translation from a stage register. A spare register in front of it takes
+the next translation while a step still holds the stage, so the ready that bwalk sees is
+"spare empty", from a flop, and never waits on a step firing. A step fires on the slot
+grant from kvbuf, and a ready made from it would run from kvbuf's port to bwalk's port
+in the same period.
 
 .. list-table::
    :header-rows: 1
@@ -893,8 +902,10 @@ The units act on the flag of the queue entry they are working for:
   address, and sched raises PAGE_RANGE. A repeated append page or an add past the count
   limit aborts it in the same step with PAGE_ALIAS (see Appends and hazards). Commands to kvapp carry an aborted bit, set
   when the descriptor is already aborted as the command is pushed.
-- The burst stage checks the flag before every burst. For an aborted descriptor it drops
-  the rest of the segment and cancels the slot with the count of bursts already issued.
+- The burst stage registers the flags and checks them before every burst, so like
+  kvapp it can still show a burst in the cycle a flag rises. For an aborted descriptor it
+  drops the rest of the segment and cancels the slot with the count of bursts already
+  issued.
   Parked segments of an aborted descriptor leave the park queue one per cycle into the
   burst stage, which cancels each with none issued. All cancels come from the burst
   stage, one per cycle at most, and a slot is cancelled at most once.
@@ -909,6 +920,36 @@ The units act on the flag of the queue entry they are working for:
   not issue, and finishes its withdraws before it reports the descriptor's desc_end.
 - norm still reads the accumulators of an aborted tile and releases them, but issues no
   further output or log-sum-exp burst. It reports desc_end as usual.
+
+sched sends its PAGE_RANGE, PAGE_ALIAS and MALFORMED pulses from a register, a cycle
+after the step that found them, so cmdq sees a page fault a cycle later than sched
+itself. The table gives, in cycles counted from the event as in Interface, Abort
+latency, the first cycle of the abort flags and the last cycle in which a new burst of an
+aborted descriptor can still be requested from rdma or wdma. Each entry gives the
+descriptor that the event names first and the later ones of its sequence second. norm is
+the last unit in every case, because it makes its request a cycle before it shows it.
+The interface allows a few cycles more, which leaves room for another register on the
+way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Event (cycle 0)
+     - Flags up from
+     - Last new request
+   * - Host ABORT
+     - 1
+     - 2
+   * - Error response on a read, at RLAST
+     - 3 and 4
+     - 4 and 5
+   * - Error response on a write, at the B response
+     - 2 and 3
+     - 3 and 4
+   * - PAGE_RANGE or PAGE_ALIAS, at the step that finds it
+     - 2 and 3
+     - 3 and 4
 
 Reads and writes issued before the flag rose complete normally. The entry retires only
 when norm and kvapp have reported desc_end and four per-entry busy flags are clear:

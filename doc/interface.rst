@@ -486,26 +486,49 @@ reach one descriptor in the same cycle, READ_ERROR wins over WRITE_ERROR, which 
 PAGE_RANGE and PAGE_ALIAS, which win over ABORTED. Descriptors
 of other sequences are never affected and stay bit-exact.
 
-A descriptor that is aborted issues no further read or write of its own. Reads and
-writes that were issued before the abort complete, and their data is dropped. A request
-counts as issued once the read or write master has taken it, so up to two reads of the
-read master's address queue and the bursts already held in the write master's buffer
-can still appear on AXI after the abort. So some
-of its output rows, log-sum-exp values and appended tokens may have been written and
-the rest are not. The host must treat every output of an aborted descriptor as
+A descriptor that is aborted issues no further read or write of its own once the abort
+has reached the read and write request paths (see Abort latency). Reads and writes that
+were requested before then are issued, and their data is dropped. A request counts as
+issued once the read or write master has taken it, so the reads in the read master's
+address queue and the bursts already held in the write master's buffer can still appear
+on AXI after the abort. So some of its output rows, log-sum-exp values and appended
+tokens may have been written and the rest are not. The host must treat every output of an aborted descriptor as
 unknown, and every token slot it appends to (K row, V row and their two scales) as
 unknown until it rewrites it. Nothing else in the page or its scale line is written. For a
 PAGE_RANGE entry nothing is read from or written to any page for that entry, and no
 page stands in for it. For PAGE_ALIAS found at a repeated page, no token of that page is
 written. For PAGE_ALIAS found at the count limit, the chunks that were added to the page
 before the failing one may have been written, and the rest are not. Block-table beats
-that the walker requested before the abort may still be read, but no beat past the last
-page of the descriptor's context is ever read.
+of a line that the walker started to fetch before the abort reached it may still be read,
+but no beat past the last page of the descriptor's context is ever read.
 
 An aborted descriptor keeps its queue entry until every read it issued has returned
 and every write it issued has its B response. Its completion record is then written in
 ring order like any other. Every page within the context of an aborted descriptor is
 read at most once per tile, and none beyond it.
+
+Abort latency
+~~~~~~~~~~~~~
+
+An abort reaches the read and write request paths of every descriptor it aborts at most
+8 cycles after its event. Cycle 0 is the cycle of the event:
+
+- for a host ABORT, the APB access phase of the write that sets ABORT_CTRL.ABORT;
+- for READ_ERROR, the cycle in which the last beat (RLAST) of the failing read burst is
+  taken;
+- for WRITE_ERROR, the cycle in which the failing B response is taken;
+- for PAGE_RANGE and PAGE_ALIAS, the cycle in which the engine finds the bad page, which
+  is before anything of that page is requested.
+
+From cycle 8 on, no new read or write burst of an aborted descriptor is requested from
+the read or write master. This holds for the descriptor that the event names and for
+the later descriptors of its sequence. A burst that was requested before cycle 8 is
+still issued when the master takes it, which can be many cycles later when the master
+has no free read ID or no room in its write buffer.
+
+For example, when the host's ABORT access phase is in cycle 1,000, a scale-line read of
+the sequence can still be requested in cycle 1,007 and issued in cycle 1,040, but no
+read or write of it is requested in cycle 1,008 or later.
 
 Repeated append pages
 ~~~~~~~~~~~~~~~~~~~~~
