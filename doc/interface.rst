@@ -517,8 +517,8 @@ An abort reaches the read and write request paths of every descriptor it aborts 
 - for READ_ERROR, the cycle in which the last beat (RLAST) of the failing read burst is
   taken;
 - for WRITE_ERROR, the cycle in which the failing B response is taken;
-- for PAGE_RANGE and PAGE_ALIAS, the cycle in which the engine finds the bad page, which
-  is before anything of that page is requested.
+- for PAGE_RANGE and PAGE_ALIAS, the cycle in which the engine finds the bad entry or
+  the full count, which comes before it requests anything for the failing page or chunk.
 
 From cycle 8 on, no new read or write burst of an aborted descriptor is requested from
 the read or write master. This holds for the descriptor that the event names and for
