@@ -91,9 +91,9 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
 | Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.7 % | `make test` (throughput_decode) |
-| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 50.4 % on the suite's seed (the case spreads by about 10 points between memory seeds, and its mean over 420 seeds moved by less than a point when the write and read readys were registered) | `make test` (short_prefill) |
-| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 52.3 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
-| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.1 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
+| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 53.1 % on the suite's seed (the case spreads by about 10 points between memory seeds, and its mean over 420 seeds moved by less than a point when the write and read readys were registered) | `make test` (short_prefill) |
+| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 52.5 % (32.5 % before run-ahead reads) | `make test` (short_decode_mix) |
+| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
 | Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 % | `make accuracy` |
 | Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.0113 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
@@ -150,8 +150,9 @@ SRAM macros of the unit and do not count as logic.
 | Top-level glue | 0 | 0 | 0 | 0 |
 | Total | 16,337 | 55,443 | 71,780 | 24,897 |
 
-These figures are from commit 44c0fb5. The only RTL change after it moves the AND gate
-that refuses a full ABORT from bmb_cmdq_abort into bmb_csr.
+These figures are from commit 44c0fb5. The RTL changes after it move the AND gate that
+refuses a full ABORT from bmb_cmdq_abort into bmb_csr, and add bmb_sched's port registers
+(about 320 um2, see Place and route).
 
 ## Place and route
 
@@ -204,14 +205,18 @@ its row-sum input), bmb_norm_lanes, bmb_mac_array at one lane, bmb_mac_acc,
 bmb_mac_score, bmb_mac_ctrl, and the logic of bmb_smax, bmb_norm and bmb_mac outside
 their sub-modules. Runs of bmb_norm_lanes, bmb_mac_score, bmb_smax_row and bmb_smax_score
 were started but stopped or unfinished. Unit
-synthesis timed with OpenSTA against the same SDC, before placement, shows these paths
-between units still under 400 ps, the margin that the earlier layouts lost in routing:
-bmb_sched's abort into the burst request and cancel (-340 and -279 ps, in bmb_sched_burst),
-the translation ready and the status valid of bmb_sched_seq (both -394 ps), and
-bmb_kvbuf's grants. Everything else in bmb_cmdq, bmb_bwalk, bmb_qload, bmb_mac_acc,
-bmb_norm and the three changed smax sub-modules is above 400 ps, with bmb_cmdq's error
-sequence (371 ps) and bmb_mac_score's score write (491 ps) the closest. The one-lane
-array drives its broadcast and swap nets into one lane, so their full fanout is not
+synthesis timed with OpenSTA against the same SDC, before placement, shows bmb_kvbuf's
+grants still under 400 ps, the margin that the earlier layouts lost in routing.
+Everything else in bmb_cmdq, bmb_bwalk, bmb_qload, bmb_mac_acc, bmb_norm and the three
+changed smax sub-modules is above 400 ps, with bmb_cmdq's error sequence (371 ps) and
+bmb_mac_score's score write (491 ps) the closest. bmb_sched had four paths that ran from
+one unit port to another: the abort flags into the burst request, the cancel and the
+translation ready (-340, -279 and -394 ps), and the slot grant into the status valid
+(-394 ps). It now registers the abort flags in its burst stage and its status to cmdq,
+takes translations through a spare register and works from a registered copy of the
+descriptor. Its worst port path is then 446.9 ps (the slot request's burst count), and
+its unit synthesis grew from 3,960 to 4,280 um2, most of it the descriptor copy. The
+one-lane array drives its broadcast and swap nets into one lane, so their full fanout is not
 timed. The flow's hierarchical mode (sub-blocks laid out first and used as macros) can
 lay out the parents' own logic. A dry run on bmb_norm showed that it needs a block
 makefile and the per-corner library names of the abstracts, and it was not run.
@@ -220,7 +225,7 @@ makefile and the per-corner library names of the abstracts, and it was not run.
 
 - Tiles with more than 8 rows broadcast 32 query rows per slice (INT8 and residual), so
   the array sets the pace there: decode at G = 16 uses the read port about 65 % of the
-  time, and the long random mix (long_random) went from 85.0 % to 68.6 %.
+  time, and the long random mix (long_random) went from 85.0 % to 68.5 %.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
@@ -238,9 +243,8 @@ makefile and the per-corner library names of the abstracts, and it was not run.
 - The protocol models of `make model` model neither PAGE_ALIAS nor the no_pages marker
   of tiles without pages. They pass as they are (run again after both were added).
 - Place and route does not pass yet for every unit (see Place and route). bmb_kvbuf
-  misses setup by 162 ps at WC on its read grants, bmb_sched has three paths between
-  units under the margin before placement, and several units and sub-modules have not
-  been laid out on the current RTL. No release is stated until they pass.
+  misses setup by 162 ps at WC on its read grants, and several units and sub-modules
+  have not been laid out on the current RTL. No release is stated until they pass.
 - `make gls` builds and runs the full netlist (about 14 minutes to build, 4.1 GB), but
   four_sequences failed on the netlists of 44c0fb5 and 5b3e64f alike: at cycle 7297, 31
   of the 32 bytes of one output beat differ. The cause is in the synthesis frontend. It
@@ -251,11 +255,6 @@ makefile and the per-corner library names of the abstracts, and it was not run.
   with the earlier one. `make synth` and `make gls` have not been run again since, and
   the rest of the RTL has not been searched for selects of signed typedefs that are
   widened the same way. No release is stated while this stands.
-- bmb_kvapp, like bmb_norm, acts on the abort flags a cycle after they rise, so one
-  append burst raised in that cycle can still be taken by the write master and appear on
-  AXI after the abort. It writes only the descriptor's own token slots, which the host
-  treats as unknown after an abort, but it is one burst more than Interface, Errors and
-  abort, allows for.
 
 ## Tools
 
