@@ -151,8 +151,9 @@ SRAM macros of the unit and do not count as logic.
 | Top-level glue | 0 | 0 | 0 | 0 |
 | Total | 16,337 | 55,443 | 71,780 | 24,897 |
 
-These figures are from commit 44c0fb5. The only RTL change after it moves the AND gate
-that refuses a full ABORT from bmb_cmdq_abort into bmb_csr.
+These figures are from commit 44c0fb5. The RTL changes after it move the AND gate that
+refuses a full ABORT from bmb_cmdq_abort into bmb_csr, and add bmb_sched's port registers
+(about 320 um2, see Place and route).
 
 ## Place and route
 
@@ -206,14 +207,17 @@ its row-sum input), bmb_norm_lanes, bmb_norm_ctrl, bmb_smax_ctrl, bmb_mac_array 
 lane, bmb_mac_acc, bmb_mac_score, bmb_mac_ctrl, and the logic of bmb_mac outside its
 sub-modules. Runs of bmb_norm_lanes, bmb_mac_score, bmb_smax_row and bmb_smax_score
 were started but stopped or unfinished. Unit
-synthesis timed with OpenSTA against the same SDC, before placement, shows these paths
-between units still under 400 ps, the margin that the earlier layouts lost in routing:
-bmb_sched's abort into the burst request and cancel (-340 and -279 ps, in bmb_sched_burst)
-and bmb_sched_seq's translation ready and status valid (both -394 ps). Everything else in
-bmb_cmdq, bmb_bwalk, bmb_qload, bmb_mac_acc, bmb_norm, bmb_smax_ctrl and the three changed
-smax sub-modules is above 400 ps, with bmb_cmdq's error sequence (371 ps) and
-bmb_mac_score's score write (491 ps) the closest. The one-lane
-array drives its broadcast and swap nets into one lane, so their full fanout is not
+synthesis timed with OpenSTA against the same SDC, before placement, shows no path between
+units under 400 ps, the margin that the earlier layouts lost in routing. Everything else in bmb_cmdq, bmb_bwalk, bmb_qload, bmb_mac_acc, bmb_norm and the three
+changed smax sub-modules is above 400 ps, with bmb_cmdq's error sequence (371 ps) and
+bmb_mac_score's score write (491 ps) the closest. bmb_sched had four paths that ran from
+one unit port to another: the abort flags into the burst request, the cancel and the
+translation ready (-340, -279 and -394 ps), and the slot grant into the status valid
+(-394 ps). It now registers the abort flags in its burst stage and its status to cmdq,
+takes translations through a spare register and works from a registered copy of the
+descriptor. Its worst port path is then 446.9 ps (the slot request's burst count), and
+its unit synthesis grew from 3,960 to 4,280 um2, most of it the descriptor copy. The
+one-lane array drives its broadcast and swap nets into one lane, so their full fanout is not
 timed. The flow's hierarchical mode (sub-blocks laid out first and used as macros) can
 lay out the parents' own logic. A dry run on bmb_norm showed that it needs a block
 makefile and the per-corner library names of the abstracts, and it was not run.
@@ -222,7 +226,7 @@ makefile and the per-corner library names of the abstracts, and it was not run.
 
 - Tiles with more than 8 rows broadcast 32 query rows per slice (INT8 and residual), so
   the array sets the pace there: decode at G = 16 uses the read port about 65 % of the
-  time, and the long random mix (long_random) went from 85.0 % to 68.6 %.
+  time, and the long random mix (long_random) went from 85.0 % to 68.5 %.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
@@ -238,9 +242,9 @@ makefile and the per-corner library names of the abstracts, and it was not run.
 - The SRAM macros hold 40,848 bytes, which is within the 40 KB budget with the KB of
   1,024 bytes that the design uses throughout, and above it if a KB is 1,000 bytes.
 - Place and route does not pass yet for every unit (see Place and route). bmb_kvbuf
-  has not been laid out since its read grants were registered, bmb_sched has three paths between
-  units under the margin before placement, and several units and sub-modules have not
-  been laid out on the current RTL. No release is stated until they pass.
+  has not been laid out since its read grants were registered, and several units and
+  sub-modules have not been laid out on the current RTL. No release is stated until
+  they pass.
 - `make gls` builds and runs the full netlist (about 14 minutes to build, 4.1 GB), but
   four_sequences failed on the netlists of 44c0fb5 and 5b3e64f alike: at cycle 7297, 31
   of the 32 bytes of one output beat differ. The cause is in the synthesis frontend. It
