@@ -138,16 +138,19 @@ out of the row stage, seven cycles after the row's last weights. Rows issue at m
 every four cycles, so a stage of three rows holds the weights until then.
 
 bmb_smax is wiring only. Its command stage, row issuer, P staging, P buffers and
-row stream to norm are in bmb_smax_ctrl, and every output of bmb_smax_ctrl comes from a
-flop or from the P buffer RAM, so smax can be laid out as its sub-modules. Two paths
-are registered in bmb_smax_ctrl for this. The Q scales of the next group are selected
-from qload's flops one cycle early, with the issuer's next buffer and row, which gives
-the same values because a buffer's scales do not change while it is ready. The row
-states go to norm through an output register with a skid register behind it, and a
-row is read from smax_row only while the skid register is free, so norm's ready never
-reaches smax_row in the same cycle. A tile's first row state reaches norm three cycles
-after the tile's last control word, and the next tile still waits until the last row
-state is in the output register.
+row stream to norm are in bmb_smax_ctrl, so smax can be laid out as its sub-modules.
+No input of bmb_smax_ctrl reaches one of its outputs through logic. Some outputs do
+pass through logic after their flops (o_kscale, for example, is an 8:1 mux of the
+scale registers, and o_p_rd_data is the P buffer RAM gated to zero past the page's last
+row). Two paths are registered in bmb_smax_ctrl to keep inputs off the outputs. The Q
+scales of the next group are selected from qload's flops one cycle early, with the
+issuer's next buffer and row, which gives the same values because a buffer's scales do
+not change while it is ready. The row states go to norm through an output register with
+a skid register behind it. A row is read from smax_row while the port register at
+smax_row's output or the skid register is free, so norm's ready never reaches smax_row
+in the same cycle. A tile's first row state reaches norm three cycles after the tile's
+last control word, and the next tile still waits until the last row state is in the
+output register.
 
 bmb_norm is wiring only. Its control, row factors, accumulator landing and beat packing
 are in bmb_norm_ctrl, and the two pipelines are bmb_norm_recip and bmb_norm_lanes, so each

@@ -1,8 +1,9 @@
 // Control of bmb_smax. The command stage fetches each page's K and V scales, the row
 // issuer reads the page's scores four at a time and feeds the score lanes, and each
 // row's P weights wait here for their control before going into the P buffers. At the
-// end of a tile the row states go to norm through a registered stream. Every output
-// comes from a flop or from a RAM, so nothing passes straight through this module.
+// end of a tile the row states go to norm through a registered stream. No input reaches
+// an output through logic, because the module is laid out on its own with half a period
+// on each side of its ports.
 module bmb_smax_ctrl
   import bmb_pkg::*;
   import bmb_smax_pkg::*;
@@ -151,13 +152,13 @@ module bmb_smax_ctrl
   logic                                            fetch;
   logic                                            fetch_done_r;
   row_t                                            fetch_row_r;
-  logic                                            state_valid_r;
-  row_state_t                                      state_row;
+  logic                                            port_valid_r;
+  row_state_t                                      port_state;
   logic                                            skid_load;
   logic                                            skid_valid_r;
-  row_state_t                                      skid_row_r;
-  logic                                            row_valid_r;
-  row_state_t                                      row_r;
+  row_state_t                                      skid_state_r;
+  logic                                            out_valid_r;
+  row_state_t                                      out_state_r;
   logic                                            qbuf_release_r;
   logic                                            qbuf_release_buf_r;
 
@@ -436,8 +437,8 @@ module bmb_smax_ctrl
   assign o_score_release_valid = f1_valid_r && f1_grp_r.last_row && f1_grp_r.group == LAST_GROUP;
   assign o_score_release_bank  = f1_grp_r.bank;
 
-  // Scales for the score lanes. u_score registers them at its port on the cycle of the
-  // read, one cycle ahead of the group.
+  // Scales for the score lanes. bmb_smax_score registers them at its port on the cycle
+  // of the read, one cycle ahead of the group.
   assign o_grp_valid = f1_valid_r;
   assign o_grp       = f1_grp_r;
   assign o_qmant     = qmant_r;
@@ -446,9 +447,9 @@ module bmb_smax_ctrl
   assign o_vscale    = vscale_r;
 
   // The Q scales come straight from qload's flops, so we select them a cycle early,
-  // with the issuer's next buffer and row, to keep qload's outputs off u_score's
-  // inputs. A buffer's scales hold still from its setup to its release, so the value
-  // is the one the issue cycle would have selected.
+  // with the issuer's next buffer and row, to keep qload's outputs off the inputs of
+  // bmb_smax_score. A buffer's scales hold still from its setup to its release, so the
+  // value is the one the issue cycle would have selected.
   assign issue_qbuf_nxt = issue_load ? pend_page_r.qbuf : issue_page_r.qbuf;
   assign issue_row_nxt  = issue_load ? '0 : issue_row_r + row_t'(issue_row_end);
 
@@ -537,21 +538,21 @@ module bmb_smax_ctrl
   assign o_p_full    = p_full_r;
   assign o_p_rd_data = p_rd_zero_r ? '0 : p_ram_rd;
 
-  // Row states to norm at the end of a tile. A row read from u_row is in its port
-  // register on the next cycle and moves from there into the output register, or into
-  // the skid register while norm holds the output. We read only while the skid
-  // register is free, so i_row_ready never reaches u_row in the same cycle.
-  assign fetch        = stream_active_r && !fetch_done_r && (!state_valid_r || !skid_valid_r);
-  assign stream_load  = (!row_valid_r || i_row_ready) && (state_valid_r || skid_valid_r);
-  assign skid_load    = state_valid_r && (skid_valid_r ? stream_load : !stream_load);
-  assign state_row    = stream_empty_r ? EMPTY_ROW : i_state;
+  // Row states to norm at the end of a tile. A row read from bmb_smax_row is in its port
+  // register on the next cycle and moves from there into the output register, or into the
+  // skid register while norm holds the output. We read while the port register or the skid
+  // register is free, so i_row_ready never reaches bmb_smax_row in the same cycle.
+  assign fetch        = stream_active_r && !fetch_done_r && (!port_valid_r || !skid_valid_r);
+  assign stream_load  = (!out_valid_r || i_row_ready) && (port_valid_r || skid_valid_r);
+  assign skid_load    = port_valid_r && (skid_valid_r ? stream_load : !stream_load);
+  assign port_state   = stream_empty_r ? EMPTY_ROW : i_state;
   assign o_state_read = fetch && !stream_empty_r;
   assign o_state_row  = fetch_row_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stream_active_r <= 1'b0;
-      row_valid_r     <= 1'b0;
+      out_valid_r     <= 1'b0;
       qbuf_release_r  <= 1'b0;
     end else begin
       if (tile_done || empty_start) begin
@@ -560,9 +561,9 @@ module bmb_smax_ctrl
         stream_active_r <= 1'b0;
       end
       if (stream_load) begin
-        row_valid_r <= 1'b1;
+        out_valid_r <= 1'b1;
       end else if (i_row_ready) begin
-        row_valid_r <= 1'b0;
+        out_valid_r <= 1'b0;
       end
       qbuf_release_r <= tile_done || empty_start;
     end
@@ -606,13 +607,13 @@ module bmb_smax_ctrl
   // Port and skid registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_valid_r <= 1'b0;
-      skid_valid_r  <= 1'b0;
+      port_valid_r <= 1'b0;
+      skid_valid_r <= 1'b0;
     end else begin
       if (fetch) begin
-        state_valid_r <= 1'b1;
+        port_valid_r <= 1'b1;
       end else if (stream_load || !skid_valid_r) begin
-        state_valid_r <= 1'b0;
+        port_valid_r <= 1'b0;
       end
       if (skid_load) begin
         skid_valid_r <= 1'b1;
@@ -624,15 +625,15 @@ module bmb_smax_ctrl
 
   always_ff @(posedge i_clk) begin
     if (skid_load) begin
-      skid_row_r <= state_row;
+      skid_state_r <= port_state;
     end
     if (stream_load) begin
-      row_r <= skid_valid_r ? skid_row_r : state_row;
+      out_state_r <= skid_valid_r ? skid_state_r : port_state;
     end
   end
 
-  assign o_row_valid          = row_valid_r;
-  assign o_row                = row_r;
+  assign o_row_valid          = out_valid_r;
+  assign o_row                = out_state_r;
   assign o_qbuf_release_valid = qbuf_release_r;
   assign o_qbuf_release_buf   = qbuf_release_buf_r;
 
@@ -737,7 +738,7 @@ module bmb_smax_ctrl
   a_stream_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stream_load && stream_row_r == stream_last_r |->
-      fetch_done_r && !(state_valid_r && skid_valid_r))
+      fetch_done_r && !(port_valid_r && skid_valid_r))
   else $error("bmb_smax_ctrl: row stream ended with rows still read out");
 `endif
 
