@@ -649,6 +649,11 @@ module bmb_smax_ctrl
       o_scale_rd_valid && !i_scale_rd_grant |=> o_scale_rd_valid && $stable(o_scale_rd_word))
   else $error("bmb_smax_ctrl: scale read dropped before its grant");
 
+  a_window_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup_hand |-> setup_window_gap_r == setup_causal_gap_r - gap_t'(setup_cmd_r.window))
+  else $error("bmb_smax_ctrl: window gap not taken from the causal gap of the page");
+
   a_score_bank_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_score_rd_valid |-> i_score_full[o_score_rd_bank])
@@ -740,6 +745,24 @@ module bmb_smax_ctrl
       stream_load && stream_row_r == stream_last_r |->
       fetch_done_r && !(port_valid_r && skid_valid_r))
   else $error("bmb_smax_ctrl: row stream ended with rows still read out");
+
+  a_stream_rows_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_active_r |->
+      row_t'(fetch_row_r - stream_row_r) == row_t'(port_valid_r) + row_t'(skid_valid_r))
+  else $error("bmb_smax_ctrl: rows read and sent to norm out of step at row %0d", stream_row_r);
+
+  a_skid_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_load && skid_valid_r |-> stream_load)
+  else $error("bmb_smax_ctrl: skid register overwritten while norm holds the output");
+
+  // A row can wait several cycles in the port register of bmb_smax_row, which must hold
+  // o_state until the next read because we keep no copy of it
+  a_port_state_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_valid_r && skid_valid_r && !stream_load |=> $stable(i_state))
+  else $error("bmb_smax_ctrl: row state changed in the port register of bmb_smax_row");
 `endif
 
 endmodule

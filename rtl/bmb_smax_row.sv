@@ -26,7 +26,7 @@ module bmb_smax_row
     output logic                                      o_ctl_clear,
     output logic              [ OLD_SHIFT_W-1:0]      o_ctl_old_shift,
     output logic signed       [PART_SHIFT_W-1:0]      o_ctl_part_shift,
-    // A row read with i_state_read is in o_state on the next cycle
+    // A row read with i_state_read is in o_state on the next cycle and held until the next read
     input  logic                                      i_state_read,
     input  row_t                                      i_state_row,
     output row_state_t                                o_state
