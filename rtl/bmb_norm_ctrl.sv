@@ -555,8 +555,8 @@ module bmb_norm_ctrl
 `ifndef SYNTHESIS
   // The array can finish at most one tile per accumulator half ahead of us
   a_tiles_done_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tiles_done_r <= 4'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tiles_done_r <= 4'd2)
+  else $error("bmb_norm_ctrl: %0d accumulator tiles finished ahead of norm", tiles_done_r);
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -617,6 +617,20 @@ module bmb_norm_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_acc_rd_valid && !cmd_r.acc_full |-> words_landed_r < WORD_COUNT_W'(HALF_WORDS))
   else $error("bmb_norm_ctrl: half-file tile reads beyond its half");
+
+  a_no_half_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == NORM_LSE || tile_start |-> !half_full_r)
+  else $error("bmb_norm_ctrl: half beat waiting outside the output rows");
+
+  a_beat_empty_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tile_start |-> !beat_valid_r)
+  else $error("bmb_norm_ctrl: tile started with a beat still waiting");
+
+  a_rows_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == NORM_IDLE |-> rows_ready_r == rows_taken_r && !row_take_r)
+  else $error("bmb_norm_ctrl: %0d rows taken but %0d factors back", rows_taken_r, rows_ready_r);
 `endif
 
 endmodule
