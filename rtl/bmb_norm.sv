@@ -1,10 +1,6 @@
-// Normalization unit. For each tile it takes the R row states from bmb_smax and turns
-// each into its reciprocal, output exponent and log-sum-exp, then reads the tile's
-// accumulator words from bmb_mac, scales them to BF16 with eight lanes and writes the
-// rows as bursts through bmb_wdma, followed by the tile's log-sum-exp burst. A
-// desc_end command reports the descriptor done once all of its writes are accepted.
-// For an aborted entry the tile runs as usual, but beats outside a requested burst are
-// dropped instead of written, so no new burst goes out. This level only connects
+// Normalization unit. It turns each tile's row states from bmb_smax into row factors,
+// scales the tile's accumulator words from bmb_mac to BF16 and writes the rows and then
+// their log-sum-exp values as bursts through bmb_wdma. This level only connects
 // bmb_norm_ctrl and the two pipelines, so each of the three can be laid out alone.
 module bmb_norm
   import bmb_pkg::*;
