@@ -499,8 +499,8 @@ PAGE_RANGE entry nothing is read from or written to any page for that entry, and
 page stands in for it. For PAGE_ALIAS found at a repeated page, no token of that page is
 written. For PAGE_ALIAS found at the count limit, the chunks that were added to the page
 before the failing one may have been written, and the rest are not. Block-table beats
-of a line that the walker started to fetch before the abort reached it may still be read,
-but no beat past the last page of the descriptor's context is ever read.
+whose read was requested before the abort reached the walker may still be read, but no
+beat past the last page of the descriptor's context is ever read.
 
 An aborted descriptor keeps its queue entry until every read it issued has returned
 and every write it issued has its B response. Its completion record is then written in
@@ -526,9 +526,30 @@ the later descriptors of its sequence. A burst that was requested before cycle 8
 still issued when the master takes it, which can be many cycles later when the master
 has no free read ID or no room in its write buffer.
 
-For example, when the host's ABORT access phase is in cycle 1,000, a scale-line read of
-the sequence can still be requested in cycle 1,007 and issued in cycle 1,040, but no
-read or write of it is requested in cycle 1,008 or later.
+Only a few such requests can be waiting in cycle 8, so what still appears on AXI is
+bounded. On the read side, the block-table walker and the page and row reads can each
+hold one request that the read master has not yet taken, and the read master holds at
+most 2 reads in its address queue that it has taken but not yet issued on AR. On the
+write side, the output writer (output rows and log-sum-exp values) and the append writer
+(appended rows and their scales) can each hold one burst request, and the write master
+holds at most 64 beats of bursts that it has taken but not yet sent on W. A burst is
+taken into the write master whole, before its address is issued. An append burst is one
+K or V row (D / 32 beats) or one scale beat, and any other burst has at most 16 beats.
+Descriptor fetches and completion records do not belong to a descriptor's own reads and
+writes.
+
+So from cycle 8 on, the descriptors that one event aborts have together at most 4 reads
+accepted on AR and at most 64 + 16 + D / 32 write beats in bursts accepted on AW. For
+example, when the host's ABORT access phase is in cycle 1,000, a scale-line read of a
+D = 128 sequence can still be requested in cycle 1,007 and issued in cycle 1,040, but no
+read or write of it is requested in cycle 1,008 or later, and from cycle 1,008 on at most
+4 reads and 84 write beats of the sequence appear.
+
+Block-table reads follow the same rule. A block-table read requested before cycle 8 is
+still issued and its beats are read, although its line is no longer used. The two beats
+of a line go as one 2-beat read, or as two 1-beat reads when they sit on two 4 KB pages,
+and only the reads already requested by cycle 8 are issued. No beat past the last page of
+the descriptor's context is ever read.
 
 Repeated append pages
 ~~~~~~~~~~~~~~~~~~~~~
@@ -589,7 +610,12 @@ An ABORT or CLEAR takes effect in the cycle of its APB access. A descriptor coun
 fetched when it and every descriptor before it in the ring have arrived, so a
 descriptor that arrives in the cycle of an ABORT or later is checked against the set
 with that sequence in it, and every descriptor that arrived earlier is aborted as a
-queued one.
+queued one. At the ports, a descriptor has arrived once the last beat of its fetch and
+the last beats of the fetches of every descriptor before it have been taken on R. For
+example, when the ABORT access phase is in cycle 500 and the last of those beats is
+taken in cycle 500 or later, the descriptor reads and writes nothing. When it was taken
+in cycle 499, the descriptor may be aborted as a queued one, and Abort latency applies
+to it.
 
 If an error event must enter a sequence into a full set, the descriptor that had the
 error does not retire until the host has cleared a sequence and this one has entered
