@@ -75,15 +75,15 @@ A case can set block-table entries after the random placement, out of range with
        ABORTED, no later descriptor of it completes OK until the host clears it. A
        descriptor whose fetch returned after the host's ABORT of its sequence must not
        complete OK
-   * - Host aborts
-     - The monitor takes each ABORT and CLEAR from APB. An ABORT reaches the read and write
-       request paths within 8 cycles of its access phase. From then until the CLEAR, at most
-       two AR (the read master's address queue) and 64 write beats (the write master's
-       buffer) of the sequence may still be issued. A descriptor whose fetch completed in
-       the cycle of the ABORT or later reads no Q row or append source and writes no output
-       row or log-sum-exp value. Requests are attributed by address: pages, scale lines and
-       block tables to their sequence, Q rows, append sources and outputs to their
-       descriptor
+   * - Aborts
+     - The monitor takes each ABORT and CLEAR from APB, and each read error at its RLAST and
+       write error at its B. From cycle 8 of the event until the CLEAR, the descriptors it
+       aborts may have at most 4 AR and 64 + 16 + D / 32 write beats on AW between them, as
+       Interface, Abort latency, gives. A descriptor whose fetch completed in the cycle of
+       the ABORT or later reads no Q row or append source and writes no output row or
+       log-sum-exp value. Requests are attributed by address: pages, scale lines, block
+       tables and scale writes to their sequence, and Q rows, append sources, outputs and
+       appended rows to their descriptor when only one descriptor has them
    * - Reset
      - ``+reset_at`` or a host action resets the block in mid-traffic, checks the ports during
        reset and an APB access in the first cycle after it, then runs the whole case again
@@ -105,6 +105,18 @@ OK within four lines. Each result line shows the count and the expectation besid
 decode at ctx_len = 3000 appends on line 11 and reads lines 0 to 11, which is more than
 four lines, so it may read the beat of its appended page twice and is checked against
 24 to 25 beats.
+
+A host ABORT aborts every descriptor of its sequence that is in flight, so every request
+of the sequence counts. An error aborts the descriptor that issued the failing burst and
+the later ones of its sequence, and at the ports that descriptor is known only when the
+burst belongs to one descriptor. Otherwise we take the latest descriptor of the sequence
+that was in flight when the burst was issued and did not complete OK. From there, a
+request of one descriptor counts when that descriptor is this one or later, and a request
+of the whole sequence counts only when no earlier descriptor of it is in flight. This
+never counts a request that an unaborted descriptor may have made. Because it needs the
+completion statuses, the bound of an error is judged at the CLEAR, a reset or the end of
+the run, and that of a host ABORT at once. PAGE_RANGE and PAGE_ALIAS have their cycle 0
+inside the engine, so the monitor does not check their latency.
 
 A case directory holds the initial memory, the exact bytes (``expect.hex``), the bytes whose
 check depends on a status (``cond.hex``), the appended bytes the host restores before a CLEAR

@@ -6,6 +6,9 @@ class bmb_axi_burst;
   int unsigned len;
   int unsigned beat;
   longint unsigned due;
+  // cycle of its AR or AW, and an error response on any of its beats
+  longint unsigned issued;
+  bit failed;
   data_t data[$];
   strb_t strb[$];
 

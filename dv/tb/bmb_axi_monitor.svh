@@ -7,11 +7,25 @@ class bmb_record_check;
   bmb_axi_burst open[$];
 endclass
 
-// A host ABORT as seen on APB, and the sequence's requests that came after it reached the request paths
+// A read or write of a sequence from cycle 8 of an abort on, with the descriptors it may belong to
+class bmb_late_request;
+  longint unsigned cycle;
+  axi_addr_t addr;
+  bit write;
+  int unsigned beats;
+  int owner;
+  int oldest_live;
+endclass
+
+// A host ABORT seen on APB, or an error response of a descriptor's read or write
 class bmb_abort_window;
   int unsigned seq;
   longint unsigned cycle;
+  string cause;
   string phase;
+  int unsigned candidates[$];
+  int first;
+  bmb_late_request late[$];
   int unsigned late_reads;
   int unsigned late_beats;
 endclass
@@ -33,6 +47,8 @@ class bmb_axi_monitor;
   int unsigned epoch_start;
   // cycle of the last descriptor beat of each descriptor, counted from the first descriptor of the case
   longint unsigned desc_landed[int unsigned];
+  // cycle of the AW of each descriptor's completion record
+  longint unsigned record_issued[int unsigned];
 
   // reads
   bmb_axi_burst rd_open[$];
@@ -76,6 +92,8 @@ class bmb_axi_monitor;
   bit abort_delays[longint unsigned];
   int unsigned most_late_reads;
   int unsigned most_late_beats;
+  int unsigned error_windows;
+  int unsigned error_judged;
 
   // cover points
   cover_events_t events;
@@ -102,6 +120,7 @@ class bmb_axi_monitor;
     cpl_base_now = tc.cpl_base;
     epoch_start = 0;
     desc_landed.delete();
+    record_issued.delete();
     record_checks.delete();
     last_output = 0;
     page_issued.delete();
@@ -196,6 +215,7 @@ class bmb_axi_monitor;
     axi_addr_t stop = vif.araddr + axi_addr_t'(BEAT_BYTES * (int'(vif.arlen) + 1));
     bit kv = 0;
 
+    burst.issued = now;
     check_burst("AR", vif.araddr, vif.arlen, vif.arsize, vif.arburst);
     if (vif.arid >= NUM_RD_IDS) bmb_report::fail($sformatf("ARID %0d outside 0..%0d", vif.arid, NUM_RD_IDS - 1));
     rd_open.push_back(burst);
@@ -241,7 +261,7 @@ class bmb_axi_monitor;
       end
     end
 
-    check_abort_read(now, start);
+    check_abort_read(now, burst);
 
     begin
       axi_addr_t page;
@@ -290,14 +310,19 @@ class bmb_axi_monitor;
       window_last = now;
       window_beats_through = r_beats;
     end
+    if (vif.rresp != AXI_RESP_OKAY) burst.failed = 1;
     burst.beat++;
-    if (burst.beat > burst.len) rd_open.delete(index);
+    if (burst.beat > burst.len) begin
+      if (burst.failed) open_error_window(now, "READ_ERROR", burst, 0);
+      rd_open.delete(index);
+    end
   endfunction
 
   function void take_aw(longint unsigned now);
     bmb_axi_burst burst = new(vif.awid, vif.awaddr, int'(vif.awlen));
     axi_addr_t start = vif.awaddr;
 
+    burst.issued = now;
     check_burst("AW", vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
     if (vif.awid != 0) bmb_report::fail($sformatf("AWID %0d, writes use ID 0", vif.awid));
     for (int unsigned n = 0; n <= burst.len; n++) begin
@@ -311,8 +336,12 @@ class bmb_axi_monitor;
       if (tc.page_opener.exists(b)) events.append_new_page = 1;
       if (tc.slot_owner.exists(b)) slot_written[tc.slot_owner[b]] = 1;
     end
-    if (start >= cpl_base_now && start < tc.cpl_base + 32 * tc.cpl_size) check_record_order(epoch_start + int'((start - cpl_base_now) >> 5));
-    else check_abort_write(now, start, burst.len + 1);
+    if (start >= cpl_base_now && start < tc.cpl_base + 32 * tc.cpl_size) begin
+      record_issued[epoch_start + int'((start - cpl_base_now) >> 5)] = now;
+      check_record_order(epoch_start + int'((start - cpl_base_now) >> 5));
+    end else begin
+      check_abort_write(now, burst);
+    end
     wr_open.push_back(burst);
 
     // W beats that came ahead of their address
@@ -454,6 +483,8 @@ class bmb_axi_monitor;
     window = new();
     window.seq = seq;
     window.cycle = now;
+    window.cause = "ABORT";
+    window.first = 0;
     abort_delays[now - tail_written] = 1;
     if (!seq_reads.exists(seq)) window.phase = "before its first read";
     else if (!seq_writes.exists(seq)) window.phase = "while reading";
@@ -464,6 +495,10 @@ class bmb_axi_monitor;
 
   function void close_abort(int index);
     bmb_abort_window window = aborts[index];
+    if (window.cause != "ABORT") begin
+      close_error_window(window);
+      return;
+    end
     abort_phases[window.phase] = (abort_phases.exists(window.phase) ? abort_phases[window.phase] : 0) + 1;
     if (window.late_reads > most_late_reads) most_late_reads = window.late_reads;
     if (window.late_beats > most_late_beats) most_late_beats = window.late_beats;
@@ -505,36 +540,130 @@ class bmb_axi_monitor;
     end
   endfunction
 
-  // Once the abort has reached the read path, only the reads of the address queue may still go out
-  function void check_abort_read(longint unsigned now, axi_addr_t addr);
-    int seq = read_seq_of(addr);
-    beat_t b = addr[AXI_ADDR_W-1:5];
+  function void check_abort_read(longint unsigned now, bmb_axi_burst burst);
+    int seq = read_seq_of(burst.addr);
+    beat_t b = burst.addr[AXI_ADDR_W-1:5];
     if (seq < 0) return;
     seq_reads[seq] = (seq_reads.exists(seq) ? seq_reads[seq] : 0) + 1;
-    if (tc.read_desc.exists(b)) check_fetched_after(tc.read_desc[b], addr, "AR");
+    if (tc.read_desc.exists(b)) check_fetched_after(tc.read_desc[b], burst.addr, "AR");
+    note_late(now, burst, 0, seq, burst_owner(0, burst));
+  endfunction
+
+  function void check_abort_write(longint unsigned now, bmb_axi_burst burst);
+    int seq = write_seq_of(burst.addr);
+    beat_t b = burst.addr[AXI_ADDR_W-1:5];
+    if (seq < 0) return;
+    seq_writes[seq] = (seq_writes.exists(seq) ? seq_writes[seq] : 0) + 1;
+    if (tc.output_owner.exists(b)) check_fetched_after(tc.output_owner[b], burst.addr, "AW");
+    note_late(now, burst, 1, seq, burst_owner(1, burst));
+  endfunction
+
+  // The descriptor that alone reads or writes every beat of a burst, -1 when the burst belongs to the sequence
+  function int burst_owner(bit write, bmb_axi_burst burst);
+    int owner = tc.sole_owner(write, burst.addr);
+    for (int unsigned n = 1; n <= burst.len; n++) if (tc.sole_owner(write, burst.beat_addr(n)) != owner) return -1;
+    return owner;
+  endfunction
+
+  // A descriptor is in flight from the cycle it has been fetched until the AW of its record
+  function bit in_flight(int unsigned index, longint unsigned cycle);
+    longint unsigned fetched;
+    if (tc.desc_malformed.exists(index) && tc.desc_malformed[index]) return 0;
+    fetched = fetched_at(index);
+    if (fetched == 0 || fetched > cycle) return 0;
+    return !(record_issued.exists(index) && record_issued[index] <= cycle);
+  endfunction
+
+  function int oldest_in_flight(int unsigned seq, longint unsigned cycle);
+    for (int unsigned i = epoch_start; i < tc.ndesc; i++)
+      if (tc.desc_seq[i] == seq && in_flight(i, cycle)) return int'(i);
+    return -1;
+  endfunction
+
+  // Requests of an aborted sequence from cycle 8 of the abort on
+  function void note_late(longint unsigned now, bmb_axi_burst burst, bit write, int seq, int owner);
     foreach (aborts[i]) begin
-      if (aborts[i].seq != seq || now <= aborts[i].cycle + ABORT_REACH_CYCLES) continue;
-      aborts[i].late_reads++;
-      if (aborts[i].late_reads > ABORT_READ_QUEUE)
-        bmb_report::fail($sformatf("AR %010h is read %0d of sequence %0d issued more than %0d cycles after its ABORT at cycle %0d, at most %0d allowed",
-                                   addr, aborts[i].late_reads, seq, ABORT_REACH_CYCLES, aborts[i].cycle, ABORT_READ_QUEUE));
+      bmb_late_request request;
+      if (aborts[i].seq != seq || now < aborts[i].cycle + ABORT_REACH_CYCLES) continue;
+      request = new();
+      request.cycle = now;
+      request.addr = burst.addr;
+      request.write = write;
+      request.beats = burst.len + 1;
+      request.owner = owner;
+      if (aborts[i].cause == "ABORT") begin
+        judge_late(aborts[i], request);
+      end else begin
+        request.oldest_live = owner >= 0 ? owner : oldest_in_flight(seq, now);
+        aborts[i].late.push_back(request);
+      end
     end
   endfunction
 
-  // and only the bursts already in the write buffer
-  function void check_abort_write(longint unsigned now, axi_addr_t addr, int unsigned beats);
-    int seq = write_seq_of(addr);
-    beat_t b = addr[AXI_ADDR_W-1:5];
-    if (seq < 0) return;
-    seq_writes[seq] = (seq_writes.exists(seq) ? seq_writes[seq] : 0) + 1;
-    if (tc.output_owner.exists(b)) check_fetched_after(tc.output_owner[b], addr, "AW");
-    foreach (aborts[i]) begin
-      if (aborts[i].seq != seq || now <= aborts[i].cycle + ABORT_REACH_CYCLES) continue;
-      aborts[i].late_beats += beats;
-      if (aborts[i].late_beats > WRITE_BUFFER_BEATS)
-        bmb_report::fail($sformatf("AW %010h takes sequence %0d to %0d write beats issued more than %0d cycles after its ABORT at cycle %0d, at most %0d allowed",
-                                   addr, seq, aborts[i].late_beats, ABORT_REACH_CYCLES, aborts[i].cycle, WRITE_BUFFER_BEATS));
+  function int unsigned late_read_limit();
+    return READ_ADDRESS_QUEUE + READ_REQUESTERS;
+  endfunction
+
+  // Write buffer, one output burst and one append row of the widest head the sequence uses
+  function int unsigned late_beat_limit(int unsigned seq);
+    int unsigned row_beats = 0;
+    foreach (tc.desc_seq[k])
+      if (tc.desc_seq[k] == seq && tc.desc_dim.exists(k) && tc.desc_dim[k] / BEAT_BYTES > row_beats) row_beats = tc.desc_dim[k] / BEAT_BYTES;
+    return WRITE_BUFFER_BEATS + MAX_BURST_BEATS + row_beats;
+  endfunction
+
+  function void judge_late(bmb_abort_window window, bmb_late_request request);
+    string scope = window.cause == "ABORT" ? "" : $sformatf(" (descriptor %0d on)", window.first);
+    if (window.cause != "ABORT" && request.oldest_live < window.first) return;
+    if (!request.write) begin
+      window.late_reads++;
+      if (window.late_reads > late_read_limit())
+        bmb_report::fail($sformatf("AR %010h at cycle %0d is read %0d of sequence %0d%s from cycle %0d after its %s at cycle %0d, Interface, Abort latency allows %0d",
+                                   request.addr, request.cycle, window.late_reads, window.seq, scope, ABORT_REACH_CYCLES, window.cause,
+                                   window.cycle, late_read_limit()));
+    end else begin
+      window.late_beats += request.beats;
+      if (window.late_beats > late_beat_limit(window.seq))
+        bmb_report::fail($sformatf("AW %010h at cycle %0d takes sequence %0d%s to %0d write beats from cycle %0d after its %s at cycle %0d, Interface, Abort latency allows %0d",
+                                   request.addr, request.cycle, window.seq, scope, window.late_beats, ABORT_REACH_CYCLES, window.cause,
+                                   window.cycle, late_beat_limit(window.seq)));
     end
+  endfunction
+
+  // Cycle 0 of an error is the RLAST of the failing read or its B. The descriptor it names is
+  // one of those that could have issued the burst, so the check starts from the latest of them
+  // that did not complete OK, which never counts a request of a descriptor the error left alone.
+  function void open_error_window(longint unsigned now, string cause, bmb_axi_burst burst, bit write);
+    bmb_abort_window window;
+    int seq = write ? write_seq_of(burst.addr) : read_seq_of(burst.addr);
+    int owner = burst_owner(write, burst);
+    if (seq < 0) return;
+    window = new();
+    window.seq = seq;
+    window.cycle = now;
+    window.cause = cause;
+    window.phase = "";
+    window.first = -1;
+    if (owner >= 0) window.candidates.push_back(owner);
+    else for (int unsigned i = epoch_start; i < tc.ndesc; i++) if (tc.desc_seq[i] == seq && in_flight(i, burst.issued)) window.candidates.push_back(i);
+    aborts.push_back(window);
+    error_windows++;
+  endfunction
+
+  function void close_error_window(bmb_abort_window window);
+    foreach (window.candidates[i]) begin
+      int unsigned k = window.candidates[i];
+      if (tc.final_status.exists(k) && tc.final_status[k] == CPL_OK) continue;
+      if (int'(k) > window.first) window.first = int'(k);
+    end
+    if (window.first < 0) return;
+    error_judged++;
+    foreach (window.late[i]) judge_late(window, window.late[i]);
+    if (window.late_reads > most_late_reads) most_late_reads = window.late_reads;
+    if (window.late_beats > most_late_beats) most_late_beats = window.late_beats;
+    if (trace)
+      $display("%s of sequence %0d at cycle %0d, descriptor %0d on, %0d reads and %0d write beats from cycle %0d",
+               window.cause, window.seq, window.cycle, window.first, window.late_reads, window.late_beats, ABORT_REACH_CYCLES);
   endfunction
 
   // Where the aborts fell, counted from the last RING_TAIL write, and the most any of them let through
@@ -556,8 +685,8 @@ class bmb_axi_monitor;
       last = delay;
       any = 1;
     end
-    return $sformatf("%0d (%s), %0d delays after RING_TAIL up to %0d cycles with gaps of at most %0d, at most %0d reads and %0d write beats after the reach",
-                     total, text, abort_delays.size(), last, gap, most_late_reads, most_late_beats);
+    return $sformatf("%0d (%s), %0d delays after RING_TAIL up to %0d cycles with gaps of at most %0d, %0d error responses (%0d judged), at most %0d reads and %0d write beats from cycle %0d",
+                     total, text, abort_delays.size(), last, gap, error_windows, error_judged, most_late_reads, most_late_beats, ABORT_REACH_CYCLES);
   endfunction
 
   // Host abort or error response: reads of that sequence in flight, and pages it has only partly requested
@@ -595,6 +724,8 @@ class bmb_axi_monitor;
       return;
     end
     if (burst.data.size() != burst.len + 1) bmb_report::fail($sformatf("B for the burst at %010h before its last W beat", burst.addr));
+    if (vif.bresp != AXI_RESP_OKAY && !(burst.addr >= cpl_base_now && burst.addr < tc.cpl_base + 32 * tc.cpl_size))
+      open_error_window(now, "WRITE_ERROR", burst, 1);
     for (int unsigned n = 0; n <= burst.len; n++) begin
       beat_t b = burst.beat_addr(n) >> 5;
       acked[b] = (acked.exists(b) ? acked[b] : '0) | burst.strb[n];
@@ -646,7 +777,7 @@ class bmb_axi_monitor;
     if (differ != 0) bmb_report::fail($sformatf("%0d KV-pool beats read the wrong number of times, first: %s", differ, first));
     sb.final_check();
     check_walks();
-    if (abort_phases.size() != 0 || aborts.size() != 0) bmb_report::note($sformatf("host aborts: %s", abort_summary()));
+    if (abort_phases.size() != 0 || aborts.size() != 0 || error_windows != 0) bmb_report::note($sformatf("aborts: %s", abort_summary()));
   endfunction
 
   // Block-table beats per table against the sum over its descriptors

@@ -86,6 +86,10 @@ class bmb_case;
   int unsigned read_desc[beat_t];
   int unsigned read_last_desc[beat_t];
   int unsigned write_seq[beat_t];
+  // The one descriptor that reads or writes a beat, -1 when several do
+  int read_sole[beat_t];
+  int write_sole[beat_t];
+  int unsigned desc_dim[int unsigned];
 
   // cover point lookups, also only for ST_OK descriptors
   range_t lse_ranges[$];
@@ -378,14 +382,21 @@ class bmb_case;
       bit ok = may_be_ok(k);
       desc_seq[k] = int'(d.seq_id);
       desc_malformed[k] = status_set[k] == (1 << CPL_MALFORMED);
+      desc_dim[k] = dim;
       desc_regions[k] = regions;
       if (desc_malformed[k]) continue;
 
       regions.add(d.out_ptr, 2 * dim * rows);
       regions.add(d.lse_ptr, 4 * rows);
       for (int unsigned n = 0; n < 2 * dim * rows; n += BEAT_BYTES) add_read_owner(d.q_ptr + axi_addr_t'(n), k, 1);
-      for (int unsigned n = 0; n < 2 * dim * rows; n += BEAT_BYTES) output_owner[beat_t'((d.out_ptr + axi_addr_t'(n)) >> 5)] = k;
-      for (int unsigned n = 0; n < 4 * rows; n += BEAT_BYTES) output_owner[beat_t'((d.lse_ptr + axi_addr_t'(n)) >> 5)] = k;
+      for (int unsigned n = 0; n < 2 * dim * rows; n += BEAT_BYTES) begin
+        output_owner[beat_t'((d.out_ptr + axi_addr_t'(n)) >> 5)] = k;
+        claim(write_sole, d.out_ptr + axi_addr_t'(n), k);
+      end
+      for (int unsigned n = 0; n < 4 * rows; n += BEAT_BYTES) begin
+        output_owner[beat_t'((d.lse_ptr + axi_addr_t'(n)) >> 5)] = k;
+        claim(write_sole, d.lse_ptr + axi_addr_t'(n), k);
+      end
       for (int unsigned i = 0; i < d.app_count; i++) begin
         int unsigned pos = d.ctx_len - d.app_count + i;
         axi_addr_t entry_addr = d.bt_ptr + axi_addr_t'(4 * (pos >> 4));
@@ -402,6 +413,8 @@ class bmb_case;
         for (int unsigned n = 0; n < dim; n += BEAT_BYTES) begin
           slot_owner[beat_t'((base + axi_addr_t'(slot * dim + n)) >> 5)] = k;
           slot_owner[beat_t'((base + axi_addr_t'(16 * dim + slot * dim + n)) >> 5)] = k;
+          claim(write_sole, base + axi_addr_t'(slot * dim + n), k);
+          claim(write_sole, base + axi_addr_t'(16 * dim + slot * dim + n), k);
         end
       end
       if (!ok) continue;
@@ -444,7 +457,20 @@ class bmb_case;
     beat_t b = addr[AXI_ADDR_W-1:5];
     read_seq[b] = desc_seq[desc];
     if (own) read_desc[b] = desc;
+    if (own) claim(read_sole, addr, desc);
     if (!read_last_desc.exists(b) || read_last_desc[b] < desc) read_last_desc[b] = desc;
+  endfunction
+
+  static function void claim(ref int owners[beat_t], input axi_addr_t addr, input int unsigned desc);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    if (!owners.exists(b)) owners[b] = int'(desc);
+    else if (owners[b] != int'(desc)) owners[b] = -1;
+  endfunction
+
+  function int sole_owner(bit write, axi_addr_t addr);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    if (write) return write_sole.exists(b) ? write_sole[b] : -1;
+    return read_sole.exists(b) ? read_sole[b] : -1;
   endfunction
 
   // Pages, scale lines and block tables belong to a sequence, Q rows and append sources to one descriptor

@@ -36,10 +36,10 @@ package bmb_tb_pkg;
   // Cycles from an append's B to a read of its page that still counts as having waited for it
   localparam int APPEND_READ_WINDOW = 32;
 
-  // A host ABORT reaches the read and write request paths this many cycles after its APB access.
-  // After that only the read master's address queue and the bursts in the write buffer drain.
+  // Abort latency: requests that may still be waiting when an abort reaches the request paths
   localparam int ABORT_REACH_CYCLES = 8;
-  localparam int ABORT_READ_QUEUE = 2;
+  localparam int READ_ADDRESS_QUEUE = 2;
+  localparam int READ_REQUESTERS = 2;
   localparam int WRITE_BUFFER_BEATS = 64;
 
   // Register offsets
