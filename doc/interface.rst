@@ -529,7 +529,10 @@ has no free read ID or no room in its write buffer.
 Only a few such requests can be waiting in cycle 8, so what still appears on AXI is
 bounded. On the read side, the block-table walker and the page and row reads can each
 hold one request that the read master has not yet taken, and the read master holds at
-most 2 reads in its address queue that it has taken but not yet issued on AR. On the
+most 2 reads in its address queue that it has taken but not yet issued on AR. A line
+of block table that sits on two 4 KB pages is read as two 1-beat reads, and the walker
+requests the second as soon as the first is taken, so the pair counts as requested with
+its first read and the walker can add one read more. On the
 write side, the output writer (output rows and log-sum-exp values) and the append writer
 (appended rows and their scales) can each hold one burst request, and the write master
 holds at most 64 beats of bursts that it has taken but not yet sent on W. A burst is
@@ -538,18 +541,18 @@ K or V row (D / 32 beats) or one scale beat, and any other burst has at most 16 
 Descriptor fetches and completion records do not belong to a descriptor's own reads and
 writes.
 
-So from cycle 8 on, the descriptors that one event aborts have together at most 4 reads
+So from cycle 8 on, the descriptors that one event aborts have together at most 5 reads
 accepted on AR and at most 64 + 16 + D / 32 write beats in bursts accepted on AW. For
 example, when the host's ABORT access phase is in cycle 1,000, a scale-line read of a
 D = 128 sequence can still be requested in cycle 1,007 and issued in cycle 1,040, but no
 read or write of it is requested in cycle 1,008 or later, and from cycle 1,008 on at most
-4 reads and 84 write beats of the sequence appear.
+5 reads and 84 write beats of the sequence appear.
 
 Block-table reads follow the same rule. A block-table read requested before cycle 8 is
 still issued and its beats are read, although its line is no longer used. The two beats
-of a line go as one 2-beat read, or as two 1-beat reads when they sit on two 4 KB pages,
-and only the reads already requested by cycle 8 are issued. No beat past the last page of
-the descriptor's context is ever read.
+of a line go as one 2-beat read, or as a pair of 1-beat reads when they sit on two 4 KB
+pages, and only the reads and pairs already requested by cycle 8 are issued. No beat past
+the last page of the descriptor's context is ever read.
 
 Repeated append pages
 ~~~~~~~~~~~~~~~~~~~~~

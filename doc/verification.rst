@@ -78,7 +78,7 @@ A case can set block-table entries after the random placement, out of range with
    * - Aborts
      - The monitor takes each ABORT and CLEAR from APB, and each read error at its RLAST and
        write error at its B. From cycle 8 of the event until the CLEAR, the descriptors it
-       aborts may have at most 4 AR and 64 + 16 + D / 32 write beats on AW between them, as
+       aborts may have at most 5 AR and 64 + 16 + D / 32 write beats on AW between them, as
        Interface, Abort latency, gives. A descriptor whose fetch completed in the cycle of
        the ABORT or later reads no Q row or append source and writes no output row or
        log-sum-exp value. Requests are attributed by address: pages, scale lines, block

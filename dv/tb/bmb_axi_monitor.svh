@@ -600,8 +600,9 @@ class bmb_axi_monitor;
     end
   endfunction
 
+  // The second read of a block-table line on two 4 KB pages counts as requested with the first
   function int unsigned late_read_limit();
-    return READ_ADDRESS_QUEUE + READ_REQUESTERS;
+    return READ_ADDRESS_QUEUE + READ_REQUESTERS + 1;
   endfunction
 
   // Write buffer, one output burst and one append row of the widest head the sequence uses
