@@ -21,6 +21,7 @@ SIZE_NOTES = {
     "bmb_mac_acc": "part of bmb_mac",
     "bmb_mac_score": "part of bmb_mac",
     "bmb_mac_array": "part of bmb_mac",
+    "bmb_mac_ctrl": "part of bmb_mac",
 }
 
 # The array may be laid out with fewer lanes than the block has
