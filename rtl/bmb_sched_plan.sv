@@ -380,10 +380,10 @@ module bmb_sched_plan
 `ifndef SYNTHESIS
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_desc_valid && !o_desc_ready |=> $stable(
+      i_desc_valid && !o_desc_ready |=> i_desc_valid && $stable(
       i_desc
   ))
-  else $error("bmb_sched_plan: descriptor changed while held");
+  else $error("bmb_sched_plan: descriptor dropped or changed while held");
 
   a_desc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != P_IDLE |-> desc_valid_r)
