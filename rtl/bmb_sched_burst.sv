@@ -1,12 +1,9 @@
-// Read issue: takes segments from the sequencer, parks page segments that still wait on
-// appends, and splits each segment into bursts for bmb_rdma, one request per cycle. The
-// park head goes first once the table entries in its mask have drained, so later reads
-// run ahead of it, and a parked segment of an aborted entry leaves from any place. Data bursts end at every 512-byte boundary, which bounds them to 16
-// beats and keeps them inside a 4 KB page, and a page segment ends with its 2-beat scale
-// burst. Before each burst we check the abort flag of the segment's queue entry, and on
-// abort the rest of the segment is dropped and the slot cancelled with the bursts issued.
-// The flags are registered on the way in, so a burst can still start in the first cycle
-// of an abort.
+// Read issue: splits the sequencer's segments into bursts for bmb_rdma, one request per cycle.
+// Data bursts end at every 512-byte boundary, which keeps them to 16 beats inside a 4 KB page,
+// and a page segment ends with its 2-beat scale burst. Page segments that still wait on appends
+// are parked, and the park head goes first once the table entries in its mask have drained.
+// Before each burst we check the abort flag of the entry, and on abort the rest of the segment is
+// dropped and the slot cancelled with the bursts issued.
 module bmb_sched_burst
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -336,9 +333,11 @@ module bmb_sched_burst
 
     // Once a flag has been up for a cycle, only a request already shown goes out for it
     a_abort_latency :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $past(i_rst_n) && $past(i_aborted[q]) && active_r && !held_r && qid_r == qid_t'(q) |->
-        !o_rd_req_valid)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && $past(
+        i_aborted[q]
+    ) && active_r && !held_r && qid_r == qid_t'(q) |-> !o_rd_req_valid)
     else $error("bmb_sched_burst: new burst for entry %0d a cycle after its abort", q);
   end
 `endif

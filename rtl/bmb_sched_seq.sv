@@ -1,13 +1,10 @@
-// Item sequencer: turns planner records into slot items in program order.
-// Each step waits for everything it needs at once (a free slot, its translation, room
-// for its segment and in every command FIFO it writes) and then does all of it in one
-// cycle. A page segment whose page still has appends owed to it goes to the park queue
-// instead of waiting, so only the read falls behind. Page items run K(0), K(1), V(0),
-// K(2), ... in the array's order. Once the descriptor is aborted, items not yet started
-// are skipped, a started item finishes all its steps, and a started tile closes at its
-// next page. Translations of aborted entries are dropped whenever they show up. The
-// translation ready comes from a spare register in front of the stage, and the status is
-// registered, so neither output waits on a step.
+// Item sequencer: turns planner records into slot items in program order, with page items in
+// the array's order K(0), K(1), V(0), K(2), and so on. Each step waits until everything it needs
+// is there (a free slot, its translation, room for its segment and in every command FIFO it
+// writes) and then does all of it in one cycle. A page segment whose page still owes appends goes
+// to the park queue, so only its read falls behind. After an abort, items not yet started are
+// skipped, a started item finishes, an open tile closes at its next page, and translations of the
+// entry are dropped.
 module bmb_sched_seq
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -858,6 +855,11 @@ module bmb_sched_seq
       spare_r.page
   ))
   else $error("bmb_sched_seq: translation passed the spare");
+
+  a_xlat_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_xlat_valid && o_xlat_ready |-> xlat_load || spare_load || o_aborted[i_xlat.qid])
+  else $error("bmb_sched_seq: translation of entry %0d taken and lost", i_xlat.qid);
 
   a_alias_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
