@@ -417,6 +417,13 @@ module bmb_kvbuf
   ))
   else $error("bmb_kvbuf: descriptor read dropped or changed before its grant");
 
+  a_scale_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scale_rd_valid && !o_scale_rd_grant |=> i_scale_rd_valid && $stable(
+      i_scale_rd_word
+  ))
+  else $error("bmb_kvbuf: scale read dropped or changed before its grant");
+
   a_grants_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(scale_grant_r && desc_grant_r))
   else $error("bmb_kvbuf: scale and descriptor reads granted in the same cycle");
@@ -428,7 +435,9 @@ module bmb_kvbuf
   a_desc_odd_word_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_desc_rd_valid && o_desc_rd_grant && !i_desc_rd_word[0] |=>
-      i_desc_rd_valid && i_desc_rd_word == $past(desc_odd_word))
+      i_desc_rd_valid && i_desc_rd_word == $past(
+      desc_odd_word
+  ))
   else $error("bmb_kvbuf: descriptor word %0d not followed by its odd word", $past(i_desc_rd_word));
 
   a_buffer_before_read :

@@ -133,6 +133,7 @@ module tb_bmb_rdma_kvbuf;
   logic       [   AXI_DATA_W-1:0] quant_rd_data;
   logic                           scale_rd_valid = 1'b0;
   word_addr_t                     scale_rd_word = '0;
+  logic                           scale_rd_held = 1'b0;
   logic                           scale_rd_grant;
   logic       [   AXI_DATA_W-1:0] scale_rd_data;
   logic                           desc_rd_valid = 1'b0;
@@ -556,6 +557,7 @@ module tb_bmb_rdma_kvbuf;
     end
     desc_readback.delete();
     desc_rd_taken = 1'b0;
+    scale_rd_held = 1'b0;
     desc_check_pending = 1'b0;
     desc_rd_valid = 1'b0;
     for (int line = 0; line < WALK_LINES; line++) begin
@@ -794,9 +796,10 @@ module tb_bmb_rdma_kvbuf;
       if (!slot_ready[item.slot]) begin
         continue;
       end
-      if (consumer_reading[c] && consumer_words[c].size() != 0 && !chance(
+      // smax holds a scale read until it is granted, like bmb_smax_ctrl
+      if (consumer_reading[c] && consumer_words[c].size() != 0 && (!chance(
               profile.consumer_gap_pct
-          )) begin
+          ) || c == SMAX && scale_rd_held)) begin
         word_addr_t word = word_addr_t'(consumer_words[c][0]);
         case (c)
           MAC: begin
@@ -1288,6 +1291,9 @@ module tb_bmb_rdma_kvbuf;
           scale_rd_valid && scale_rd_grant;
       release_fire = c == MAC ? mac_release_valid : c == QUANT ? quant_release_valid :
           smax_release_valid;
+      if (c == SMAX) begin
+        scale_rd_held = scale_rd_valid && !scale_rd_grant;
+      end
       if (c == SMAX && scale_rd_valid && !scale_rd_grant) begin
         scale_denials++;
       end
