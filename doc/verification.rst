@@ -298,6 +298,12 @@ SymbiYosys proves the reorder buffer (ID pool, beat steering, burst credits, slo
 slot cancel, and that no beat lands in a slot owned by anyone but the issuer of its
 burst) and the slot pool with cancel and zero-burst slots, both unbounded by k-induction.
 The slot-pool harness reads scale words only from READY slots, as smax does.
+A third unbounded proof covers the shared descriptor and scale macro of bmb_kvbuf. Its
+descriptor reader moves on the grant alone, as cmdq does, its scale reader asks for the K
+then the V word of a slot, as smax does, and rdma beats arrive freely except to a word read
+in the same cycle. Read data must equal a shadow copy of one arbitrary word, a descriptor
+grant comes only with a request, the two grants are never high together, and a descriptor
+read waits at most 3 cycles while no beat arrives. This harness has no Verilator run.
 The append hazard is checked over the sequencer, the pending-append table, the park queue
 and the burst stage with aborts and withdraws, as a bounded proof of depth 16: no page
 read while a write owed to it by its own or an older descriptor lacks its B, every table

@@ -17,9 +17,11 @@ runs=(
   "rob_ids bmb_rob ids unbounded (k-induction)"
   "rob_all bmb_rob all unbounded (k-induction)"
   "kvbuf bmb_kvbuf prove unbounded (k-induction)"
+  "kvbuf_shared bmb_kvbuf_shared prove unbounded (k-induction)"
   "pend bmb_pend bmc bounded, depth 16"
   "rob_cover bmb_rob cover every cover reached"
   "kvbuf_cover bmb_kvbuf cover every cover reached"
+  "kvbuf_shared_cover bmb_kvbuf_shared cover every cover reached"
   "pend_cover bmb_pend cover every cover reached"
 )
 
