@@ -667,10 +667,14 @@ or cmdq, and the port delays between units leave such a path no time.
 R-channel beats cannot be held back, so every scale and descriptor beat is taken into the
 write buffer as it arrives and written in the next cycle. The grants of that cycle were
 already low, because kvbuf saw the beat arrive when it set them, so each beat takes one
-cycle from the readers. Only scale and descriptor beats write the macro, and with 24 reads outstanding at most 48 of them can
-arrive in a row, so a reader waits a bounded time. The two readers ask for word pairs (K
-then V scale, descriptor word 0 then word 1), and the odd word always follows a granted
-even word in the next cycle, which lets kvbuf grant it a cycle ahead.
+cycle from the readers. Only scale and descriptor beats write the macro, and both are rare
+on the R channel. Each of the 16 queue entries is fetched once and not again until it
+retires, so at most 32 descriptor beats can be on their way, and a page brings 2 scale
+beats among at least 66 R beats (64 or 128 data beats and the scale burst). A reader
+therefore waits a bounded time. The 24 read IDs give no such bound by themselves, because
+an ID is reused as soon as its burst ends. The two readers ask for word pairs (K then V
+scale, descriptor word 0 then word 1), and the odd word always follows a granted even word
+in the next cycle, which lets kvbuf grant it a cycle ahead.
 
 For example, smax asks for the K scale of slot 3 (address 38) in cycle 10 with the grant
 high, so the read is taken and the data arrives in cycle 11. A descriptor beat that
