@@ -6,12 +6,12 @@ module bmb_kvbuf_shared_formal
     input logic i_rst_n,
 
     // Beats from rdma
-    input logic                  i_scale_wr_go,
-    input word_addr_t            i_scale_wr_word,
-    input logic                  i_desc_wr_go,
-    input qid_t                  i_desc_wr_qid,
-    input logic                  i_desc_wr_word,
-    input logic [AXI_DATA_W-1:0] i_wr_data,
+    input logic                        i_scale_wr_go,
+    input word_addr_t                  i_scale_wr_word,
+    input logic                        i_desc_wr_go,
+    input qid_t                        i_desc_wr_qid,
+    input logic                        i_desc_wr_word,
+    input logic       [AXI_DATA_W-1:0] i_wr_data,
 
     // Reader choices
     input logic  i_desc_go,
@@ -26,17 +26,17 @@ module bmb_kvbuf_shared_formal
 
   localparam int WAIT_W = 3;
 
-  logic                  scale_wr_valid;
-  word_addr_t            scale_wr_word;
-  logic                  desc_wr_valid;
-  logic                  desc_rd_valid;
-  word_addr_t            desc_rd_word;
-  logic                  desc_rd_grant;
-  logic [AXI_DATA_W-1:0] desc_rd_data;
-  logic                  scale_rd_valid;
-  word_addr_t            scale_rd_word;
-  logic                  scale_rd_grant;
-  logic [AXI_DATA_W-1:0] scale_rd_data;
+  logic                        scale_wr_valid;
+  word_addr_t                  scale_wr_word;
+  logic                        desc_wr_valid;
+  logic                        desc_rd_valid;
+  word_addr_t                  desc_rd_word;
+  logic                        desc_rd_grant;
+  logic       [AXI_DATA_W-1:0] desc_rd_data;
+  logic                        scale_rd_valid;
+  word_addr_t                  scale_rd_word;
+  logic                        scale_rd_grant;
+  logic       [AXI_DATA_W-1:0] scale_rd_data;
 
   /* verilator lint_off PINCONNECTEMPTY */
   bmb_kvbuf u_kvbuf (
