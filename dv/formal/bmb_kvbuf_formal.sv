@@ -56,6 +56,10 @@ module bmb_kvbuf_formal
   logic                           load_valid;
   logic                           quant_valid;
   logic                           scale_rd_valid;
+  word_addr_t                     scale_rd_word;
+  logic                           scale_rd_grant;
+  logic                           scale_held_r;
+  word_addr_t                     scale_held_word_r;
   logic                           cancel_valid;
   logic       [SLOT_BURSTS_W-1:0] cancel_bursts;
 
@@ -92,8 +96,8 @@ module bmb_kvbuf_formal
       .i_quant_rd_word      ('0),
       .o_quant_rd_data      (),
       .i_scale_rd_valid     (scale_rd_valid),
-      .i_scale_rd_word      (WORD_ADDR_W'(i_scale_rd_word[SLOT_W:0])),
-      .o_scale_rd_grant     (),
+      .i_scale_rd_word      (scale_rd_word),
+      .o_scale_rd_grant     (scale_rd_grant),
       .o_scale_rd_data      (),
       .i_desc_rd_valid      (1'b0),
       .i_desc_rd_word       ('0),
@@ -146,7 +150,8 @@ module bmb_kvbuf_formal
     end
     for (int p = 0; p < 3; p++) begin
       left = users_r[i_release_slot[p]] - SLOT_USERS_W'(release_count[i_release_slot[p]]);
-      release_valid[p] = i_release_go[p] && slot_ready[i_release_slot[p]] && left != '0;
+      release_valid[p] = i_release_go[p] && slot_ready[i_release_slot[p]] && left != '0 &&
+          !(scale_rd_valid && i_release_slot[p] == scale_rd_word[SLOT_W:1]);
       if (release_valid[p]) begin
         release_count[i_release_slot[p]] = release_count[i_release_slot[p]] + CREDIT_W'(1);
       end
@@ -165,8 +170,20 @@ module bmb_kvbuf_formal
   assign cancel_bursts = issued_r[i_cancel_slot];
   assign cancel_hit = cancel_valid ? NUM_SLOTS'(1) << i_cancel_slot : '0;
   assign load_valid = i_load_go && slot_ready[i_load_slot];
-  // smax reads the scales of a slot only while it is READY
-  assign scale_rd_valid = i_scale_rd_go && slot_ready[i_scale_rd_word[SLOT_W:1]];
+  // smax reads the scales of a slot only while it is READY, holds a read until its grant
+  // and keeps the slot until then
+  assign scale_rd_word = scale_held_r ? scale_held_word_r : WORD_ADDR_W'(i_scale_rd_word[SLOT_W:0]);
+  assign scale_rd_valid = scale_held_r || i_scale_rd_go && slot_ready[scale_rd_word[SLOT_W:1]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_held_r <= 1'b0;
+      scale_held_word_r <= '0;
+    end else begin
+      scale_held_r <= scale_rd_valid && !scale_rd_grant;
+      scale_held_word_r <= scale_rd_word;
+    end
+  end
   assign quant_valid = i_quant_go && slot_ready[i_quant_slot] && !(load_valid && i_load_slot == i_quant_slot);
 
   always_ff @(posedge i_clk) begin
