@@ -104,7 +104,7 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Unit and top-level tests | all pass | 86 passed, 0 failed (78 top-level, 8 unit) | `make test` |
 | Mutants | every row killed, at most 2 waived | 31 killed, none waived | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
-| Formal proofs | all proved | 4 proofs pass (3 unbounded, the append hazard bounded at depth 16), 3 cover runs reach every cover | `make formal` |
+| Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover | `make formal` |
 | Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must | `make model` |
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 9 units or sub-modules pass, bmb_kvbuf missed setup by 162 ps before its read grants were registered, and the others are not laid out on the current RTL (table below) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 44c0fb5 | `make gls-x` |
@@ -230,8 +230,8 @@ makefile and the per-corner library names of the abstracts, and it was not run.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
-  bounded at depth 16, not unbounded. The reorder-buffer and slot-pool proofs are
-  unbounded.
+  bounded at depth 16, not unbounded. The reorder-buffer, slot-pool and shared-macro
+  proofs are unbounded.
 - A descriptor whose walk jobs touch more than four lines of block table (more than 64
   pages) reads a line again for each tile that needs it, as the walker rule allows. The
   walker's RAM has 24 unused words that could hold more lines.
@@ -277,7 +277,7 @@ with the ASAP7 platform, found through `FLOW_HOME`.
 | `make test` | Runs the unit and top-level tests, which also measure the read-port use and the CI accuracy subset, and ends with `N passed, N failed` |
 | `make elab` | Yosys elaboration check for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Applies each enabled mutant of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make formal` | SymbiYosys proofs of the reorder buffer and the append hazard |
+| `make formal` | SymbiYosys proofs of the reorder buffer, the slot pool and its shared macro, and the append hazard |
 | `make coverage` | Builds the testbenches with coverage, runs the whole suite as `make test` does, then the coverage report, and ends with `N passed, N failed` |
 | `make model` | The three rumur models of the read reorder, append hazard and Q buffer hand-over, with their rule-removal variants (not in CI) |
 | `make synth` | OpenROAD synthesis on ASAP7 with the hierarchy kept, then the area report and `make sta` (not in CI) |
