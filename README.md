@@ -90,26 +90,26 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.8 % | `make test` (throughput_decode) |
-| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 53.1 % on the suite's seed (the case spreads by about 10 points between memory seeds, and its mean over 420 seeds moved by less than a point when the write and read readys were registered, and from 52.7 % to 52.5 % when the shared-bank read grants were) | `make test` (short_prefill) |
-| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 51.1 % on the suite's seed (32.5 % before run-ahead reads). Registering the shared-bank read grants took the suite's seed from 52.3 %, because a descriptor handoff now starts a cycle later, and its mean over 420 seeds from 51.1 % to 51.2 % | `make test` (short_decode_mix) |
+| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.5 % | `make test` (throughput_decode) |
+| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 51.0 % on the suite's seed (the case spreads by about 10 points between memory seeds, and its mean over 420 seeds moved by less than a point when the write and read readys were registered, and from 52.7 % to 52.5 % when the shared-bank read grants were) | `make test` (short_prefill) |
+| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 51.5 % on the suite's seed (32.5 % before run-ahead reads). Registering the shared-bank read grants took the suite's seed from 52.3 % to 51.1 %, because a descriptor handoff starts a cycle later, and its mean over 420 seeds from 51.1 % to 51.2 % | `make test` (short_decode_mix) |
 | Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
 | Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 % | `make accuracy` |
 | Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.0113 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16 (90 with the earlier two-line cache); prefill_causal 3 and prefill_chunks_d128 2, unchanged, because their contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
 | SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 1.97: 71,780 um2 of logic, 36,363 um2 of it in the array, at commit 44c0fb5 | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +530 ps, no failing endpoint, at commit 44c0fb5 | `make synth` (`make sta`) |
+| Logic area outside macros over MAC array area | at most 2.0 | 1.99: 72,392 um2 of logic, 36,363 um2 of it in the array, at commit aa1e0eb | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +894 ps, no failing endpoint, at commit aa1e0eb | `make synth` (`make sta`) |
 | Unit and top-level tests | all pass | 86 passed, 0 failed (78 top-level, 8 unit) | `make test` |
 | Mutants | every row killed, at most 2 waived | 31 killed, none waived | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover | `make formal` |
 | Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 9 units or sub-modules pass, bmb_kvbuf missed setup by 162 ps before its read grants were registered, and the others are not laid out on the current RTL (table below) | `make pnr`, `make pnr-report` |
-| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 44c0fb5 | `make gls-x` |
-| Netlist through a top-level test (four_sequences), bit-exact | pass | failed at cycle 7297 on the netlist of 44c0fb5, from a synthesis frontend fault in bmb_smax_row that the RTL now avoids; not run again on a new netlist (see Known issues) | `make gls` |
-| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | 78 of 78 pass on the RTL of 433ed0e (every top-level test but accuracy_full) | `make netlist-sim` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 12 units or sub-modules pass, bmb_kvbuf stops at clock tree synthesis on hold repair, and bmb_sched and seven sub-modules are not laid out on the current RTL (see Place and route) | `make pnr`, `make pnr-report` |
+| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit aa1e0eb | `make gls-x` |
+| Netlist through a top-level test (four_sequences), bit-exact | pass | pass, 19,324 cycles bit-exact, on the netlist of commit aa1e0eb (the netlist of 44c0fb5 failed at cycle 7297 from the synthesis frontend fault that the RTL now avoids) | `make gls` |
+| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 8 tests of `NETLIST_TESTS` pass on the RTL of 8f9ab17, and all 78 top-level tests but accuracy_full passed on the RTL of 433ed0e | `make netlist-sim` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
@@ -125,8 +125,9 @@ The read-port use is R-channel beats over cycles, counted from the first read of
 page to the last beat of a KV page read. The accuracy is the error of each output element
 against float64 attention over the dequantized K and V and the BF16 queries, as a share of
 the largest dequantized V magnitude of the row's visible keys. The logic area and the
-SRAM total were measured on the synthesized netlist of commit 44c0fb5, and the slack
-before placement, so wires add no delay.
+SRAM total were measured on the synthesized netlist of commit aa1e0eb, and the slack
+before placement, so wires add no delay. The RTL after aa1e0eb adds only assertions,
+comments and names, and the read-port figures were measured on aa1e0eb.
 
 ## Area by unit
 
@@ -136,91 +137,104 @@ SRAM macros of the unit and do not count as logic.
 | Unit | Flops | Other cells | Logic | Macros |
 |---|---|---|---|---|
 | bmb_mac_array | 5,350 | 31,013 | 36,363 | 0 |
-| bmb_smax | 3,162 | 5,769 | 8,931 | 330 |
-| bmb_norm | 2,221 | 5,824 | 8,045 | 0 |
-| bmb_mac without the array (accumulators, scores, control) | 792 | 3,979 | 4,772 | 5,317 |
-| bmb_sched | 1,718 | 2,438 | 4,155 | 0 |
-| bmb_qload with bmb_quant | 1,035 | 2,818 | 3,853 | 3,952 |
-| bmb_cmdq with bmb_cmdq_abort | 685 | 1,239 | 1,923 | 0 |
+| bmb_smax (ctrl, score, row, exp, pquant) | 3,248 | 5,798 | 9,046 | 330 |
+| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,837 | 8,138 | 0 |
+| bmb_mac without the array (accumulators, scores, control) | 792 | 3,958 | 4,750 | 5,317 |
+| bmb_sched | 1,910 | 2,566 | 4,476 | 0 |
+| bmb_qload with bmb_quant | 1,035 | 2,851 | 3,885 | 3,952 |
+| bmb_cmdq with bmb_cmdq_abort | 684 | 1,206 | 1,891 | 0 |
 | bmb_rdma | 506 | 552 | 1,058 | 0 |
 | bmb_wdma | 355 | 540 | 895 | 1,147 |
-| bmb_kvapp | 250 | 366 | 616 | 0 |
-| bmb_kvbuf | 38 | 534 | 572 | 13,657 |
-| bmb_bwalk | 167 | 279 | 446 | 494 |
-| bmb_csr | 58 | 92 | 150 | 0 |
+| bmb_kvbuf | 135 | 537 | 672 | 13,657 |
+| bmb_kvapp | 250 | 372 | 622 | 0 |
+| bmb_bwalk | 167 | 277 | 444 | 494 |
+| bmb_csr | 58 | 94 | 152 | 0 |
 | Top-level glue | 0 | 0 | 0 | 0 |
-| Total | 16,337 | 55,443 | 71,780 | 24,897 |
+| Total | 16,792 | 55,600 | 72,392 | 24,897 |
 
-These figures are from commit 44c0fb5. The RTL changes after it move the AND gate that
-refuses a full ABORT from bmb_cmdq_abort into bmb_csr, and add bmb_sched's port registers
-(about 320 um2, see Place and route).
+These figures are from commit aa1e0eb. Since the last synthesis, bmb_sched gained its
+port registers and descriptor copy (about 320 um2), bmb_kvbuf its write buffer and grant
+flops (about 100 um2), and bmb_smax and bmb_norm the registers of their new control
+sub-modules, which together took the ratio from 1.97 to 1.99.
 
 ## Place and route
 
 The block is about 570,000 cells, far past the 40,000 cells beyond which the
 requirements let it be laid out unit by unit, so `make pnr UNIT=name` lays out one unit
 as its own top with its macros placed, from the one `syn/config.mk` and
-`syn/constraints.sdc`. A unit past about 40,000 cells goes as its sub-modules, and
-bmb_mac_array goes with one of its 16 lanes (`NUM_LANES`, set by `BMB_ARRAY_LANES` in
-`syn/config.mk`), because one lane is about 18,000 cells and two would not fit a layout
-in the memory of one machine beside other runs. Ports that are the block's AXI and APB
-pins keep the block's delays (500 ps maximum, 50 ps and 0 ps minimum), and ports
-between units get 1,250 ps each way, so a path that leaves one unit and enters the next
-has one period. The SDC has no timing exceptions. Slacks are in ps after routing, with
-the parasitics of the layout, and each line names the commit it was laid out from.
+`syn/constraints.sdc`. bmb_smax, bmb_norm and bmb_mac are each about 60,000 cells or more,
+so they go as their sub-modules. Their parents hold only instances and wires: the
+control logic of bmb_smax and bmb_norm sits in bmb_smax_ctrl and bmb_norm_ctrl. bmb_mac
+keeps a sign extension of the residual row and the two gates of its accumulator ready to
+bmb_norm, made from bmb_mac_ctrl's outputs, and no layout covers those two gates. bmb_mac_array goes with one of its 16 lanes
+(`NUM_LANES`, set by `BMB_ARRAY_LANES` in `syn/config.mk`), because one lane is about
+20,000 cells and two would not fit a layout in the memory of one machine beside other
+runs. Ports that are the block's AXI and APB pins keep the block's delays (500 ps
+maximum, 50 ps and 0 ps minimum), and ports between units get 1,250 ps each way, so a
+path that leaves one unit and enters the next has one period. The SDC has no timing
+exceptions. Slacks are in ps after routing, with the parasitics of the layout, and each
+line names the commit it was laid out from.
 
 | Unit | Size | Cells | Cell area um2 | Macros | Util % | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmb_csr | whole | 1,444 | 178.8 | 0 | 46.7 | 320.8 | 28.7 | 551.0 | 33.8 | 0 | 0 | 4938bccbc99e |
+| bmb_csr | whole | 1,382 | 173.5 | 0 | 47.0 | 293.5 | 23.9 | 538.8 | 26.3 | 0 | 0 | 9c05e3290262 |
+| bmb_cmdq | whole | 15,500 | 2,036.5 | 0 | 42.2 | 71.2 | 21.0 | 670.7 | 23.9 | 0 | 0 | 9c05e3290262 |
 | bmb_kvapp | whole | 5,168 | 682.1 | 0 | 43.2 | 620.3 | 39.5 | 946.3 | 35.3 | 0 | 0 | 29027735cda1 |
 | bmb_wdma | whole | 8,860 | 1,052.5 | 5 | 27.1 | 444.0 | 60.3 | 879.6 | 17.2 | 0 | 0 | 29027735cda1 |
 | bmb_rdma | whole | 9,266 | 1,209.5 | 0 | 45.9 | 526.5 | 53.2 | 923.0 | 34.8 | 0 | 0 | 29027735cda1 |
 | bmb_bwalk | whole | 4,641 | 536.9 | 6 | 27.5 | 433.2 | 64.8 | 881.0 | 16.1 | 0 | 0 | 327ff94e64cb |
-| bmb_norm_recip | part of bmb_norm | 9,989 | 1,432.5 | 0 | 40.8 | 488.5 | 22.9 | 903.6 | 26.0 | 0 | 0 | ae4fb5725b7e |
-| bmb_smax_pquant | part of bmb_smax | 2,492 | 432.1 | 0 | 43.1 | 373.1 | 19.0 | 855.1 | 24.9 | 0 | 0 | ae4fb5725b7e |
-| bmb_kvbuf | whole | 11,543 | 1,170.8 | 9 | 26.0 | -161.9 | 98.1 | -80.3 | 21.7 | 0 | 0 | 5b3e64ff0b0d |
-| bmb_cmdq | whole | 15,203 | 2,012.9 | 0 | 42.4 | 74.5 | 24.0 | 695.8 | 25.4 | 0 | 0 | 4938bccbc99e |
+| bmb_smax_ctrl | part of bmb_smax | 14,320 | 1,854.4 | 4 | 44.4 | 478.9 | 54.0 | 894.4 | 19.9 | 0 | 0 | 9aaeb7da44bf |
 | bmb_smax_exp | part of bmb_smax | 12,310 | 2,006.1 | 0 | 42.5 | 326.2 | 21.3 | 821.5 | 25.4 | 0 | 0 | 4938bccbc99e |
-The RTL of every unit in the table is the same at its commit as in the current main
-(commit 29027735cda1 has the RTL of 44c0fb5), except that bmb_csr and bmb_cmdq were laid
-out with a separate refusal flag from cmdq, since folded into PRESENT and FULL (one flop
-and one port fewer).
+| bmb_smax_pquant | part of bmb_smax | 2,492 | 432.1 | 0 | 43.1 | 373.1 | 19.0 | 855.1 | 24.9 | 0 | 0 | ae4fb5725b7e |
+| bmb_norm_ctrl | part of bmb_norm | 16,631 | 2,380.3 | 0 | 43.4 | 395.8 | 58.5 | 818.5 | 33.7 | 0 | 0 | 6f3e6efaddd7 |
+| bmb_norm_recip | part of bmb_norm | 9,989 | 1,432.5 | 0 | 40.8 | 488.5 | 22.9 | 903.6 | 26.0 | 0 | 0 | ae4fb5725b7e |
+| bmb_mac_array | part of bmb_mac, 1 of 16 lanes | 19,775 | 2,524.0 | 0 | 40.7 | 678.1 | 22.2 | 993.2 | 24.1 | 0 | 0 | 9c05e3290262 |
 
-Nine units or sub-modules pass and bmb_kvbuf failed. The readys of bmb_wdma and bmb_rdma and
-the inputs of bmb_kvapp are now registered at the unit boundary, which cleared setup
-misses of -586, -191 and -318 ps at WC in their earlier layouts, and the 20 ps hold margin
-cleared wdma's hold miss of 2.8 ps at BC. bmb_csr makes the PSLVERR of a refused ABORT
-from bmb_cmdq's PRESENT and FULL flags, which come from flops, and bmb_smax_exp registers its V
-scales one stage before the fold, which cleared its miss of 44 ps. bmb_kvbuf was routed without DRC
-but missed setup on its shared-bank read grants (o_scale_rd_grant and o_desc_rd_grant),
-which were made in the same cycle from the read and write valids. The grants are now
-flops, and every beat into the shared macro waits a cycle in a write buffer (Design,
-Slot pool). The unit synthesis of bmb_kvbuf, timed before placement, has no path from an
-input to an output, 808 ps of worst slack from an input and 913 ps to an output. The unit
-has not been laid out again.
+Each unit's RTL at its commit gives the same logic as the current main. Commit
+29027735cda1 has the RTL of 44c0fb5. bmb_smax_ctrl and bmb_norm_ctrl gained assertions,
+comments and internal names after their layouts, and a synthesis of both before and after
+gives the same cells. The packages changed after ae4fb5725b7e only in types that
+bmb_norm_recip and bmb_smax_pquant do not use.
 
-Not laid out on the current RTL: bmb_sched, bmb_qload, bmb_smax_row and
-bmb_smax_score (their earlier layouts missed by 510 and 49 ps, and their new port
-registers take the worst path before placement from -767 and -23 ps to +204 and
-+174 ps, but a stopped run of bmb_smax_row showed only +4.9 ps after global routing on
-its row-sum input), bmb_norm_lanes, bmb_norm_ctrl, bmb_smax_ctrl, bmb_mac_array at one
-lane, bmb_mac_acc, bmb_mac_score, bmb_mac_ctrl, and the logic of bmb_mac outside its
-sub-modules. Runs of bmb_norm_lanes, bmb_mac_score, bmb_smax_row and bmb_smax_score
-were started but stopped or unfinished. Unit
-synthesis timed with OpenSTA against the same SDC, before placement, shows no path between
-units under 400 ps, the margin that the earlier layouts lost in routing. Everything else in bmb_cmdq, bmb_bwalk, bmb_qload, bmb_mac_acc, bmb_norm and the three
-changed smax sub-modules is above 400 ps, with bmb_cmdq's error sequence (371 ps) and
-bmb_mac_score's score write (491 ps) the closest. bmb_sched had four paths that ran from
-one unit port to another: the abort flags into the burst request, the cancel and the
-translation ready (-340, -279 and -394 ps), and the slot grant into the status valid
-(-394 ps). It now registers the abort flags in its burst stage and its status to cmdq,
-takes translations through a spare register and works from a registered copy of the
-descriptor. Its worst port path is then 446.9 ps (the slot request's burst count), and
-its unit synthesis grew from 3,960 to 4,280 um2, most of it the descriptor copy. The
-one-lane array drives its broadcast and swap nets into one lane, so their full fanout is not
-timed. The flow's hierarchical mode (sub-blocks laid out first and used as macros) can
-lay out the parents' own logic. A dry run on bmb_norm showed that it needs a block
-makefile and the per-corner library names of the abstracts, and it was not run.
+Twelve units or sub-modules pass. bmb_kvbuf, laid out again at commit 1523162 with
+its registered grants, stopped at clock tree synthesis: hold repair reached the flow's
+buffer limit after 3,304 hold buffers, with 1,277 endpoints failing hold before repair
+(worst -305 ps) and -85 ps left at the shared macro's write data pins, which the new write
+buffer now drives from flops. The nine macros at 25 % utilization leave the clock net of
+the macros with an average sink wire of 292 um, against 115 um for the flops, so the
+macros' clock is not balanced with the registers that feed them. This is the second
+attempt on bmb_kvbuf, and its setup miss of the first (-162 ps) is gone from the unit's
+timing before placement. The unit needs its macros placed closer to their registers, or
+the clock of the macros balanced, before it can pass. bmb_sched, laid out from commit
+aa1e0eb, had not finished routing when these results were taken.
+
+Not laid out on the current RTL: bmb_qload, bmb_smax_row, bmb_smax_score, bmb_norm_lanes,
+bmb_mac_acc, bmb_mac_score and bmb_mac_ctrl. Earlier layouts of bmb_smax_row and
+bmb_smax_score missed by 510 and 49 ps, and their port registers took their worst paths
+before placement from -767 and -23 ps to +204 and +174 ps, but a stopped run of
+bmb_smax_row showed only +4.9 ps after global routing on its row-sum input. Unit
+synthesis timed with OpenSTA against the same SDC, before placement, shows no path of
+bmb_qload, bmb_mac_acc, bmb_mac_score or bmb_norm_lanes under 400 ps, the margin that the
+earlier layouts lost in routing, with bmb_mac_score's score write (491 ps) the closest.
+The one-lane array drives its broadcast and swap nets into one lane, so their full fanout
+is not timed.
+
+The port registers added for layout are these. bmb_wdma and bmb_rdma register their
+readys and bmb_kvapp its inputs, which cleared setup misses of -586, -191 and -318 ps at
+WC in their earlier layouts, and the 20 ps hold margin cleared wdma's hold miss of
+2.8 ps at BC. bmb_csr makes the PSLVERR of a refused ABORT from bmb_cmdq's PRESENT and
+FULL flags, which come from flops, and bmb_smax_exp registers its V scales one stage
+before the fold, which cleared its miss of 44 ps. bmb_kvbuf missed setup by 162 ps at WC
+on its shared-bank read grants, which were made in the same cycle from the read and write
+valids. Its grants are now flops, and every beat into the shared macro waits a cycle in a
+write buffer (Design, Slot pool). bmb_sched had four paths from one unit port to another
+(the abort flags into the burst request, the cancel and the translation ready, and the
+slot grant into the status valid, -279 to -394 ps before placement). It now registers the
+abort flags in its burst stage and its status to cmdq, takes translations through a spare
+register and works from a registered copy of the descriptor. Splitting bmb_smax and
+bmb_norm registered the Q scale select, the row stream to norm, the row take into the
+reciprocal and the first half of an output beat. The unit syntheses of bmb_kvbuf,
+bmb_sched, bmb_smax_ctrl and bmb_norm_ctrl have no path from an input to an output.
 
 ## Known issues
 
@@ -242,26 +256,24 @@ makefile and the per-corner library names of the abstracts, and it was not run.
 - The SRAM macros hold 40,848 bytes, which is within the 40 KB budget with the KB of
   1,024 bytes that the design uses throughout, and above it if a KB is 1,000 bytes.
 - Place and route does not pass yet for every unit (see Place and route). bmb_kvbuf
-  has not been laid out since its read grants were registered, and several units and
-  sub-modules have not been laid out on the current RTL. No release is stated until
-  they pass.
-- `make gls` builds and runs the full netlist (about 14 minutes to build, 4.1 GB), but
-  four_sequences failed on the netlists of 44c0fb5 and 5b3e64f alike: at cycle 7297, 31
-  of the 32 bytes of one output beat differ. The cause is in the synthesis frontend. It
-  sign-extends a part-select of a signal declared with a signed typedef, which the
-  language zero-extends, so bmb_smax_row's partial shift for a growth of 8 became -8 in
-  the netlist. The RTL now zero-extends that select by hand. The other selects of signed
-  typedefs in the RTL are shift amounts or concatenation operands, which the frontend
-  reads correctly, and the generic netlist of `make netlist-sim` passes every top-level
-  test. With the old select put back, that netlist fails four_sequences at cycle 7297
-  as the synthesized one did. `make synth` and `make gls` have not been run again since,
-  so the mapped netlist is not confirmed. No release is stated while this stands.
-- bmb_kvapp, like bmb_norm, acts on the abort flags a cycle after they rise, so one
-  append burst raised in that cycle can still be taken by the write master and appear on
-  AXI after the abort. It writes only the descriptor's own token slots, which the host
-  treats as unknown after an abort, but it is one burst more than Interface, Errors and
-  abort, allows for.
-
+  stops at clock tree synthesis, where hold repair on the shared macro's write data pins
+  reaches the flow's buffer limit. bmb_sched's layout had not finished, and bmb_qload,
+  bmb_smax_row, bmb_smax_score, bmb_norm_lanes, bmb_mac_acc, bmb_mac_score and
+  bmb_mac_ctrl have not been laid out on the current RTL. The two gates of bmb_mac's
+  accumulator ready sit in the parent and are in no layout. No release is stated until
+  every unit passes.
+- The synthesis frontend reads a bit-select or part-select of a signal of a signed
+  typedef as signed and sign-extends it where the language zero-extends it. The netlist
+  of 44c0fb5 failed four_sequences in `make gls` from one such select in bmb_smax_row,
+  which the RTL now zero-extends by hand. The rest of the RTL was searched for such
+  selects, and `make netlist-sim` runs the top-level tests on a netlist from the same
+  frontend, so a new select of this kind can be caught there, though not by lint.
+- The logic outside the macros is 1.99 times the MAC array, about 330 um2 under the
+  limit of 2.0, after the port registers added for layout.
+- The abort latency of Interface is checked at the AXI ports for host aborts and for
+  read and write error responses. For PAGE_RANGE and PAGE_ALIAS the event is inside the
+  engine, so only the assertion on bmb_sched's burst stage checks it, and the error
+  cases of the suite leave few requests after cycle 8 to count.
 ## Tools
 
 Verilator 5.052, slang, Yosys with the slang frontend, SymbiYosys with bitwuzla, Icarus
