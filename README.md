@@ -94,14 +94,14 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Read-port use, short-context prefill (32-token causal chunks with appends) | none | 51.0 % on the suite's seed (the case spreads by about 10 points between memory seeds, and its mean over 420 seeds moved by less than a point when the write and read readys were registered, and from 52.7 % to 52.5 % when the shared-bank read grants were) | `make test` (short_prefill) |
 | Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 51.5 % on the suite's seed (32.5 % before run-ahead reads). Registering the shared-bank read grants took the suite's seed from 52.3 % to 51.1 %, because a descriptor handoff starts a cycle later, and its mean over 420 seeds from 51.1 % to 51.2 % | `make test` (short_decode_mix) |
 | Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
-| Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 % | `make accuracy` |
+| Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 %, at commit 4938bcc (the arithmetic has not changed since, and accuracy_ci gives the same figures as then) | `make accuracy` |
 | Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.0113 % | `make accuracy` |
 | Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16 (90 with the earlier two-line cache); prefill_causal 3 and prefill_chunks_d128 2, unchanged, because their contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
 | SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros | `make synth` |
 | Logic area outside macros over MAC array area | at most 2.0 | 1.99: 72,392 um2 of logic, 36,363 um2 of it in the array, at commit aa1e0eb | `make synth` |
 | Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +894 ps, no failing endpoint, at commit aa1e0eb | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 86 passed, 0 failed (78 top-level, 8 unit) | `make test` |
+| Unit and top-level tests | all pass | 90 passed, 0 failed (82 top-level, 8 unit) | `make test` |
 | Mutants | every row killed, at most 2 waived | 31 killed, none waived | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover | `make formal` |
@@ -240,7 +240,7 @@ bmb_sched, bmb_smax_ctrl and bmb_norm_ctrl have no path from an input to an outp
 
 - Tiles with more than 8 rows broadcast 32 query rows per slice (INT8 and residual), so
   the array sets the pace there: decode at G = 16 uses the read port about 65 % of the
-  time, and the long random mix (long_random) went from 85.0 % to 68.5 %.
+  time, and the long random mix (long_random) went from 85.0 % to 68.3 %.
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
