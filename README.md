@@ -106,7 +106,7 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover | `make formal` |
 | Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 12 units or sub-modules pass, bmb_kvbuf stops at clock tree synthesis on hold repair, and bmb_sched and seven sub-modules are not laid out on the current RTL (see Place and route) | `make pnr`, `make pnr-report` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 12 units or sub-modules pass, bmb_kvbuf stops at clock tree synthesis on hold repair (second attempt), and bmb_sched and seven sub-modules are not laid out on the current RTL (see Place and route) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit aa1e0eb | `make gls-x` |
 | Netlist through a top-level test (four_sequences), bit-exact | pass | pass, 19,324 cycles bit-exact, on the netlist of commit aa1e0eb (the netlist of 44c0fb5 failed at cycle 7297 from the synthesis frontend fault that the RTL now avoids) | `make gls` |
 | Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 8 tests of `NETLIST_TESTS` pass on the RTL of 8f9ab17, and all 78 top-level tests but accuracy_full passed on the RTL of 433ed0e | `make netlist-sim` |
@@ -196,17 +196,20 @@ comments and internal names after their layouts, and a synthesis of both before 
 gives the same cells. The packages changed after ae4fb5725b7e only in types that
 bmb_norm_recip and bmb_smax_pquant do not use.
 
-Twelve units or sub-modules pass. bmb_kvbuf, laid out again at commit 1523162 with
-its registered grants, stopped at clock tree synthesis: hold repair reached the flow's
-buffer limit after 3,304 hold buffers, with 1,277 endpoints failing hold before repair
-(worst -305 ps) and -85 ps left at the shared macro's write data pins, which the new write
-buffer now drives from flops. The nine macros at 25 % utilization leave the clock net of
-the macros with an average sink wire of 292 um, against 115 um for the flops, so the
-macros' clock is not balanced with the registers that feed them. This is the second
-attempt on bmb_kvbuf, and its setup miss of the first (-162 ps) is gone from the unit's
-timing before placement. The unit needs its macros placed closer to their registers, or
-the clock of the macros balanced, before it can pass. bmb_sched, laid out from commit
-aa1e0eb, had not finished routing when these results were taken.
+Twelve units or sub-modules pass. bmb_kvbuf, laid out again with its registered grants
+(commit 1523162 at 25 % utilization, and commit 4a41fed, the same RTL, at 35 %), stopped
+at clock tree synthesis both times. Hold repair reached the flow's buffer limit after
+3,304 and 2,990 hold buffers. Before repair 1,277 and 1,408 endpoints failed hold (worst
+-305 and -188 ps), at the write data pins of the macros and at flops fed from input ports,
+and -85 ps was left at the end. The macros' clock net had an average sink wire of 292 and
+266 um, against 115 and 73 um for the flops, so the clock at the nine macros arrives well
+after the clock at the registers that feed them and at the register that the input
+delays refer to. The earlier layout of bmb_kvbuf, with 38 flops instead of 135, had met
+hold at +98 ps. Its setup miss on the read grants (-162 ps) is gone from the unit's timing
+before placement. This is the second attempt on bmb_kvbuf. It needs the clock of its
+macros balanced with its registers, by the clock tree settings or by placing the macros
+nearer their registers, before it can pass. bmb_sched, laid out from commit aa1e0eb, had
+not finished routing when these results were taken.
 
 Not laid out on the current RTL: bmb_qload, bmb_smax_row, bmb_smax_score, bmb_norm_lanes,
 bmb_mac_acc, bmb_mac_score and bmb_mac_ctrl. Earlier layouts of bmb_smax_row and
@@ -256,8 +259,8 @@ bmb_sched, bmb_smax_ctrl and bmb_norm_ctrl have no path from an input to an outp
 - The SRAM macros hold 40,848 bytes, which is within the 40 KB budget with the KB of
   1,024 bytes that the design uses throughout, and above it if a KB is 1,000 bytes.
 - Place and route does not pass yet for every unit (see Place and route). bmb_kvbuf
-  stops at clock tree synthesis, where hold repair on the shared macro's write data pins
-  reaches the flow's buffer limit. bmb_sched's layout had not finished, and bmb_qload,
+  stops at clock tree synthesis, where hold repair at its macros' data pins reaches the
+  flow's buffer limit, because the macros' clock arrives well after the registers'. bmb_sched's layout had not finished, and bmb_qload,
   bmb_smax_row, bmb_smax_score, bmb_norm_lanes, bmb_mac_acc, bmb_mac_score and
   bmb_mac_ctrl have not been laid out on the current RTL. The two gates of bmb_mac's
   accumulator ready sit in the parent and are in no layout. No release is stated until
