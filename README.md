@@ -202,9 +202,9 @@ at clock tree synthesis both times. Hold repair reached the flow's buffer limit 
 3,304 and 2,990 hold buffers. Before repair 1,277 and 1,408 endpoints failed hold (worst
 -305 and -188 ps), at the write data pins of the macros and at flops fed from input ports,
 and -85 ps was left at the end. The macros' clock net had an average sink wire of 292 and
-266 um, against 115 and 73 um for the flops, so the clock at the nine macros arrives well
-after the clock at the registers that feed them and at the register that the input
-delays refer to. The earlier layout of bmb_kvbuf, with 38 flops instead of 135, had met
+266 um, against 115 and 73 um for the flops, which points to the clock at the nine
+macros arriving well after the clock at the registers (the clock latencies were not
+read out). The earlier layout of bmb_kvbuf, with 38 flops instead of 135, had met
 hold at +98 ps. Its setup miss on the read grants (-162 ps) is gone from the unit's timing
 before placement. This is the second attempt on bmb_kvbuf. It needs the clock of its
 macros balanced with its registers, by the clock tree settings or by placing the macros
@@ -260,7 +260,8 @@ bmb_sched, bmb_smax_ctrl and bmb_norm_ctrl have no path from an input to an outp
   1,024 bytes that the design uses throughout, and above it if a KB is 1,000 bytes.
 - Place and route does not pass yet for every unit (see Place and route). bmb_kvbuf
   stops at clock tree synthesis, where hold repair at its macros' data pins reaches the
-  flow's buffer limit, because the macros' clock arrives well after the registers'. bmb_sched's layout had not finished, and bmb_qload,
+  flow's buffer limit, most likely because the macros' clock arrives well after the
+  registers'. bmb_sched's layout had not finished, and bmb_qload,
   bmb_smax_row, bmb_smax_score, bmb_norm_lanes, bmb_mac_acc, bmb_mac_score and
   bmb_mac_ctrl have not been laid out on the current RTL. The two gates of bmb_mac's
   accumulator ready sit in the parent and are in no layout. No release is stated until
