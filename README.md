@@ -152,7 +152,7 @@ SRAM macros of the unit and do not count as logic.
 | Top-level glue | 0 | 0 | 0 | 0 |
 | Total | 16,792 | 55,600 | 72,392 | 24,897 |
 
-These figures are from commit aa1e0eb. Since the last synthesis, bmb_sched gained its
+These figures are from commit aa1e0eb. Since the synthesis of 44c0fb5, bmb_sched gained its
 port registers and descriptor copy (about 320 um2), bmb_kvbuf its write buffer and grant
 flops (about 100 um2), and bmb_smax and bmb_norm the registers of their new control
 sub-modules, which together took the ratio from 1.97 to 1.99.
@@ -208,7 +208,7 @@ read out). The earlier layout of bmb_kvbuf, with 38 flops instead of 135, had me
 hold at +98 ps. Its setup miss on the read grants (-162 ps) is gone from the unit's timing
 before placement. This is the second attempt on bmb_kvbuf. It needs the clock of its
 macros balanced with its registers, by the clock tree settings or by placing the macros
-nearer their registers, before it can pass. bmb_sched, laid out from commit aa1e0eb, had
+nearer their registers, before it can pass. bmb_sched, laid out from commit 526a235, had
 not finished routing when these results were taken.
 
 Not laid out on the current RTL: bmb_qload, bmb_smax_row, bmb_smax_score, bmb_norm_lanes,
