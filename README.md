@@ -166,10 +166,10 @@ as its own top with its macros placed, from the one `syn/config.mk` and
 so they go as their sub-modules. Their parents hold only instances and wires: the
 control logic of bmb_smax and bmb_norm sits in bmb_smax_ctrl and bmb_norm_ctrl. bmb_mac
 keeps a sign extension of the residual row and the two gates of its accumulator ready to
-bmb_norm, made from bmb_mac_ctrl's outputs, and no layout covers those two gates. bmb_mac_array goes with one of its 16 lanes
-(`NUM_LANES`, set by `BMB_ARRAY_LANES` in `syn/config.mk`), because one lane is about
-20,000 cells and two would not fit a layout in the memory of one machine beside other
-runs. Ports that are the block's AXI and APB pins keep the block's delays (500 ps
+bmb_norm, made from bmb_mac_ctrl's outputs, and no layout covers those two gates.
+bmb_mac_array goes with one of its 16 lanes (`NUM_LANES`, set by `BMB_ARRAY_LANES` in
+`syn/config.mk`), because one lane is about 20,000 cells and two would not fit a layout
+in the memory of one machine beside other runs. Ports that are the block's AXI and APB pins keep the block's delays (500 ps
 maximum, 50 ps and 0 ps minimum), and ports between units get 1,250 ps each way, so a
 path that leaves one unit and enters the next has one period. The SDC has no timing
 exceptions. Slacks are in ps after routing, with the parasitics of the layout, and each
@@ -201,7 +201,7 @@ Twelve units or sub-modules pass. bmb_kvbuf, laid out again with its registered 
 at clock tree synthesis both times. Hold repair reached the flow's buffer limit after
 3,304 and 2,990 hold buffers. Before repair 1,277 and 1,408 endpoints failed hold (worst
 -305 and -188 ps), at the write data pins of the macros and at flops fed from input ports,
-and -85 ps was left at the end. The macros' clock net had an average sink wire of 292 and
+and the last repair step ended at -85 and -5 ps against the 20 ps hold margin. The macros' clock net had an average sink wire of 292 and
 266 um, against 115 and 73 um for the flops, which points to the clock at the nine
 macros arriving well after the clock at the registers (the clock latencies were not
 read out). The earlier layout of bmb_kvbuf, with 38 flops instead of 135, had met
