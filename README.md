@@ -106,7 +106,7 @@ microarchitecture) and Design review (the reviewed failure cases and their tests
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover | `make formal` |
 | Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 12 units or sub-modules pass, bmb_kvbuf stops at clock tree synthesis on hold repair (second attempt), and bmb_sched and seven sub-modules are not laid out on the current RTL (see Place and route) | `make pnr`, `make pnr-report` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 13 units or sub-modules pass, bmb_kvbuf stops at clock tree synthesis on hold repair (second attempt), and seven sub-modules are not laid out on the current RTL (see Place and route) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit aa1e0eb | `make gls-x` |
 | Netlist through a top-level test (four_sequences), bit-exact | pass | pass, 19,324 cycles bit-exact, on the netlist of commit aa1e0eb (the netlist of 44c0fb5 failed at cycle 7297 from the synthesis frontend fault that the RTL now avoids) | `make gls` |
 | Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 8 tests of `NETLIST_TESTS` pass on the RTL of 8f9ab17, and all 78 top-level tests but accuracy_full passed on the RTL of 433ed0e | `make netlist-sim` |
@@ -183,6 +183,7 @@ line names the commit it was laid out from.
 | bmb_wdma | whole | 8,860 | 1,052.5 | 5 | 27.1 | 444.0 | 60.3 | 879.6 | 17.2 | 0 | 0 | 29027735cda1 |
 | bmb_rdma | whole | 9,266 | 1,209.5 | 0 | 45.9 | 526.5 | 53.2 | 923.0 | 34.8 | 0 | 0 | 29027735cda1 |
 | bmb_bwalk | whole | 4,641 | 536.9 | 6 | 27.5 | 433.2 | 64.8 | 881.0 | 16.1 | 0 | 0 | 327ff94e64cb |
+| bmb_sched | whole | 30,629 | 4,407.6 | 0 | 41.3 | 309.8 | 47.4 | 804.3 | 34.1 | 0 | 0 | 526a23549174 |
 | bmb_smax_ctrl | part of bmb_smax | 14,320 | 1,854.4 | 4 | 44.4 | 478.9 | 54.0 | 894.4 | 19.9 | 0 | 0 | 9aaeb7da44bf |
 | bmb_smax_exp | part of bmb_smax | 12,310 | 2,006.1 | 0 | 42.5 | 326.2 | 21.3 | 821.5 | 25.4 | 0 | 0 | 4938bccbc99e |
 | bmb_smax_pquant | part of bmb_smax | 2,492 | 432.1 | 0 | 43.1 | 373.1 | 19.0 | 855.1 | 24.9 | 0 | 0 | ae4fb5725b7e |
@@ -196,7 +197,7 @@ comments and internal names after their layouts, and a synthesis of both before 
 gives the same cells. The packages changed after ae4fb5725b7e only in types that
 bmb_norm_recip and bmb_smax_pquant do not use.
 
-Twelve units or sub-modules pass. bmb_kvbuf, laid out again with its registered grants
+Thirteen units or sub-modules pass, bmb_sched among them with its new port registers. bmb_kvbuf, laid out again with its registered grants
 (commit 1523162 at 25 % utilization, and commit 4a41fed, the same RTL, at 35 %), stopped
 at clock tree synthesis both times. Hold repair reached the flow's buffer limit after
 3,304 and 2,990 hold buffers. Before repair 1,277 and 1,408 endpoints failed hold (worst
@@ -208,8 +209,7 @@ read out). The earlier layout of bmb_kvbuf, with 38 flops instead of 135, had me
 hold at +98 ps. Its setup miss on the read grants (-162 ps) is gone from the unit's timing
 before placement. This is the second attempt on bmb_kvbuf. It needs the clock of its
 macros balanced with its registers, by the clock tree settings or by placing the macros
-nearer their registers, before it can pass. bmb_sched, laid out from commit 526a235, had
-not finished routing when these results were taken.
+nearer their registers, before it can pass.
 
 Not laid out on the current RTL: bmb_qload, bmb_smax_row, bmb_smax_score, bmb_norm_lanes,
 bmb_mac_acc, bmb_mac_score and bmb_mac_ctrl. Earlier layouts of bmb_smax_row and
@@ -261,9 +261,8 @@ bmb_sched, bmb_smax_ctrl and bmb_norm_ctrl have no path from an input to an outp
 - Place and route does not pass yet for every unit (see Place and route). bmb_kvbuf
   stops at clock tree synthesis, where hold repair at its macros' data pins reaches the
   flow's buffer limit, most likely because the macros' clock arrives well after the
-  registers'. bmb_sched's layout had not finished, and bmb_qload,
-  bmb_smax_row, bmb_smax_score, bmb_norm_lanes, bmb_mac_acc, bmb_mac_score and
-  bmb_mac_ctrl have not been laid out on the current RTL. The two gates of bmb_mac's
+  registers'. bmb_qload, bmb_smax_row, bmb_smax_score, bmb_norm_lanes, bmb_mac_acc,
+  bmb_mac_score and bmb_mac_ctrl have not been laid out on the current RTL. The two gates of bmb_mac's
   accumulator ready sit in the parent and are in no layout. No release is stated until
   every unit passes.
 - The synthesis frontend reads a bit-select or part-select of a signal of a signed
