@@ -336,7 +336,7 @@ class bmb_axi_monitor;
       if (tc.page_opener.exists(b)) events.append_new_page = 1;
       if (tc.slot_owner.exists(b)) slot_written[tc.slot_owner[b]] = 1;
     end
-    if (start >= cpl_base_now && start < tc.cpl_base + 32 * tc.cpl_size) begin
+    if (in_record_ring(start)) begin
       record_issued[epoch_start + int'((start - cpl_base_now) >> 5)] = now;
       check_record_order(epoch_start + int'((start - cpl_base_now) >> 5));
     end else begin
@@ -387,7 +387,7 @@ class bmb_axi_monitor;
     end
 
     // completion records in ring order, one full beat each
-    if (a >= cpl_base_now && a < tc.cpl_base + 32 * tc.cpl_size) begin
+    if (in_record_ring(a)) begin
       int unsigned index = int'((a - cpl_base_now) >> 5);
       if (index != next_cpl) bmb_report::fail($sformatf("completion record written to entry %0d, expected entry %0d", index, next_cpl));
       if (burst.len != 0 || strb != '1) bmb_report::fail($sformatf("completion record %0d not a single full-strobe beat", index));
@@ -505,6 +505,11 @@ class bmb_axi_monitor;
     if (trace)
       $display("abort of sequence %0d at cycle %0d %s, %0d reads and %0d write beats after it reached the request paths",
                window.seq, window.cycle, window.phase, window.late_reads, window.late_beats);
+  endfunction
+
+  // Completion-record entries of the current ring, which starts at cpl_base_now after a restart
+  function bit in_record_ring(axi_addr_t addr);
+    return addr >= cpl_base_now && addr < tc.cpl_base + 32 * tc.cpl_size;
   endfunction
 
   function int read_seq_of(axi_addr_t addr);
@@ -725,7 +730,7 @@ class bmb_axi_monitor;
       return;
     end
     if (burst.data.size() != burst.len + 1) bmb_report::fail($sformatf("B for the burst at %010h before its last W beat", burst.addr));
-    if (vif.bresp != AXI_RESP_OKAY && !(burst.addr >= cpl_base_now && burst.addr < tc.cpl_base + 32 * tc.cpl_size))
+    if (vif.bresp != AXI_RESP_OKAY && !in_record_ring(burst.addr))
       open_error_window(now, "WRITE_ERROR", burst, 1);
     for (int unsigned n = 0; n <= burst.len; n++) begin
       beat_t b = burst.beat_addr(n) >> 5;
