@@ -694,8 +694,8 @@ Reset
 The block has one clock and one reset, so a reset always covers the whole block. While
 ``i_rst_n`` is low ``o_pready`` is low, every AXI valid output is low, and
 ``o_rready`` and ``o_bready`` are low, so no port accepts a transfer. Every register
-returns to its reset value: CTRL is 0, the ring registers are 0, INT_STATUS and
-ERR_STATUS are 0 and the aborted set is empty.
+returns to its reset value: CTRL is 0, the ring registers are 0, INT_STATUS, INT_ENABLE,
+ERR_STATUS and ABORT_SEQ are 0 and the aborted set is empty.
 Transfers that were outstanding on AXI when reset was asserted are forgotten, so the
 system must reset the interconnect and memory with the block. The first APB access in
 the cycle after reset ends completes normally.

@@ -505,8 +505,10 @@ With ``reset_check`` the host reads the registers back after every reset. The fi
 lands in the first cycle out of reset and is a write of RING_BASE_LO on every second pass
 (read back later) and a read of STATUS on the others. None of these accesses may see a
 wait state. ``state`` checks STATUS (IDLE),
-VERSION, CTRL, RING_TAIL, RING_HEAD, CPL_HEAD, CPL_TAIL, INT_STATUS, ERR_STATUS, ERR_INDEX
-and ABORT_CTRL, and ``all`` adds the ring bases and sizes. With ``final_ok`` every record of
+VERSION, CTRL, RING_TAIL, RING_HEAD, CPL_HEAD, CPL_TAIL, INT_STATUS, INT_ENABLE, ERR_STATUS,
+ERR_INDEX, ABORT_SEQ and ABORT_CTRL, and ``all`` adds the ring bases and sizes. In these cases
+the host also writes 0xFFFF to ABORT_SEQ when it programs the rings, so that ABORT_SEQ, like
+INT_ENABLE, holds a nonzero value when a reset in the traffic comes. With ``final_ok`` every record of
 the run that completes must be OK, which keeps a ``once`` ABORT before a reset from widening
 the allowed statuses of that run. ``+ready_in_reset`` holds ARREADY, AWREADY and WREADY high
 through reset and into the first cycle after it. The monitor checks RREADY and BREADY in

@@ -162,6 +162,8 @@ class bmb_host;
     program_rings();
     write(REG_CPL_HEAD, 0);
     write(REG_INT_ENABLE, (1 << INT_CPL) | (1 << INT_RING_ERR));
+    // ABORT_SEQ is left nonzero before a reset, so the reset check can see it return to 0
+    if (tc.reset_check) write(REG_ABORT_SEQ, 32'h0000_ffff);
     write(REG_CTRL, 1);
     if (apb.aborted) return;
     mon.enable_written = 1;
@@ -557,8 +559,8 @@ class bmb_host;
       if (apb.waited != 0) wrong = {wrong, $sformatf(" write of %03h waited %0d cycles", REG_RING_BASE_LO, apb.waited)};
     end
     addrs = '{REG_STATUS, REG_VERSION, REG_CTRL, REG_RING_TAIL, REG_RING_HEAD, REG_CPL_HEAD, REG_CPL_TAIL,
-              REG_INT_STATUS, REG_ERR_STATUS, REG_ERR_INDEX, REG_ABORT_CTRL};
-    wants = '{1 << STATUS_IDLE, VERSION, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+              REG_INT_STATUS, REG_INT_ENABLE, REG_ERR_STATUS, REG_ERR_INDEX, REG_ABORT_SEQ, REG_ABORT_CTRL};
+    wants = '{1 << STATUS_IDLE, VERSION, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
     if (passes % 2 == 0 || tc.reset_check == RESET_CHECK_ALL) begin
       addrs.push_back(REG_RING_BASE_LO);
       wants.push_back(base_lo);
