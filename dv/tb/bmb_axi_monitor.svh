@@ -497,6 +497,28 @@ class bmb_axi_monitor;
     end
   endfunction
 
+  // On a beat that two descriptors write, the strobes or the data of a lane where their values differ
+  // tell the two apart. A beat that matches both is taken as the earlier one's while the order allows it.
+  function int unsigned output_writer(beat_t b, data_t data, strb_t strb);
+    int unsigned later = tc.output_owner[b];
+    int unsigned earlier;
+    strb_t earlier_bytes;
+    strb_t later_bytes;
+    if (!tc.output_earlier.exists(b)) return later;
+    earlier = tc.output_earlier[b];
+    earlier_bytes = tc.desc_regions[earlier].bytes.exists(b) ? tc.desc_regions[earlier].bytes[b] : '0;
+    later_bytes = tc.desc_regions[later].bytes.exists(b) ? tc.desc_regions[later].bytes[b] : '0;
+    if ((strb & ~later_bytes) != 0) return earlier;
+    if ((strb & ~earlier_bytes) != 0) return later;
+    if (tc.prior_mask.exists(b)) begin
+      for (int i = 0; i < AXI_STRB_W; i++) begin
+        if (!strb[i] || !tc.prior_mask[b][i] || tc.prior_data[b][8*i+:8] == tc.expect_data[b][8*i+:8]) continue;
+        return data[8*i+:8] == tc.prior_data[b][8*i+:8] ? earlier : later;
+      end
+    end
+    return earlier >= last_output ? earlier : later;
+  endfunction
+
   // Gives a W beat to the oldest burst still short of data; 0 when there is none yet
   function bit place_w(data_t data, strb_t strb, bit last);
     bmb_axi_burst burst = null;
@@ -517,7 +539,7 @@ class bmb_axi_monitor;
 
     // outputs in descriptor order
     if (tc.output_owner.exists(a[AXI_ADDR_W-1:5])) begin
-      int unsigned owner = tc.output_owner[a[AXI_ADDR_W-1:5]];
+      int unsigned owner = output_writer(a[AXI_ADDR_W-1:5], data, strb);
       if (owner < last_output)
         bmb_report::fail($sformatf("output beat %010h of descriptor %0d written after outputs of descriptor %0d", a, owner, last_output));
       last_output = owner;

@@ -95,6 +95,8 @@ class bmb_case;
   bmb_desc_writes desc_regions[int unsigned];
   int unsigned slot_owner[beat_t];
   int unsigned output_owner[beat_t];
+  // the earlier descriptor of an output beat that two descriptors write
+  int unsigned output_earlier[beat_t];
 
   // Owners by beat: the sequence a read or write belongs to, the descriptor of a Q row or append
   // source beat, and the last descriptor in ring order that may read a beat
@@ -445,6 +447,12 @@ class bmb_case;
     return {initial_beat(entry + 32), initial_beat(entry)};
   endfunction
 
+  function void add_output_owner(axi_addr_t addr, int unsigned k);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    if (output_owner.exists(b) && output_owner[b] != k) output_earlier[b] = output_owner[b];
+    output_owner[b] = k;
+  endfunction
+
   function void find_desc_writes();
     for (int unsigned k = 0; k < ndesc; k++) begin
       desc_t d = desc_unpack(desc_raw(k));
@@ -463,11 +471,11 @@ class bmb_case;
       regions.add(d.lse_ptr, 4 * rows);
       for (int unsigned n = 0; n < 2 * dim * rows; n += BEAT_BYTES) add_read_owner(d.q_ptr + axi_addr_t'(n), k, 1);
       for (int unsigned n = 0; n < 2 * dim * rows; n += BEAT_BYTES) begin
-        output_owner[beat_t'((d.out_ptr + axi_addr_t'(n)) >> 5)] = k;
+        add_output_owner(d.out_ptr + axi_addr_t'(n), k);
         claim(write_sole, d.out_ptr + axi_addr_t'(n), k);
       end
       for (int unsigned n = 0; n < 4 * rows; n += BEAT_BYTES) begin
-        output_owner[beat_t'((d.lse_ptr + axi_addr_t'(n)) >> 5)] = k;
+        add_output_owner(d.lse_ptr + axi_addr_t'(n), k);
         claim(write_sole, d.lse_ptr + axi_addr_t'(n), k);
       end
       for (int unsigned i = 0; i < d.app_count; i++) begin
