@@ -50,7 +50,11 @@ one place in its list. They take ring entries and records and nothing else, whic
 rings of 65,536 entries cheap to wrap.
 
 With ``same_out`` a descriptor takes the output rows and log-sum-exp values of an earlier
-one. Two descriptors may write the same byte, as a rolled-back append does when the next step
+one. ``out_shift`` moves both buffers of the later descriptor by a multiple of 8 of its own
+rows, which keeps the log-sum-exp pointer 32-byte aligned, and ``out_room`` (also a multiple
+of 8 rows) leaves free rows before and after the buffers of the earlier one. The generator
+refuses a shift that leaves the earlier buffers and their room, because the shifted buffers
+could then cover query rows or append sources that the engine reads. Two descriptors may write the same byte, as a rolled-back append does when the next step
 of a sequence appends at positions the step before it already wrote. The model then
 gives the later descriptor's value as the exact one and the earlier value as a prior
 value of that byte (``P`` lines in ``cond.hex``). A write of either value is accepted as
@@ -306,6 +310,22 @@ settings. Each runs one case.
        Two pairs are of different sequences at D = 64, one writing 16 rows over a buffer of
        8 and one 16 over 16, and one pair is two causal D = 128 prefill chunks of one
        sequence. Each buffer must end with the later descriptor's values
+   * - output_overlap_inside, output_overlap_inside_fast
+     - Four pairs in which the earlier buffer starts before the later one and ends after it,
+       for outputs and log-sum-exp values alike: two pairs of different sequences (D = 64
+       and D = 128) and two of one sequence (decode steps with G of 16 and then 4, and causal
+       D = 128 prefill chunks of 32 and then 8 rows). Each earlier descriptor has the longer
+       context, so the later one is ready first where the sequences differ. Three of the later
+       log-sum-exp buffers fill only part of a beat. The overlap must end with the later
+       values and the rest of the earlier buffer with the earlier ones
+   * - output_overlap_partial, output_overlap_partial_fast
+     - Five pairs with a partial overlap. In two the earlier buffer starts first and ends
+       inside the later one, and in three the later buffer starts first and ends inside the
+       earlier one, with pairs of different sequences and of one sequence in both groups. In
+       the first pair (G = 12) the earlier log-sum-exp values end half way through a beat that
+       the later descriptor writes whole. The first test of each case runs with the default
+       read latency, the second with 1 to 8 cycles, and both with R and W backpressure and
+       random B delays
    * - enable_pause
      - The host action ``pause``: with the engine idle after three descriptors, the host
        clears ENABLE and posts the other six, and for 3,000 cycles no AXI request may appear

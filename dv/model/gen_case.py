@@ -345,6 +345,9 @@ class CaseBuilder:
             seq = self.seqs[desc["seq"]]
             d = seq.d
             rows = desc["q_count"] * desc["group"]
+            room = desc.get("out_room", 0)
+            if room % 8:
+                raise ValueError(f"descriptor {index}: out_room must be a multiple of 8 rows")
             fields = dict(
                 seq_id=desc["seq"],
                 flags=(ref.FLAG_D128 if d == 128 else 0) | (ref.FLAG_CAUSAL if desc["causal"] else 0),
@@ -352,14 +355,16 @@ class CaseBuilder:
                 q_pos=desc["q_pos"], ctx_len=desc["ctx_len"], window=desc["window"],
                 pool_pages=seq.pool.pool_pages,
                 q_ptr=self.alloc.take(rows * 2 * d, 32),
-                out_ptr=self.alloc.take(rows * 2 * d, 32),
-                lse_ptr=self.alloc.take(rows * 4, 32),
+                out_ptr=self.alloc.take((rows + 2 * room) * 2 * d, 32) + room * 2 * d,
+                lse_ptr=self.alloc.take((rows + 2 * room) * 4, 32) + room * 4,
                 bt_ptr=seq.bt_ptr, kv_base=seq.pool.kv_base, scale_base=seq.pool.scale_base,
                 app_ptr=self.alloc.take(desc["app_count"] * 4 * d, 32))
             if "same_out" in desc:
                 # the output rows and log-sum-exp values of an earlier descriptor, written again
                 fields["out_ptr"] = self.fields[desc["same_out"]]["out_ptr"]
                 fields["lse_ptr"] = self.fields[desc["same_out"]]["lse_ptr"]
+                if "out_shift" in desc:
+                    self.shift_out(index, desc, fields, rows, d)
             misalign = desc.get("misalign")
             if misalign:
                 fields[misalign] += 32 if misalign in ("kv_base", "scale_base") else 16
@@ -373,6 +378,25 @@ class CaseBuilder:
             self.raws.append(ref.encode_descriptor(fields))
             if not self.wraps:
                 self.mem.write(self.ring_base + 64 * index, self.raws[-1])
+
+    def shift_out(self, index, desc, fields, rows, d):
+        """Moves a shared buffer by out_shift rows, which must stay inside the earlier buffer and its out_room."""
+        shift = desc["out_shift"]
+        if shift % 8:
+            raise ValueError(f"descriptor {index}: out_shift must be a multiple of 8 rows")
+        fields["out_ptr"] += 2 * d * shift
+        fields["lse_ptr"] += 4 * shift
+
+        earlier = self.descs[desc["same_out"]]
+        earlier_fields = self.fields[desc["same_out"]]
+        earlier_d = self.seqs[earlier["seq"]].d
+        room = earlier.get("out_room", 0)
+        span = earlier["q_count"] * earlier["group"] + room
+        for name, row, earlier_row in (("out_ptr", 2 * d, 2 * earlier_d), ("lse_ptr", 4, 4)):
+            low = earlier_fields[name] - room * earlier_row
+            high = earlier_fields[name] + span * earlier_row
+            if fields[name] < low or fields[name] + rows * row > high:
+                raise ValueError(f"descriptor {index}: {name} leaves the buffer and room of descriptor {desc['same_out']}")
 
     def write_appends(self, desc, seq, fields):
         d = seq.d
