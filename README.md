@@ -309,10 +309,9 @@ bmb_sched, bmb_smax_ctrl and bmb_norm_ctrl have no path from an input to an outp
   decode with four more steps of the sequence queued, and its PAGE_ALIAS page comes 11
   pages into a 200-token append.
 - Some rules of Interface have no top-level test: an error recorded in the cycle of the
-  ERR_STATUS clear, the choice among errors that come in one cycle, and output buffers
-  whose earlier one reaches past the later one (output_overlap covers a later buffer that
-  holds the earlier one). Interface
-  gives no reset value for INT_ENABLE and ABORT_SEQ, so the reset tests do not read them.
+  ERR_STATUS clear and the choice among errors that come in one cycle. Overlapping output
+  buffers are tested with two descriptors on each byte, because the case generator refuses a
+  byte that three descriptors write with different values.
 - `make gls` needs up to about 16 GB free, because Verilator keeps about 8.7 GB while
   the C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
 
