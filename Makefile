@@ -58,7 +58,7 @@ pnr:
 	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=6_pnr_timing run
 	python3 syn/pnr_report.py $(BUILD)/pnr $(UNIT)
 
-# Table of every unit laid out in BUILD
+# Sign-off table of every layout top, failing on any that BUILD does not hold
 pnr-report:
 	python3 syn/pnr_report.py $(BUILD)/pnr
 

@@ -24,6 +24,12 @@ SIZE_NOTES = {
     "bmb_mac_ctrl": "part of bmb_mac",
 }
 
+# Every layout top of the block, in the order of the README table
+UNITS = ["bmb_csr", "bmb_cmdq", "bmb_kvapp", "bmb_wdma", "bmb_rdma", "bmb_bwalk", "bmb_kvbuf",
+         "bmb_sched", "bmb_qload", "bmb_smax_ctrl", "bmb_smax_row", "bmb_smax_score", "bmb_smax_exp",
+         "bmb_smax_pquant", "bmb_norm_ctrl", "bmb_norm_lanes", "bmb_norm_recip", "bmb_mac_array",
+         "bmb_mac_score", "bmb_mac_acc", "bmb_mac_ctrl"]
+
 # The array may be laid out with fewer lanes than the block has
 BLOCK_LANES = re.compile(r"localparam\s+int\s+LANES\s*=\s*([0-9]+)\s*;")
 PKG = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "bmb_pkg.sv"
@@ -42,6 +48,9 @@ def read_unit(build, unit):
     """Figures of one unit, and the problems that fail it."""
     problems = []
     reports = build / "reports" / "asap7" / nickname(unit) / "base"
+    stamp = build / f"{unit}.commit"
+    if not reports.is_dir() and not stamp.is_file():
+        return {}, "", [f"not laid out in {build}"]
 
     figures = {}
     timing = reports / "6_pnr_timing.rpt"
@@ -66,7 +75,6 @@ def read_unit(build, unit):
     else:
         problems.append(f"no {drc.name}")
 
-    stamp = build / f"{unit}.commit"
     commit = stamp.read_text().strip() if stamp.is_file() else ""
     if not re.fullmatch(r"[0-9a-f]{7,40}(-dirty)?", commit):
         problems.append(f"no commit in {stamp.name}")
@@ -102,14 +110,11 @@ def show(value, form):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", help="the pnr build folder")
-    parser.add_argument("units", nargs="*", help="units to report (default: every unit with a commit stamp)")
+    parser.add_argument("units", nargs="*", help="units to report (default: every layout top)")
     args = parser.parse_args()
 
     build = pathlib.Path(args.build)
-    units = args.units or sorted(path.stem for path in build.glob("*.commit"))
-    if not units:
-        print(f"FAIL pnr: no unit laid out in {build}")
-        sys.exit(1)
+    units = args.units or UNITS
 
     columns = ["Unit", "Size", "Cells", "Cell area um2", "Macros", "Util %"]
     columns += [f"{check} {corner} ps" for corner in CORNERS for check in ("Setup", "Hold")]
