@@ -23,6 +23,7 @@ module bmb_cmdq
     input  logic  [COUNT_W-1:0] i_ring_mask,
     input  logic  [COUNT_W-1:0] i_ring_tail,
     output logic  [COUNT_W-1:0] o_ring_head,
+    // Base address bits below the record size are always zero
     /* verilator lint_off UNUSEDSIGNAL */
     input  addr_t               i_cpl_base,
     /* verilator lint_on UNUSEDSIGNAL */
