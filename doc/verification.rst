@@ -879,7 +879,7 @@ of bmb_mac_ctrl.
 
 Yosys and Verilator need far more memory for this netlist than for the RTL, because every
 gate of a cell function becomes a net of its own. The figures below were measured with
-``/usr/bin/time -v`` and by sampling the process tree every 2 s.
+GNU time (``time -v``) and by sampling the process tree every 2 s.
 
 .. list-table::
    :header-rows: 1
@@ -922,13 +922,13 @@ gate of a cell function becomes a net of its own. The figures below were measure
      - 2 min 26 s
      - 5.8 GB
 
-Verilator keeps its memory while it runs the C++ compile, so ``make gls`` can hold 8.4 GB
-of Verilator and two compiler jobs at once, up to about 16 GB in all. Check that this much
-memory is free before starting it. The compiler figures come from compiling two of the
-four large C++ files again on their own, because the sampler missed the compiler
-processes of the run. On the unit netlists the memory grew about linearly with the cell
-count (470 MB in Yosys and 532 MB in Verilator for the 34,172 cells of bmb_mac_acc), which
-gave 6 GB and 9 GB for the full netlist before it was run.
+Verilator peaks at 8.7 GB and still holds about 8.4 GB while it runs the C++ compile, so
+``make gls`` can hold that and two compiler jobs at once, up to about 16 GB in all. Check
+that this much memory is free before starting it. The compiler figures come from compiling
+two of the four large C++ files again on their own, because the sampler missed the
+compiler processes of the run. On the unit netlists the memory grew about linearly with
+the cell count (470 MB in Yosys and 532 MB in Verilator for the 34,172 cells of
+bmb_mac_acc), which gave 6 GB and 9 GB for the full netlist before it was run.
 
 Frontend netlist check
 ----------------------
