@@ -848,19 +848,22 @@ Yosys reads the other sequential cells of the library as follows.
      - Flop with asynchronous set and reset. When both are asserted, QN is low, as the
        ``clear_preset_var`` attributes of the cell give
 
-When the script was written, the model of each of the 192 cells was compared once with
-the PDK model in Icarus, on every input combination of a combinational cell and on 2,000
-random steps of a sequential one, and no difference was found. The one exception is
-DFFASRHQNx1 when set and reset are released at the same instant. That is a race, which
-the two models settle differently, and released one at a time the two agree. The same
-comparison on the unit netlists of bmb_kvbuf, bmb_smax_row and bmb_mac_score, each run
-for 3,000 cycles of random inputs and resets, found no difference on any output.
+Two more checks of the script were run once by hand when it was written. Neither has a
+make target or a script in the repository, so neither can be repeated as it stands.
 
-The script was also tried on the unit netlists that the layout runs of commit c0983b3 left
-for bmb_kvbuf, bmb_smax_row, bmb_mac_acc and bmb_mac_score. They use DFFHQx4 for every
-flop, TIEHIx1 and TIELOx1, and no latch, clock gate or other sequential cell. With the four
-flattened netlists in place of their RTL and the RTL for the rest of the engine, the eight
-tests of ``NETLIST_TESTS`` pass bit-exact.
+In the first, the model of each of the 192 cells was compared with the PDK model in
+Icarus, on every input combination of a combinational cell and on 2,000 random steps of a
+sequential one, and no difference was found. The one exception is DFFASRHQNx1 when set
+and reset are released at the same instant. That is a race, which the two models settle
+differently, and released one at a time the two agree. The same comparison on the unit
+netlists of bmb_kvbuf, bmb_smax_row and bmb_mac_score, each run for 3,000 cycles of random
+inputs and resets, found no difference on any output.
+
+In the second, the script was run on the unit netlists that the layout runs of commit
+c0983b3 left for bmb_kvbuf, bmb_smax_row, bmb_mac_acc and bmb_mac_score. They use DFFHQx4
+for every flop, TIEHIx1 and TIELOx1, and no latch, clock gate or other sequential cell.
+With the four flattened netlists in place of their RTL and the RTL for the rest of the
+engine, the eight tests of ``NETLIST_TESTS`` passed bit-exact in that run.
 
 The C++ compiler needs about 100 MB for every MB of the largest generated function, so
 ``bmb_gls.f`` splits the functions and compiles the fast code at ``-O1`` and the code that
