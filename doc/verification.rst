@@ -451,23 +451,61 @@ appended rows written (a withdrawn append).
 Formal and mutants
 ------------------
 
-SymbiYosys proves the reorder buffer (ID pool, beat steering, burst credits, slot states,
-slot cancel, and that no beat lands in a slot owned by anyone but the issuer of its
-burst) and the slot pool with cancel and zero-burst slots, both unbounded by k-induction.
-The slot-pool harness reads scale words only from READY slots, as smax does.
-A third unbounded proof covers the shared descriptor and scale macro of bmb_kvbuf. Its
-descriptor reader moves on the grant alone, as cmdq does, its scale reader asks for the K
-then the V word of a slot, as smax does, and rdma beats arrive freely except to a word read
-in the same cycle. Read data must equal a shadow copy of one arbitrary word, a descriptor
-grant comes only with a request, the two grants are never high together, and a descriptor
-read waits at most 3 cycles while no beat arrives. This harness has no Verilator run.
-The append hazard is checked over the sequencer, the pending-append table, the park queue
-and the burst stage with aborts and withdraws, as a bounded proof of depth 16: no page
-read while a write owed to it by its own or an older descriptor lacks its B, every table
-count accounted for, and no entry left when its descriptor retires. The same properties
-run as concurrent assertions in Verilator. Thirty-one one-line faults drawn across the units
-are kept in ``dv/mutants/mutants.tsv``, each with the test that should catch it. Rows
-whose line was rewritten left the table and later draws added new rows.
+``make formal`` runs five SymbiYosys proofs and four cover runs, two at a time, under the
+names below. A run that ends undecided or with an error counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 18 44
+
+   * - Run
+     - Harness and task
+     - Mode
+     - What it proves
+   * - rob_ids
+     - bmb_rob, ids
+     - Unbounded, k-induction
+     - The read path of bmb_rdma into bmb_kvbuf without the slot properties: the ID pool,
+       beat steering, burst credits and the client round robin
+   * - rob_all
+     - bmb_rob, all
+     - Unbounded, k-induction
+     - The same harness with every property, adding slot states, slot cancel, and that no
+       beat lands in a slot owned by anyone but the issuer of its burst
+   * - kvbuf
+     - bmb_kvbuf, prove
+     - Unbounded, k-induction
+     - The slot pool with cancel and zero-burst slots
+   * - kvbuf_shared
+     - bmb_kvbuf_shared, prove
+     - Unbounded, k-induction
+     - The shared descriptor and scale macro of bmb_kvbuf
+   * - pend
+     - bmb_pend, bmc
+     - Bounded, depth 16
+     - The append hazard over the sequencer, the pending-append table, the park queue and
+       the burst stage
+
+The four cover runs (rob_cover, kvbuf_cover, kvbuf_shared_cover and pend_cover) take the
+cover task of the same four harnesses and pass when every cover is reached.
+
+The slot-pool harness reads scale words only from READY slots, as smax does. In the
+shared-macro harness the descriptor reader moves on the grant alone, as cmdq does, its
+scale reader asks for the K then the V word of a slot, as smax does, and rdma beats arrive
+freely except to a word read in the same cycle. Read data must equal a shadow copy of one
+arbitrary word, a descriptor grant comes only with a request, the two grants are never
+high together, and a descriptor read waits at most 3 cycles while no beat arrives. The
+append-hazard harness includes aborts and withdraws. It checks that no page is read while
+a write owed to it by its own or an older descriptor lacks its B, that every table count
+is accounted for, and that no entry is left when its descriptor retires.
+
+The same script also runs the properties of the bmb_rob, bmb_kvbuf and bmb_pend harnesses
+as concurrent assertions in Verilator under random stimulus (sva_sim). The shared-macro
+harness has no Verilator run.
+
+Thirty-one one-line faults drawn across the units are kept in ``dv/mutants/mutants.tsv``,
+each with the test that should catch it. Rows whose line was rewritten left the table and
+later draws added new rows.
 
 The read reorder, the append hazards with PAGE_ALIAS, the abort path and the Q buffer
 hand-over with no_pages markers are also model-checked with rumur (``make model``, see
