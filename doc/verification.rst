@@ -415,15 +415,15 @@ settings. Each runs one case.
      - Appends that put more than 16 tokens on one page (OK or PAGE_ALIAS)
 
 The tests of RV-17 that came before the fix (empty_tiles_qbuf, empty_tiles_window,
-empty_tiles_run_ahead and empty_tiles_random) pass without it. The RTL before the fix
-fails empty_tiles_first_fast, empty_tiles_long_run, reset_empty_tiles,
+empty_tiles_run_ahead, empty_tiles_random_1 and empty_tiles_random_2) pass without it. The
+RTL before the fix fails empty_tiles_first_fast, empty_tiles_long_run, reset_empty_tiles,
 empty_tiles_errors and empty_tiles_abort_clear, each on the assertion a_qbuf_ready of
 bmb_mac_ctrl. In the two traced runs (empty_tiles_first_fast and empty_tiles_errors) a
-paged tile waits in the load stage of mac on the Q buffer that qload is filling for a
-tile without pages. Its first QK starts within a cycle of that fill becoming ready, and
-smax hands the buffer back one cycle later, so the window opens without norm being held.
-Without the hold in smax, empty_tiles_qbuf, empty_tiles_qbuf_fast and
-empty_tiles_random_2 hang.
+paged tile waits in the load stage of mac on the Q buffer that qload is filling for a tile
+without pages. Its first QK starts within a cycle of that fill becoming ready, and smax
+hands the buffer back one cycle later, so the window opens without norm being held.
+Without the hold in smax, empty_tiles_qbuf, empty_tiles_qbuf_fast and empty_tiles_random_2
+hang.
 
 Unit testbenches cover the hardest units in more detail: the read master with the slot
 pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel, and
