@@ -200,14 +200,29 @@ settings. Each runs one case.
    * - decode_ctx1, decode_ctx16, decode_ctx17, decode_ctx3000
      - Decode at the context lengths of the corner-case list and a long context
    * - four_sequences
-     - Four sequences interleaved in the ring, also with backpressure and with resets
+     - Four sequences interleaved in the ring
+   * - four_sequences_bp
+     - four_sequences with RVALID gaps, AR and W backpressure and B delays of up to 60
+       cycles
    * - prefill_causal, short_prefill
      - Chunked prefill with three or more tiles under the causal mask, and short contexts
        (DR-7)
+   * - prefill_causal_fast
+     - prefill_causal with read latency of 1 to 4 cycles, RVALID gaps, heavy W backpressure
+       and B delays of up to 5 cycles
+   * - short_prefill_ramp
+     - short_prefill with RING_TAIL raised in steps of one to three descriptors, read
+       latency of 5 to 30 cycles and AR backpressure
    * - window_masked
      - A sliding window that leaves rows fully masked (zeros and the empty mark)
+   * - window_masked_bp
+     - window_masked with RVALID gaps, W backpressure and B delays of up to 20 cycles
    * - mixed_dims
      - D = 64 and 128 with G = 1, 8 and 16 back to back
+   * - mixed_dims_fast_mem
+     - mixed_dims with read latency of 1 to 8 cycles and RVALID gaps
+   * - mixed_dims_bp
+     - mixed_dims with RVALID gaps, AR and W backpressure and B delays of up to 100 cycles
    * - append_new_page, append_new_page_bp
      - Appends that open a new page, the second run with latency of 1 to 8 cycles and slow B
        responses
@@ -221,9 +236,15 @@ settings. Each runs one case.
      - The corner cases above with latency of 1 to 8 cycles and backpressure
    * - one_page_b2b
      - Back-to-back one-page descriptors with different queries (DR-2, DR-3)
+   * - one_page_b2b_ramp
+     - one_page_b2b with RING_TAIL raised in steps of one to three descriptors, W
+       backpressure and B delays of up to 100 cycles
    * - same_seq_dr1, shared_page_steps
      - Two steps of one sequence on a shared page with slow B responses (DR-1 and the
        livelock case of the second review)
+   * - same_seq_dr1_ramp
+     - same_seq_dr1 with RING_TAIL raised in steps of one to three descriptors, read
+       latency of 1 to 40 cycles and B delays of up to 300 cycles
    * - shared_page_queue
      - The shared-page steps of R2-1 with slow B responses and three decodes of other
        sequences queued behind, whose reads a sequencer that runs ahead can issue while
@@ -235,7 +256,7 @@ settings. Each runs one case.
      - Causal prefill chunks of 32 and 24 tokens over contexts of 63 and 64 pages, so 8
        and 3 tiles walk the same four lines of block table and must read each beat once
        (16 beats in all, against 90 with a two-line cache)
-   * - empty_tiles_qbuf
+   * - empty_tiles_qbuf, empty_tiles_qbuf_fast
      - Eight groups of five one-tile decodes at D = 64, 128 and mixed, where the third
        and fourth tiles see no key (W = 10, ctx_len = 100, q_pos = 200) and sit between
        paged tiles on the alternating Q buffers (DR-3). The write port is held for long
@@ -556,6 +577,15 @@ every cycle out of reset, the first one included.
 
    * - Test
      - Stimulus
+   * - reset_four_sequences
+     - four_sequences with one reset at cycle 1,500 (``+reset_at``)
+   * - reset_four_seq_late
+     - four_sequences with one reset at cycle 14,000, late in the first pass, with W
+       backpressure and B delays of up to 50 cycles
+   * - reset_prefill
+     - short_prefill with one reset at cycle 5,000, RVALID gaps and W backpressure
+   * - reset_append
+     - same_seq_dr1 with one reset at cycle 3,500 and B delays of up to 200 cycles
    * - reset_in_fetch, reset_in_fetch_fast
      - Four resets while descriptors are fetched behind others that run, with RING_TAIL
        raised in steps
