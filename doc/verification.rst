@@ -384,8 +384,9 @@ settings. Each runs one case.
        the context. About 30 % of the tiles read no page, and runs of two or more of
        them come before a paged tile four or five times per ring. Read latency of 1 to 8
        cycles, long WREADY holds and slow B responses
-   * - accuracy_ci
-     - 200 random heads against float64 attention (``make accuracy`` runs all 2,000)
+   * - accuracy_ci, accuracy_full
+     - 200 random heads against float64 attention. accuracy_full takes all 2,000 and runs
+       only under ``make accuracy``
    * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
      - Read errors on a page beat, a scale line, a Q row, an append source row and a
        block-table beat (below)
@@ -446,16 +447,41 @@ hands the buffer back one cycle later, so the window opens without norm being he
 Without the hold in smax, empty_tiles_qbuf, empty_tiles_qbuf_fast and empty_tiles_random_2
 hang.
 
-Unit testbenches cover the hardest units in more detail: the read master with the slot
-pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel, and
-both shared-bank read grants checked every cycle against a model of the grant rule), the
-sequencer with the walker (the protocol models' cases as directed tests), the MAC
-(back-to-back single-page tiles, a half-size tile followed by a full-size one, tiles
-without pages whose Q buffer is handed back late), the softmax with normalization
-(rescale at growth 8 and 9, the plateau over 32,768 tokens, zero scales, masks,
-saturation, tiles without pages whose markers come early or late, bit-exact against
-the reference model), the quantizer
-with the append unit, the write master and the RAM wrappers.
+Unit testbenches cover the hardest units in more detail. They are listed in
+``dv/tests/unit_tests.txt`` and run with the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Testbench
+     - What it covers
+   * - tb_bmb_rdma_kvbuf
+     - The read master with the slot pool: random return order, all 24 IDs busy, reset
+       with reads outstanding, cancel, and both shared-bank read grants checked every
+       cycle against a model of the grant rule
+   * - tb_bmb_sched
+     - The sequencer with the walker, with the protocol models' cases as directed tests
+   * - tb_bmb_mac
+     - The MAC: back-to-back single-page tiles, a half-size tile followed by a full-size
+       one, and tiles without pages whose Q buffer is handed back late
+   * - tb_bmb_smax
+     - The softmax with normalization: rescale at growth 8 and 9, the plateau over 32,768
+       tokens, zero scales, masks, saturation, and tiles without pages whose markers come
+       early or late, bit-exact against the reference model
+   * - tb_bmb_quant
+     - The quantizer with the append unit, Q rows through qload and K and V rows through
+       kvapp
+   * - tb_bmb_cmdq_abort
+     - The abort unit of the command queue under random queue traffic, error events and
+       host ABORT and CLEAR writes, checked every cycle against a model of Interface,
+       Errors and abort
+   * - tb_bmb_wdma
+     - The write master with three random sources against a random write slave that also
+       answers SLVERR and DECERR
+   * - tb_bmb_ram
+     - The RAM wrappers against a model array in every shape the project uses, in the
+       behavioral and the macro build
 
 Cover points
 ------------
