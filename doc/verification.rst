@@ -204,14 +204,29 @@ settings. Each runs one case.
    * - decode_ctx1, decode_ctx16, decode_ctx17, decode_ctx3000
      - Decode at the context lengths of the corner-case list and a long context
    * - four_sequences
-     - Four sequences interleaved in the ring, also with backpressure and with resets
+     - Four sequences interleaved in the ring
+   * - four_sequences_bp
+     - four_sequences with RVALID gaps, AR and W backpressure and B delays of up to 60
+       cycles
    * - prefill_causal, short_prefill
      - Chunked prefill with three or more tiles under the causal mask, and short contexts
        (DR-7)
+   * - prefill_causal_fast
+     - prefill_causal with read latency of 1 to 4 cycles, RVALID gaps, heavy W backpressure
+       and B delays of up to 5 cycles
+   * - short_prefill_ramp
+     - short_prefill with RING_TAIL raised in steps of one to three descriptors, read
+       latency of 5 to 30 cycles and AR backpressure
    * - window_masked
      - A sliding window that leaves rows fully masked (zeros and the empty mark)
+   * - window_masked_bp
+     - window_masked with RVALID gaps, W backpressure and B delays of up to 20 cycles
    * - mixed_dims
      - D = 64 and 128 with G = 1, 8 and 16 back to back
+   * - mixed_dims_fast_mem
+     - mixed_dims with read latency of 1 to 8 cycles and RVALID gaps
+   * - mixed_dims_bp
+     - mixed_dims with RVALID gaps, AR and W backpressure and B delays of up to 100 cycles
    * - append_new_page, append_new_page_bp
      - Appends that open a new page, the second run with latency of 1 to 8 cycles and slow B
        responses
@@ -225,9 +240,15 @@ settings. Each runs one case.
      - The corner cases above with latency of 1 to 8 cycles and backpressure
    * - one_page_b2b
      - Back-to-back one-page descriptors with different queries (DR-2, DR-3)
+   * - one_page_b2b_ramp
+     - one_page_b2b with RING_TAIL raised in steps of one to three descriptors, W
+       backpressure and B delays of up to 100 cycles
    * - same_seq_dr1, shared_page_steps
      - Two steps of one sequence on a shared page with slow B responses (DR-1 and the
        livelock case of the second review)
+   * - same_seq_dr1_ramp
+     - same_seq_dr1 with RING_TAIL raised in steps of one to three descriptors, read
+       latency of 1 to 40 cycles and B delays of up to 300 cycles
    * - shared_page_queue
      - The shared-page steps of R2-1 with slow B responses and three decodes of other
        sequences queued behind, whose reads a sequencer that runs ahead can issue while
@@ -239,7 +260,7 @@ settings. Each runs one case.
      - Causal prefill chunks of 32 and 24 tokens over contexts of 63 and 64 pages, so 8
        and 3 tiles walk the same four lines of block table and must read each beat once
        (16 beats in all, against 90 with a two-line cache)
-   * - empty_tiles_qbuf
+   * - empty_tiles_qbuf, empty_tiles_qbuf_fast
      - Eight groups of five one-tile decodes at D = 64, 128 and mixed, where the third
        and fourth tiles see no key (W = 10, ctx_len = 100, q_pos = 200) and sit between
        paged tiles on the alternating Q buffers (DR-3). The write port is held for long
@@ -383,8 +404,9 @@ settings. Each runs one case.
        the context. About 30 % of the tiles read no page, and runs of two or more of
        them come before a paged tile four or five times per ring. Read latency of 1 to 8
        cycles, long WREADY holds and slow B responses
-   * - accuracy_ci
-     - 200 random heads against float64 attention (``make accuracy`` runs all 2,000)
+   * - accuracy_ci, accuracy_full
+     - 200 random heads against float64 attention. accuracy_full takes all 2,000 and runs
+       only under ``make accuracy``
    * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
      - Read errors on a page beat, a scale line, a Q row, an append source row and a
        block-table beat (below)
@@ -435,26 +457,51 @@ settings. Each runs one case.
      - Appends that put more than 16 tokens on one page (OK or PAGE_ALIAS)
 
 The tests of RV-17 that came before the fix (empty_tiles_qbuf, empty_tiles_window,
-empty_tiles_run_ahead and empty_tiles_random) pass without it. The RTL before the fix
-fails empty_tiles_first_fast, empty_tiles_long_run, reset_empty_tiles,
+empty_tiles_run_ahead, empty_tiles_random_1 and empty_tiles_random_2) pass without it. The
+RTL before the fix fails empty_tiles_first_fast, empty_tiles_long_run, reset_empty_tiles,
 empty_tiles_errors and empty_tiles_abort_clear, each on the assertion a_qbuf_ready of
 bmb_mac_ctrl. In the two traced runs (empty_tiles_first_fast and empty_tiles_errors) a
-paged tile waits in the load stage of mac on the Q buffer that qload is filling for a
-tile without pages. Its first QK starts within a cycle of that fill becoming ready, and
-smax hands the buffer back one cycle later, so the window opens without norm being held.
-Without the hold in smax, empty_tiles_qbuf, empty_tiles_qbuf_fast and
-empty_tiles_random_2 hang.
+paged tile waits in the load stage of mac on the Q buffer that qload is filling for a tile
+without pages. Its first QK starts within a cycle of that fill becoming ready, and smax
+hands the buffer back one cycle later, so the window opens without norm being held.
+Without the hold in smax, empty_tiles_qbuf, empty_tiles_qbuf_fast and empty_tiles_random_2
+hang.
 
-Unit testbenches cover the hardest units in more detail: the read master with the slot
-pool (random return order, all 24 IDs busy, reset with reads outstanding, cancel, and
-both shared-bank read grants checked every cycle against a model of the grant rule), the
-sequencer with the walker (the protocol models' cases as directed tests), the MAC
-(back-to-back single-page tiles, a half-size tile followed by a full-size one, tiles
-without pages whose Q buffer is handed back late), the softmax with normalization
-(rescale at growth 8 and 9, the plateau over 32,768 tokens, zero scales, masks,
-saturation, tiles without pages whose markers come early or late, bit-exact against
-the reference model), the quantizer
-with the append unit, the write master and the RAM wrappers.
+Unit testbenches cover the hardest units in more detail. They are listed in
+``dv/tests/unit_tests.txt`` and run with the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Testbench
+     - What it covers
+   * - tb_bmb_rdma_kvbuf
+     - The read master with the slot pool: random return order, all 24 IDs busy, reset
+       with reads outstanding, cancel, and both shared-bank read grants checked every
+       cycle against a model of the grant rule
+   * - tb_bmb_sched
+     - The sequencer with the walker, with the protocol models' cases as directed tests
+   * - tb_bmb_mac
+     - The MAC: back-to-back single-page tiles, a half-size tile followed by a full-size
+       one, and tiles without pages whose Q buffer is handed back late
+   * - tb_bmb_smax
+     - The softmax with normalization: rescale at growth 8 and 9, the plateau over 32,768
+       tokens, zero scales, masks, saturation, and tiles without pages whose markers come
+       early or late, bit-exact against the reference model
+   * - tb_bmb_quant
+     - The quantizer with the append unit, Q rows through qload and K and V rows through
+       kvapp
+   * - tb_bmb_cmdq_abort
+     - The abort unit of the command queue under random queue traffic, error events and
+       host ABORT and CLEAR writes, checked every cycle against a model of Interface,
+       Errors and abort
+   * - tb_bmb_wdma
+     - The write master with three random sources against a random write slave that also
+       answers SLVERR and DECERR
+   * - tb_bmb_ram
+     - The RAM wrappers against a model array in every shape the project uses, in the
+       behavioral and the macro build
 
 Cover points
 ------------
@@ -471,23 +518,61 @@ appended rows written (a withdrawn append).
 Formal and mutants
 ------------------
 
-SymbiYosys proves the reorder buffer (ID pool, beat steering, burst credits, slot states,
-slot cancel, and that no beat lands in a slot owned by anyone but the issuer of its
-burst) and the slot pool with cancel and zero-burst slots, both unbounded by k-induction.
-The slot-pool harness reads scale words only from READY slots, as smax does.
-A third unbounded proof covers the shared descriptor and scale macro of bmb_kvbuf. Its
-descriptor reader moves on the grant alone, as cmdq does, its scale reader asks for the K
-then the V word of a slot, as smax does, and rdma beats arrive freely except to a word read
-in the same cycle. Read data must equal a shadow copy of one arbitrary word, a descriptor
-grant comes only with a request, the two grants are never high together, and a descriptor
-read waits at most 3 cycles while no beat arrives. This harness has no Verilator run.
-The append hazard is checked over the sequencer, the pending-append table, the park queue
-and the burst stage with aborts and withdraws, as a bounded proof of depth 16: no page
-read while a write owed to it by its own or an older descriptor lacks its B, every table
-count accounted for, and no entry left when its descriptor retires. The same properties
-run as concurrent assertions in Verilator. Thirty-one one-line faults drawn across the units
-are kept in ``dv/mutants/mutants.tsv``, each with the test that should catch it. Rows
-whose line was rewritten left the table and later draws added new rows.
+``make formal`` runs five SymbiYosys proofs and four cover runs, two at a time, under the
+names below. A run that ends undecided or with an error counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 18 44
+
+   * - Run
+     - Harness and task
+     - Mode
+     - What it proves
+   * - rob_ids
+     - bmb_rob, ids
+     - Unbounded, k-induction
+     - The read path of bmb_rdma into bmb_kvbuf without the slot properties: the ID pool,
+       beat steering, burst credits and the client round robin
+   * - rob_all
+     - bmb_rob, all
+     - Unbounded, k-induction
+     - The same harness with every property, adding slot states, slot cancel, and that no
+       beat lands in a slot owned by anyone but the issuer of its burst
+   * - kvbuf
+     - bmb_kvbuf, prove
+     - Unbounded, k-induction
+     - The slot pool with cancel and zero-burst slots
+   * - kvbuf_shared
+     - bmb_kvbuf_shared, prove
+     - Unbounded, k-induction
+     - The shared descriptor and scale macro of bmb_kvbuf
+   * - pend
+     - bmb_pend, bmc
+     - Bounded, depth 16
+     - The append hazard over the sequencer, the pending-append table, the park queue and
+       the burst stage
+
+The four cover runs (rob_cover, kvbuf_cover, kvbuf_shared_cover and pend_cover) take the
+cover task of the same four harnesses and pass when every cover is reached.
+
+The slot-pool harness reads scale words only from READY slots, as smax does. In the
+shared-macro harness the descriptor reader moves on the grant alone, as cmdq does, its
+scale reader asks for the K then the V word of a slot, as smax does, and rdma beats arrive
+freely except to a word read in the same cycle. Read data must equal a shadow copy of one
+arbitrary word, a descriptor grant comes only with a request, the two grants are never
+high together, and a descriptor read waits at most 3 cycles while no beat arrives. The
+append-hazard harness includes aborts and withdraws. It checks that no page is read while
+a write owed to it by its own or an older descriptor lacks its B, that every table count
+is accounted for, and that no entry is left when its descriptor retires.
+
+The same script also runs the properties of the bmb_rob, bmb_kvbuf and bmb_pend harnesses
+as concurrent assertions in Verilator under random stimulus (sva_sim). The shared-macro
+harness has no Verilator run.
+
+Thirty-one one-line faults drawn across the units are kept in ``dv/mutants/mutants.tsv``,
+each with the test that should catch it. Rows whose line was rewritten left the table and
+later draws added new rows.
 
 The read reorder, the append hazards with PAGE_ALIAS, the abort path and the Q buffer
 hand-over with no_pages markers are also model-checked with rumur (``make model``, see
@@ -540,6 +625,15 @@ every cycle out of reset, the first one included.
 
    * - Test
      - Stimulus
+   * - reset_four_sequences
+     - four_sequences with one reset at cycle 1,500 (``+reset_at``)
+   * - reset_four_seq_late
+     - four_sequences with one reset at cycle 14,000, late in the first pass, with W
+       backpressure and B delays of up to 50 cycles
+   * - reset_prefill
+     - short_prefill with one reset at cycle 5,000, RVALID gaps and W backpressure
+   * - reset_append
+     - same_seq_dr1 with one reset at cycle 3,500 and B delays of up to 200 cycles
    * - reset_in_fetch, reset_in_fetch_fast
      - Four resets while descriptors are fetched behind others that run, with RING_TAIL
        raised in steps
@@ -870,19 +964,22 @@ Yosys reads the other sequential cells of the library as follows.
      - Flop with asynchronous set and reset. When both are asserted, QN is low, as the
        ``clear_preset_var`` attributes of the cell give
 
-When the script was written, the model of each of the 192 cells was compared once with
-the PDK model in Icarus, on every input combination of a combinational cell and on 2,000
-random steps of a sequential one, and no difference was found. The one exception is
-DFFASRHQNx1 when set and reset are released at the same instant. That is a race, which
-the two models settle differently, and released one at a time the two agree. The same
-comparison on the unit netlists of bmb_kvbuf, bmb_smax_row and bmb_mac_score, each run
-for 3,000 cycles of random inputs and resets, found no difference on any output.
+Two more checks of the script were run once by hand when it was written. Neither has a
+make target or a script in the repository, so neither can be repeated as it stands.
 
-The script was also tried on the unit netlists that the layout runs of commit c0983b3 left
-for bmb_kvbuf, bmb_smax_row, bmb_mac_acc and bmb_mac_score. They use DFFHQx4 for every
-flop, TIEHIx1 and TIELOx1, and no latch, clock gate or other sequential cell. With the four
-flattened netlists in place of their RTL and the RTL for the rest of the engine, the eight
-tests of ``NETLIST_TESTS`` pass bit-exact.
+In the first, the model of each of the 192 cells was compared with the PDK model in
+Icarus, on every input combination of a combinational cell and on 2,000 random steps of a
+sequential one, and no difference was found. The one exception is DFFASRHQNx1 when set
+and reset are released at the same instant. That is a race, which the two models settle
+differently, and released one at a time the two agree. The same comparison on the unit
+netlists of bmb_kvbuf, bmb_smax_row and bmb_mac_score, each run for 3,000 cycles of random
+inputs and resets, found no difference on any output.
+
+In the second, the script was run on the unit netlists that the layout runs of commit
+c0983b3 left for bmb_kvbuf, bmb_smax_row, bmb_mac_acc and bmb_mac_score. They use DFFHQx4
+for every flop, TIEHIx1 and TIELOx1, and no latch, clock gate or other sequential cell.
+With the four flattened netlists in place of their RTL and the RTL for the rest of the
+engine, the eight tests of ``NETLIST_TESTS`` passed bit-exact in that run.
 
 The C++ compiler needs about 100 MB for every MB of the largest generated function, so
 ``bmb_gls.f`` splits the functions and compiles the fast code at ``-O1`` and the code that
@@ -901,7 +998,7 @@ of bmb_mac_ctrl.
 
 Yosys and Verilator need far more memory for this netlist than for the RTL, because every
 gate of a cell function becomes a net of its own. The figures below were measured with
-``/usr/bin/time -v`` and by sampling the process tree every 2 s.
+GNU time (``time -v``) and by sampling the process tree every 2 s.
 
 .. list-table::
    :header-rows: 1
@@ -944,13 +1041,13 @@ gate of a cell function becomes a net of its own. The figures below were measure
      - 2 min 26 s
      - 5.8 GB
 
-Verilator keeps its memory while it runs the C++ compile, so ``make gls`` can hold 8.4 GB
-of Verilator and two compiler jobs at once, up to about 16 GB in all. Check that this much
-memory is free before starting it. The compiler figures come from compiling two of the
-four large C++ files again on their own, because the sampler missed the compiler
-processes of the run. On the unit netlists the memory grew about linearly with the cell
-count (470 MB in Yosys and 532 MB in Verilator for the 34,172 cells of bmb_mac_acc), which
-gave 6 GB and 9 GB for the full netlist before it was run.
+Verilator peaks at 8.7 GB and still holds about 8.4 GB while it runs the C++ compile, so
+``make gls`` can hold that and two compiler jobs at once, up to about 16 GB in all. Check
+that this much memory is free before starting it. The compiler figures come from compiling
+two of the four large C++ files again on their own, because the sampler missed the
+compiler processes of the run. On the unit netlists the memory grew about linearly with
+the cell count (470 MB in Yosys and 532 MB in Verilator for the 34,172 cells of
+bmb_mac_acc), which gave 6 GB and 9 GB for the full netlist before it was run.
 
 Frontend netlist check
 ----------------------
