@@ -7,6 +7,11 @@ import sys
 
 import numpy as np
 
+try:
+    import ml_dtypes
+except ImportError:
+    sys.exit("accuracy: the ml_dtypes package is missing (pip install ml-dtypes)")
+
 import bmb_numerics as nm
 import bmb_refmodel as ref
 
@@ -42,8 +47,10 @@ def load_cfg(path):
 
 
 def bf16_array(raw):
-    bits = np.frombuffer(raw, dtype="<u2")
-    out = (bits.astype(np.uint32) << 16).view(np.float32).astype(np.float64)
+    bits = np.frombuffer(raw, dtype="<u2").astype(np.uint16)
+    out = bits.view(ml_dtypes.bfloat16).astype(np.float64)
+
+    # The engine reads an exponent field of 0 as zero, so subnormals and -0 become +0 here too
     out[(bits & 0x7F80) == 0] = 0.0
     return out
 
