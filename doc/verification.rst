@@ -414,6 +414,11 @@ settings. Each runs one case.
    * - count_limit, count_limit_fast
      - Appends that put more than 16 tokens on one page (OK or PAGE_ALIAS)
 
+The accuracy tests also run ``dv/model/accuracy.py`` on the written output, which decodes
+the BF16 queries, scales and outputs with the ml_dtypes package (an exponent field of 0
+read as zero, as in the engine) and computes the reference attention in NumPy float64.
+The bit-exact model keeps its own integer decode and does not import ml_dtypes.
+
 The tests of RV-17 that came before the fix (empty_tiles_qbuf, empty_tiles_window,
 empty_tiles_run_ahead and empty_tiles_random) pass without it. The RTL before the fix
 fails empty_tiles_first_fast, empty_tiles_long_run, reset_empty_tiles,

@@ -319,7 +319,7 @@ bmb_sched, bmb_smax_ctrl and bmb_norm_ctrl have no path from an input to an outp
 ## Tools
 
 Verilator 5.052, slang, Yosys with the slang frontend, SymbiYosys with bitwuzla, Icarus
-Verilog 13, and Python 3 with NumPy (installed by `.ci/run`). `make model`
+Verilog 13, and Python 3 with NumPy and ml_dtypes (both installed by `.ci/run`). `make model`
 needs rumur and gcc. `make synth`, `make pnr`, `make gls` and `make gls-x` need the OpenROAD flow scripts
 with the ASAP7 platform, found through `FLOW_HOME`.
 
