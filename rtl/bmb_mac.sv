@@ -68,8 +68,6 @@ module bmb_mac
   logic                                           array_swap;
   logic                                           array_qk;
   logic                                           array_residual;
-  logic       [  LANE_MACS*8-1:0]                 residual_bytes;
-  logic       [  LANE_MACS*8-1:0]                 bcast_data;
   logic       [        LANES-1:0][LANE_SUM_W-1:0] sum_lo;
   logic       [        LANES-1:0][    PART_W-1:0] sum_hi;
   logic                                           score_valid;
@@ -139,22 +137,6 @@ module bmb_mac
       .i_acc_release_full    (i_acc_release_full)
   );
 
-  // Broadcast row: Q as it is, its residuals sign-extended to bytes, or the page's
-  // 16 P values twice over
-  for (genvar i = 0; i < LANE_MACS; i++) begin : g_residual
-    assign residual_bytes[8*i+:8] = 8'($signed(i_qres_rd_data[QRES_W*i+:QRES_W]));
-  end
-
-  always_comb begin
-    if (!array_qk) begin
-      bcast_data = {2{i_p_rd_data.p}};
-    end else if (array_residual) begin
-      bcast_data = residual_bytes;
-    end else begin
-      bcast_data = i_qbuf_rd_data;
-    end
-  end
-
   bmb_mac_array u_array (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -163,9 +145,11 @@ module bmb_mac
       .i_load_index    (array_load_index),
       .i_load_data     (i_load_data),
       .i_swap          (array_swap),
-      .i_bcast_signed  (array_qk),
-      .i_split         (!array_qk),
-      .i_bcast_data    (bcast_data),
+      .i_qk            (array_qk),
+      .i_residual      (array_residual),
+      .i_q_data        (i_qbuf_rd_data),
+      .i_residual_data (i_qres_rd_data),
+      .i_p_data        (i_p_rd_data.p),
       .o_sum_lo        (sum_lo),
       .o_sum_hi        (sum_hi)
   );

@@ -1,9 +1,10 @@
 // The 16 x 32 INT8 multiply array with its operand registers and reduction trees.
 // Each lane holds 32 stationary bytes in a shadow register, loaded one beat per
-// cycle and copied to the active register on i_swap. The broadcast row reaches
-// every lane, and each lane sums its 32 products (QK) or two halves of 16 products
-// (PV). The sums leave four register stages after the broadcast enters. A layout
-// of the array alone builds its first NUM_LANES lanes only.
+// cycle and copied to the active register on i_swap. The broadcast row is picked
+// from the Q row, its sign-extended residual row or the P row twice over, and
+// reaches every lane, where the lane sums its 32 products (QK) or two halves of 16
+// products (PV). The sums leave four register stages after the broadcast enters. A
+// layout of the array alone builds its first NUM_LANES lanes only.
 module bmb_mac_array
   import bmb_pkg::*;
 #(
@@ -18,9 +19,11 @@ module bmb_mac_array
     input  logic [$clog2(LANES)-1:0]             i_load_index,
     input  logic [   AXI_DATA_W-1:0]             i_load_data,
     input  logic                                 i_swap,
-    input  logic                                 i_bcast_signed,
-    input  logic                                 i_split,
-    input  logic [  LANE_MACS*8-1:0]             i_bcast_data,
+    input  logic                                 i_qk,
+    input  logic                                 i_residual,
+    input  logic [  LANE_MACS*8-1:0]             i_q_data,
+    input  logic [  QRES_BEAT_W-1:0]             i_residual_data,
+    input  logic [      P_ROW_W-1:0]             i_p_data,
     output logic [    NUM_LANES-1:0][FULL_W-1:0] o_sum_lo,
     output logic [    NUM_LANES-1:0][HALF_W-1:0] o_sum_hi
 );
@@ -32,14 +35,32 @@ module bmb_mac_array
   localparam int SUM3_W = PROD_W + 3;
 
   // Broadcast register
+  logic [LANE_MACS-1:0][7:0] residual_bytes;
+  logic [LANE_MACS-1:0][7:0] bcast_data;
   logic [LANE_MACS-1:0][7:0] bcast_r;
   logic                      bcast_signed_r;
   logic                      split_s1_r;
   logic                      split_s2_r;
   logic                      split_s3_r;
 
+  // Broadcast row select. PV sends the page's 16 P values twice over, QK the Q row
+  // or its residuals sign-extended to bytes.
+  for (genvar mac = 0; mac < LANE_MACS; mac++) begin : g_residual
+    assign residual_bytes[mac] = 8'($signed(i_residual_data[QRES_W*mac+:QRES_W]));
+  end
+
+  always_comb begin
+    if (!i_qk) begin
+      bcast_data = {2{i_p_data}};
+    end else if (i_residual) begin
+      bcast_data = residual_bytes;
+    end else begin
+      bcast_data = i_q_data;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    bcast_r <= i_bcast_data;
+    bcast_r <= bcast_data;
   end
 
   always_ff @(posedge i_clk) begin
@@ -49,8 +70,8 @@ module bmb_mac_array
       split_s2_r     <= 1'b0;
       split_s3_r     <= 1'b0;
     end else begin
-      bcast_signed_r <= i_bcast_signed;
-      split_s1_r     <= i_split;
+      bcast_signed_r <= i_qk;
+      split_s1_r     <= !i_qk;
       split_s2_r     <= split_s1_r;
       split_s3_r     <= split_s2_r;
     end
@@ -162,6 +183,15 @@ module bmb_mac_array
       {i_load_transpose, i_load_index}
   ))
   else $error("bmb_mac_array: load index unknown");
+
+  a_select_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_qk, i_residual}))
+  else $error("bmb_mac_array: broadcast select unknown");
+
+  // The select gives PV priority, so a residual flag outside QK would be dropped
+  a_residual_in_qk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_residual |-> i_qk)
+  else $error("bmb_mac_array: residual row outside QK");
 `endif
 
 endmodule
