@@ -1,8 +1,8 @@
-// QK and PV engine: the MAC array, its phase controller, the two partial-score
-// banks and the accumulator file. QK holds K stationary and broadcasts each Q row
-// and its residual row, and sums each slice into a score bank for smax. PV holds
-// V stationary, broadcasts P rows twice over and folds each row into the
-// accumulators.
+// QK and PV engine. This level holds only the sub-modules and their wiring: the
+// phase controller, the MAC array, the two partial-score banks and the accumulator
+// file. QK holds K stationary and broadcasts each Q row and its residual row, and
+// sums each slice into a score bank for smax. PV holds V stationary, broadcasts P
+// rows twice over and folds each row into the accumulators.
 module bmb_mac
   import bmb_pkg::*;
 (
@@ -132,6 +132,7 @@ module bmb_mac
       .o_acc_old_shift       (acc_old_shift),
       .o_acc_part_shift      (acc_part_shift),
       .o_acc_tile_done       (acc_tile_done),
+      .o_acc_rd_ready        (o_acc_rd_ready),
       .i_acc_release_valid   (i_acc_release_valid),
       .i_acc_release_half    (i_acc_release_half),
       .i_acc_release_full    (i_acc_release_full)
@@ -168,11 +169,6 @@ module bmb_mac
       .i_rd_row  (i_score_rd_row),
       .o_rd_data (o_score_rd_data)
   );
-
-  // norm gets the accumulator read port in cycles where PV reads no word. The ready
-  // is made here from the controller's registers, because inside bmb_mac_acc it
-  // would be a path from an input straight to an output.
-  assign o_acc_rd_ready = !(acc_valid && !acc_clear);
 
   bmb_mac_acc u_acc (
       .i_clk          (i_clk),

@@ -68,6 +68,7 @@ module bmb_mac_ctrl
     output logic       [  OLD_SHIFT_W-1:0] o_acc_old_shift,
     output logic       [ PART_SHIFT_W-1:0] o_acc_part_shift,
     output logic                           o_acc_tile_done,
+    output logic                           o_acc_rd_ready,
     input  logic                           i_acc_release_valid,
     input  logic                           i_acc_release_half,
     input  logic                           i_acc_release_full
@@ -416,6 +417,12 @@ module bmb_mac_ctrl
   assign o_acc_old_shift = ctrl_r[READ_STAGE].old_shift;
   assign o_acc_part_shift = ctrl_r[READ_STAGE].part_shift;
   assign o_acc_tile_done = tag_r[READ_STAGE].tile_done;
+
+  // norm gets the accumulator read port in cycles where PV reads no word. The ready
+  // is made from the registers behind o_acc_valid and o_acc_clear, because in
+  // bmb_mac_acc it would be a path from an input straight to an output.
+  assign o_acc_rd_ready = !(tag_r[READ_STAGE].valid && !tag_r[READ_STAGE].qk &&
+                            !ctrl_r[READ_STAGE].clear);
 
   // Busy state of score banks and accumulator halves
   assign acc_release = !i_acc_release_valid ? 2'b00 :
