@@ -161,6 +161,16 @@ first half of an output beat waits in its own register, and the lanes hold only 
 half and a finished beat both wait. The lane stall then comes from flops, not from the
 write ready of wdma, and a beat still leaves every two cycles while wdma takes it.
 
+bmb_mac is wiring only as well, and goes to layout as bmb_mac_ctrl, bmb_mac_array,
+bmb_mac_score and bmb_mac_acc. The select of the broadcast row (the Q row, the residual
+row sign-extended to bytes, or the P row twice over) is placed in bmb_mac_array just
+ahead of its broadcast register, so it is timed in the array's own layout between the
+array's input ports and a flop. The accumulator read ready to norm is an output of
+bmb_mac_ctrl. It is made from the row tag registers that drive the accumulator update,
+and is low only in a cycle where a PV row reads its old accumulator word (a row that
+clears its word does not read it). No input of bmb_mac_ctrl or bmb_mac_array reaches one
+of its outputs through logic.
+
 Program order
 -------------
 
