@@ -1,8 +1,8 @@
-// QK and PV engine: the MAC array, its phase controller, the two partial-score
-// banks and the accumulator file. QK holds K stationary and broadcasts each Q row
-// and its residual row, and sums each slice into a score bank for smax. PV holds
-// V stationary, broadcasts P rows twice over and folds each row into the
-// accumulators.
+// QK and PV engine. This level holds only the sub-modules and their wiring: the
+// phase controller, the MAC array, the two partial-score banks and the accumulator
+// file. QK holds K stationary and broadcasts each Q row and its residual row, and
+// sums each slice into a score bank for smax. PV holds V stationary, broadcasts P
+// rows twice over and folds each row into the accumulators.
 module bmb_mac
   import bmb_pkg::*;
 (
@@ -68,8 +68,6 @@ module bmb_mac
   logic                                           array_swap;
   logic                                           array_qk;
   logic                                           array_residual;
-  logic       [  LANE_MACS*8-1:0]                 residual_bytes;
-  logic       [  LANE_MACS*8-1:0]                 bcast_data;
   logic       [        LANES-1:0][LANE_SUM_W-1:0] sum_lo;
   logic       [        LANES-1:0][    PART_W-1:0] sum_hi;
   logic                                           score_valid;
@@ -134,26 +132,11 @@ module bmb_mac
       .o_acc_old_shift       (acc_old_shift),
       .o_acc_part_shift      (acc_part_shift),
       .o_acc_tile_done       (acc_tile_done),
+      .o_acc_rd_ready        (o_acc_rd_ready),
       .i_acc_release_valid   (i_acc_release_valid),
       .i_acc_release_half    (i_acc_release_half),
       .i_acc_release_full    (i_acc_release_full)
   );
-
-  // Broadcast row: Q as it is, its residuals sign-extended to bytes, or the page's
-  // 16 P values twice over
-  for (genvar i = 0; i < LANE_MACS; i++) begin : g_residual
-    assign residual_bytes[8*i+:8] = 8'($signed(i_qres_rd_data[QRES_W*i+:QRES_W]));
-  end
-
-  always_comb begin
-    if (!array_qk) begin
-      bcast_data = {2{i_p_rd_data.p}};
-    end else if (array_residual) begin
-      bcast_data = residual_bytes;
-    end else begin
-      bcast_data = i_qbuf_rd_data;
-    end
-  end
 
   bmb_mac_array u_array (
       .i_clk           (i_clk),
@@ -163,9 +146,11 @@ module bmb_mac
       .i_load_index    (array_load_index),
       .i_load_data     (i_load_data),
       .i_swap          (array_swap),
-      .i_bcast_signed  (array_qk),
-      .i_split         (!array_qk),
-      .i_bcast_data    (bcast_data),
+      .i_qk            (array_qk),
+      .i_residual      (array_residual),
+      .i_q_data        (i_qbuf_rd_data),
+      .i_residual_data (i_qres_rd_data),
+      .i_p_data        (i_p_rd_data.p),
       .o_sum_lo        (sum_lo),
       .o_sum_hi        (sum_hi)
   );
@@ -184,11 +169,6 @@ module bmb_mac
       .i_rd_row  (i_score_rd_row),
       .o_rd_data (o_score_rd_data)
   );
-
-  // norm gets the accumulator read port in cycles where PV reads no word. The ready
-  // is made here from the controller's registers, because inside bmb_mac_acc it
-  // would be a path from an input straight to an output.
-  assign o_acc_rd_ready = !(acc_valid && !acc_clear);
 
   bmb_mac_acc u_acc (
       .i_clk          (i_clk),
