@@ -84,6 +84,10 @@ case $unit in
     build_tb tb_bmb_cmdq_abort "$build/obj" -f "$dir/files.f"
     run_seeds "$build/obj/Vtb_bmb_cmdq_abort" "1"
     ;;
+  err_record)
+    build_tb tb_bmb_err_record "$build/obj" -f "$dir/files.f"
+    run_seeds "$build/obj/Vtb_bmb_err_record" "1"
+    ;;
   mac)
     # Unrolling the array's lane loops fully makes the C++ build take minutes
     build_tb tb_bmb_mac "$build/obj" --unroll-count 4 -f "$dir/files.f"
