@@ -557,7 +557,7 @@ class CaseBuilder:
             if trigger == "idle":
                 records = max(records, tail)
             kind = next(key for key in ("tail", "abort", "clear", "both", "check_set", "records_in", "reset", "grow", "registers",
-                                    "err_record", "err_clear", "pause", "busy") if key in item)
+                                    "err_record", "err_clear", "pause", "busy", "clear_sweep", "order_sweep") if key in item)
             arg = int(item[kind])
             grow_addr = None
             if kind == "grow":

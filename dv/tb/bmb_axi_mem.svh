@@ -9,6 +9,9 @@ class bmb_axi_burst;
   // cycle of its AR or AW, and an error response on any of its beats
   longint unsigned issued;
   bit failed;
+  // with +fault_hold a burst that answers with an error waits until the host gives its first cycle
+  bit held;
+  longint unsigned release_at;
   data_t data[$];
   strb_t strb[$];
 
@@ -39,6 +42,7 @@ class bmb_axi_mem;
   int unsigned w_hold_pct = 1;
   // AR, AW and W ready stay high through reset, so a valid there or in the first cycle after is taken
   bit ready_in_reset = 0;
+  bit fault_hold = 0;
 
   // SLVERR injection, off while limit <= base and beat number 0
   axi_addr_t rd_err_base = '0;
@@ -81,6 +85,7 @@ class bmb_axi_mem;
     void'($value$plusargs("whold=%d", w_hold_max));
     void'($value$plusargs("whold_pct=%d", w_hold_pct));
     ready_in_reset = $test$plusargs("ready_in_reset");
+    fault_hold = $test$plusargs("fault_hold");
     void'($value$plusargs("rd_err_base=%h", rd_err_base));
     void'($value$plusargs("rd_err_limit=%h", rd_err_limit));
     void'($value$plusargs("rd_err_beat=%d", rd_err_beat));
@@ -101,6 +106,34 @@ class bmb_axi_mem;
     if (!read_fault_left.exists(b) || read_fault_left[b] == 0) return 0;
     resp = tc.read_fault_resp[b];
     return 1;
+  endfunction
+
+  function bit read_burst_faulty(bmb_axi_burst burst);
+    logic [1:0] resp;
+    for (int unsigned n = 0; n <= burst.len; n++) if (read_faulty(burst.beat_addr(n), resp)) return 1;
+    return 0;
+  endfunction
+
+  function bit write_burst_faulty(bmb_axi_burst burst);
+    for (int unsigned n = 0; n <= burst.len; n++) begin
+      beat_t b = burst.beat_addr(n) >> 5;
+      if (write_fault_left.exists(b) && write_fault_left[b] != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit waiting(bmb_axi_burst burst, longint unsigned now);
+    return burst.due > now || (burst.held && (burst.release_at == 0 || burst.release_at > now));
+  endfunction
+
+  // Oldest held burst that has arrived and has no release yet, read or write
+  function bmb_axi_burst held_burst(bit write, longint unsigned now);
+    if (!write) begin
+      foreach (reads[i]) if (reads[i].held && reads[i].release_at == 0 && reads[i].due <= now) return reads[i];
+    end else begin
+      foreach (responses[i]) if (responses[i].held && responses[i].release_at == 0 && responses[i].due <= now) return responses[i];
+    end
+    return null;
   endfunction
 
   function bit write_failed(axi_addr_t addr);
@@ -166,6 +199,7 @@ class bmb_axi_mem;
     if (vif.arvalid && vif.arready) begin
       bmb_axi_burst burst = new(vif.arid, vif.araddr, int'(vif.arlen));
       burst.due = now + $urandom_range(lat_max, lat_min);
+      if (fault_hold) burst.held = read_burst_faulty(burst);
       reads.push_back(burst);
     end
     if (vif.rvalid && vif.rready) finish_r_beat();
@@ -210,9 +244,15 @@ class bmb_axi_mem;
     r_fault = 0;
     if (!chance(r_gap_pct)) begin
       foreach (reads[i]) begin
-        if (!id_busy[reads[i].id] && reads[i].due <= now) ready.push_back(reads[i]);
+        if (!id_busy[reads[i].id] && !waiting(reads[i], now)) ready.push_back(reads[i]);
         id_busy[reads[i].id] = 1'b1;
       end
+    end
+
+    // A released burst goes first and without gaps, so its RLAST comes when the host planned
+    if (fault_hold) begin
+      bmb_axi_burst released[$] = ready.find(r) with (r.held);
+      if (released.size() != 0) ready = released;
     end
     if (ready.size() == 0) begin
       vif.rvalid <= 1'b0;
@@ -261,6 +301,7 @@ class bmb_axi_mem;
       if (burst.data.size() == burst.len + 1) begin
         void'(writes.pop_front());
         burst.due = now + $urandom_range(b_delay_max, 0);
+        if (fault_hold) burst.held = write_burst_faulty(burst);
         responses.push_back(burst);
       end
     end
@@ -274,7 +315,7 @@ class bmb_axi_mem;
     b_current = null;
     b_fault = 0;
     foreach (responses[i]) begin
-      if (!id_busy[responses[i].id] && responses[i].due <= now) begin
+      if (!id_busy[responses[i].id] && !waiting(responses[i], now)) begin
         b_current = responses[i];
         break;
       end

@@ -99,6 +99,10 @@ class bmb_axi_monitor;
   bit w_mid_burst;
   // APB access phase of the last host ABORT since reset, 0 for none
   longint unsigned last_abort;
+  // cycles of the last ERR_STATUS clear access, RLAST of a failed read and error B
+  longint unsigned last_err_clear;
+  longint unsigned last_read_error;
+  longint unsigned last_write_error;
 
   // record checks that wait for the record's data, in AW order
   bmb_record_check record_checks[$];
@@ -427,7 +431,10 @@ class bmb_axi_monitor;
     if (vif.rresp != AXI_RESP_OKAY) burst.failed = 1;
     burst.beat++;
     if (burst.beat > burst.len) begin
-      if (burst.failed) open_error_window(now, "READ_ERROR", burst, 0);
+      if (burst.failed) begin
+        open_error_window(now, "READ_ERROR", burst, 0);
+        last_read_error = now;
+      end
       rd_open.delete(index);
     end
   endfunction
@@ -605,6 +612,7 @@ class bmb_axi_monitor;
   // ABORT_SEQ as last written, and an ABORT or CLEAR that took effect. A write with both bits set changes nothing.
   function void take_apb_write(longint unsigned now);
     if (apb.paddr == REG_RING_TAIL) tail_written = now;
+    if (apb.paddr == REG_ERR_STATUS && apb.pwdata[ERR_VALID]) last_err_clear = now;
     if (apb.paddr == REG_ABORT_SEQ) abort_seq_reg = apb.pwdata[15:0];
     if (apb.paddr != REG_ABORT_CTRL) return;
     if (apb.pwdata[ABORT_BIT] && !apb.pwdata[CLEAR_BIT]) begin
@@ -892,8 +900,10 @@ class bmb_axi_monitor;
       return;
     end
     if (burst.data.size() != burst.len + 1) bmb_report::fail($sformatf("B for the burst at %010h before its last W beat", burst.addr));
-    if (vif.bresp != AXI_RESP_OKAY && !in_record_ring(burst.addr))
+    if (vif.bresp != AXI_RESP_OKAY && !in_record_ring(burst.addr)) begin
       open_error_window(now, "WRITE_ERROR", burst, 1);
+      last_write_error = now;
+    end
     for (int unsigned n = 0; n <= burst.len; n++) begin
       beat_t b = burst.beat_addr(n) >> 5;
       acked[b] = (acked.exists(b) ? acked[b] : '0) | burst.strb[n];

@@ -12,6 +12,12 @@ class bmb_host;
   int unsigned quiet_polls = 20000;
   int unsigned head_poll_max = 32;
 
+  // Error sweeps: cycles from planning a release to the error, from the host's first APB call to
+  // the clear's access, and for the error to reach the record
+  localparam int SWEEP_LEAD = 24;
+  localparam int CLEAR_ACCESS = 5;
+  localparam int SWEEP_SETTLE = 64;
+
   int unsigned received;
   int unsigned tail;
   // RING_HEAD as last read, counted like tail, in a ring smaller than the case
@@ -320,6 +326,8 @@ class bmb_host;
         write(REG_ERR_STATUS, 1 << ERR_VALID);
         err_cleared = 1;
       end
+      "clear_sweep": clear_sweep(int'(action.arg));
+      "order_sweep": order_sweep(int'(action.arg));
       "records_in":
         if (received != action.arg)
           bmb_report::fail($sformatf("%0d records in at cycle %0d, the case expects %0d here", received, bmb_report::cycle, action.arg));
@@ -829,6 +837,167 @@ class bmb_host;
     if (!apb.aborted && value[STATUS_FETCH_STOPPED]) bmb_report::fail($sformatf("STATUS %08h after ENABLE was set again", value));
     bmb_report::note($sformatf("rings paused for %0d cycles and moved to descriptor %0d", cycles, epoch_start));
     post(tail);
+  endtask
+
+  // Error record against error responses that the memory holds until the host releases them
+
+  // Waits for a held read (or write and read) burst with the records serviced meanwhile
+  task wait_held(bit both, output bmb_axi_burst read_burst, output bmb_axi_burst write_burst);
+    int unsigned polls = 0;
+    forever begin
+      read_burst = mem.held_burst(0, bmb_report::cycle);
+      write_burst = mem.held_burst(1, bmb_report::cycle);
+      if (read_burst != null && (!both || write_burst != null)) return;
+      if (vif.irq) service();
+      else step();
+      if (apb.aborted) return;
+      if (++polls > quiet_polls) bmb_report::fail("no faulting burst reached the memory for the error sweep");
+    end
+  endtask
+
+  // Clears ERR_STATUS and checks that it reads empty, then lets the host wait until the error has arrived
+  task empty_record();
+    logic [APB_DATA_W-1:0] value;
+    write(REG_ERR_STATUS, 1 << ERR_VALID);
+    read(REG_ERR_STATUS, value);
+    if (!apb.aborted && value != 0) bmb_report::fail($sformatf("ERR_STATUS %08h right after a clear with every fault held", value));
+    err_cleared = 1;
+  endtask
+
+  task settle();
+    repeat (SWEEP_SETTLE) begin
+      if (vif.irq) service();
+      else step();
+      if (apb.aborted) return;
+    end
+  endtask
+
+  // A valid record of a sweep step must be an error the model allows, of a sequence no earlier step recorded
+  function void check_step_error(logic [APB_DATA_W-1:0] err, logic [APB_DATA_W-1:0] err_index, int unsigned code,
+                                 ref bit seen[int unsigned], input string when, input bit with_index = 1);
+    if (!err[ERR_VALID]) return;
+    if (err[27:24] != code || seen.exists(err[15:0]))
+      bmb_report::fail($sformatf("ERR_STATUS %08h %s, expected code %0d of a sequence not recorded before", err, when, code));
+    if (with_index) check_error(err, err_index);
+  endfunction
+
+  // ERR_STATUS clear against a read error whose RLAST comes offset cycles after the clear's access,
+  // for every offset from -half to half. ERR_STATUS is read right before the clear and again once
+  // the error has surely arrived. An error at offset 0 or later must be in the second read. Below
+  // that it may have been cleared, but it can be in neither read only when it reached the record
+  // between the first read and the clear, which is at most two consecutive offsets.
+  task clear_sweep(int half);
+    bit before_valid[int];
+    bit after_valid[int];
+    bit seen[int unsigned];
+    int lost_first = half + 1;
+    int lost_last = -half - 1;
+    string text = "";
+    for (int planned = -half; planned <= half; planned++) begin
+      bmb_axi_burst burst;
+      bmb_axi_burst unused;
+      logic [APB_DATA_W-1:0] first_read;
+      logic [APB_DATA_W-1:0] second_read;
+      logic [APB_DATA_W-1:0] second_index;
+      int offset;
+      wait_held(0, burst, unused);
+      empty_record();
+      if (apb.aborted) return;
+
+      // first beat taken one cycle after its release
+      burst.release_at = bmb_report::cycle + SWEEP_LEAD + longint'(planned) - burst.len - 1;
+      repeat (SWEEP_LEAD - CLEAR_ACCESS) step();
+      // nothing between the read and the clear, so the record is unseen for two cycles at most
+      read(REG_ERR_STATUS, first_read);
+      write(REG_ERR_STATUS, 1 << ERR_VALID);
+      settle();
+      read(REG_ERR_STATUS, second_read);
+      read(REG_ERR_INDEX, second_index);
+      if (apb.aborted) return;
+
+      offset = int'(longint'(mon.last_read_error) - longint'(mon.last_err_clear));
+      if (mon.last_read_error < burst.release_at) bmb_report::fail("the released read gave no error response");
+      check_step_error(first_read, '0, CPL_READ_ERROR, seen, "before the clear", 0);
+      check_step_error(second_read, second_index, CPL_READ_ERROR, seen, "after the clear");
+      if (first_read[ERR_VALID] && second_read[ERR_VALID])
+        bmb_report::fail($sformatf("read error at offset %0d from the ERR_STATUS clear in the record both before and after it", offset));
+      if (offset >= 0 && !second_read[ERR_VALID])
+        bmb_report::fail($sformatf("read error at offset %0d from the ERR_STATUS clear is not recorded, ERR_STATUS %08h", offset, second_read));
+      if (first_read[ERR_VALID]) seen[first_read[15:0]] = 1;
+      if (second_read[ERR_VALID]) seen[second_read[15:0]] = 1;
+      if (before_valid.exists(offset) && (before_valid[offset] != first_read[ERR_VALID] || after_valid[offset] != second_read[ERR_VALID]))
+        bmb_report::fail($sformatf("read error at offset %0d from the ERR_STATUS clear gave two outcomes", offset));
+      before_valid[offset] = first_read[ERR_VALID];
+      after_valid[offset] = second_read[ERR_VALID];
+    end
+
+    for (int offset = -half; offset <= half; offset++) begin
+      if (!before_valid.exists(offset)) bmb_report::fail($sformatf("clear sweep never reached offset %0d", offset));
+      text = {text, $sformatf(" %0d:%s%s", offset, before_valid[offset] ? "B" : "-", after_valid[offset] ? "A" : "-")};
+      if (!before_valid[offset] && !after_valid[offset]) begin
+        if (offset < lost_first) lost_first = offset;
+        lost_last = offset;
+      end
+      if (offset > -half && before_valid[offset] && !before_valid[offset-1])
+        bmb_report::fail($sformatf("read error at offset %0d in the record before the clear but not at %0d", offset, offset - 1));
+      if (offset > -half && !after_valid[offset] && after_valid[offset-1])
+        bmb_report::fail($sformatf("read error at offset %0d not recorded after the clear, but at %0d", offset, offset - 1));
+    end
+    bmb_report::note($sformatf("clear sweep, offset:before/after%s", text));
+    if (lost_last >= lost_first && lost_last - lost_first + 1 > 2)
+      bmb_report::fail($sformatf("read errors at offsets %0d to %0d from the ERR_STATUS clear are in neither record", lost_first, lost_last));
+  endtask
+
+  // A read error and a write error of two descriptors, with the B taken skew cycles second_read the
+  // RLAST, for every skew from -half to half. The first of the two must be recorded, and in the
+  // same cycle that of the earlier descriptor in ring order.
+  task order_sweep(int half);
+    bit seen[int unsigned];
+    bit reached[int];
+    string text = "";
+    string wrong = "";
+    for (int planned = -half; planned <= half; planned++) begin
+      bmb_axi_burst read_burst;
+      bmb_axi_burst write_burst;
+      logic [APB_DATA_W-1:0] err;
+      logic [APB_DATA_W-1:0] err_index;
+      int skew;
+      int reader;
+      int writer;
+      int unsigned want;
+      wait_held(1, read_burst, write_burst);
+      empty_record();
+      if (apb.aborted) return;
+      reader = mon.burst_owner(0, read_burst);
+      writer = mon.burst_owner(1, write_burst);
+      if (reader < 0 || writer < 0 || reader == writer) bmb_report::fail("order sweep needs a read and a write of two single descriptors");
+
+      read_burst.release_at = bmb_report::cycle + SWEEP_LEAD;
+      write_burst.release_at = read_burst.release_at + read_burst.len + longint'(planned);
+      settle();
+      read(REG_ERR_STATUS, err);
+      read(REG_ERR_INDEX, err_index);
+      if (apb.aborted) return;
+
+      skew = int'(longint'(mon.last_write_error) - longint'(mon.last_read_error));
+      if (mon.last_read_error < read_burst.release_at || mon.last_write_error < write_burst.release_at)
+        bmb_report::fail("a released burst gave no error response");
+      want = skew < 0 || (skew == 0 && writer < reader) ? CPL_WRITE_ERROR : CPL_READ_ERROR;
+      reached[skew] = 1;
+      text = {text, $sformatf(" %0d:%0d", skew, err[27:24])};
+      // every skew runs before the verdict, so the log shows the whole pattern
+      if (!err[ERR_VALID] || err[27:24] != want || err_index + epoch_start != (want == CPL_WRITE_ERROR ? writer : reader)) begin
+        wrong = {wrong, $sformatf("; B %0d cycles after RLAST, read error of descriptor %0d, write error of descriptor %0d: ERR_STATUS %08h ERR_INDEX %0d, expected code %0d",
+                                  skew, reader, writer, err, err_index, want)};
+      end else begin
+        check_step_error(err, err_index, want, seen, "after a read and a write error");
+      end
+      seen[err[15:0]] = 1;
+    end
+    bmb_report::note($sformatf("order sweep, skew:code%s", text));
+    if (wrong != "") bmb_report::fail($sformatf("first error not recorded%s", wrong));
+    for (int skew = -half; skew <= half; skew++)
+      if (!reached.exists(skew)) bmb_report::fail($sformatf("order sweep never reached a skew of %0d", skew));
   endtask
 
   // The error record stays until the host clears it
