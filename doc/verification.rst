@@ -71,7 +71,9 @@ descriptor that cannot complete OK may take any value, so they conflict with not
        cycle that one starts, 1 % by default). A case can make one beat answer SLVERR
        or DECERR, on every read of it or on the first n. The beat is named by address, so the error
        lands at its index inside whatever burst covers it. A write whose burst covers a
-       chosen beat gets an error B and does not land in memory
+       chosen beat gets an error B and does not land in memory. With ``+fault_hold`` a
+       read burst or a B response that carries an error waits in the memory until the host
+       gives the cycle it may go, and a released read burst then goes first and without gaps
    * - APB driver and host
      - Programs the rings, raises RING_TAIL at once, in steps, at scripted points or as RING_HEAD
        frees entries of a wrapping ring, services
@@ -434,7 +436,12 @@ without pages whose Q buffer is handed back late), the softmax with normalizatio
 (rescale at growth 8 and 9, the plateau over 32,768 tokens, zero scales, masks,
 saturation, tiles without pages whose markers come early or late, bit-exact against
 the reference model), the quantizer
-with the append unit, the write master and the RAM wrappers.
+with the append unit, the write master and the RAM wrappers. The error record of
+bmb_cmdq_abort has a directed testbench of its own (``tb_bmb_err_record``). It puts each
+error kind at 3 cycles before to 3 cycles after an ERR_STATUS clear, with the record empty
+and with it holding an earlier error, and errors on the three event ports in every order
+across entries, also with the queue head at entry 14 so that ring order wraps, and on one
+entry together with a host ABORT.
 
 Cover points
 ------------
@@ -757,6 +764,20 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
        descriptor 4. The host action ``err_record`` checks that ERR_STATUS and ERR_INDEX
        still name descriptor 1 after both. The host then clears ERR_STATUS, and DECERR on a
        Q row of descriptor 6 must be recorded
+   * - err_clear_sweep
+     - Thirteen decodes on sequences of their own, each with SLVERR on its Q row held by the
+       memory. For each the host clears ERR_STATUS, reads it, writes the clear and reads it
+       again after 64 cycles, with the RLAST placed from 6 cycles before the clear's access
+       to 6 after it. The error must be in the second read from offset 0 on, and each read
+       must change outcome at one offset only. An error can be in neither read only when
+       it reached the record in the access of the first read or in the setup cycle of the
+       clear, so at most two offsets may show neither
+   * - err_order_sweep
+     - Seven pairs of decodes, an error B on an output row of the first and SLVERR on a Q
+       row of the second, both held. The host releases them with the B taken from 3
+       cycles before the RLAST to 3 after it. ERR_STATUS must hold the error that came
+       first, and the earlier descriptor's when both come in one cycle. A read error of
+       the earlier descriptor against a B of the later one is not covered
    * - count_limit, count_limit_fast
      - A causal D = 64 prefill that appends 48 tokens over logical pages 0 to 2 and a D = 128
        prefill that appends positions 8 to 47, each with page 2 mapped to the physical page
