@@ -1104,3 +1104,81 @@ netlist, and ``e[3:0] > 7`` is true in Verilator and false in the netlist. We ze
 such selects by hand (``{4'b0000, e[3:0]}``) or wrap them in ``$unsigned()``, which the
 frontend reads correctly. A select used as a shift amount or inside a concatenation is
 read the same by both tools.
+
+Place and route
+---------------
+
+Each unit is laid out by ``make pnr UNIT=name``. It runs the stock flow from synthesis to
+detail routing, then ``syn/pnr_timing.tcl``, which reports setup and hold at WC and BC on
+the parasitics of the layout, and ``syn/pnr_report.py``, which prints the unit's line of
+the README table and fails on a miss. We ran the layouts one or two at a time in separate
+build folders, because the detail route of a 30,000-cell unit takes about an hour and 10
+to 15 GB. bmb_mac_acc peaked at 15.5 GB, and one run of bmb_smax_score beside it was
+stopped by the kernel when memory ran out.
+
+Every miss of an earlier layout, and every path found before placement that runs from
+one unit port to another, was fixed in the RTL, and the unit was laid out again. The misses
+were on paths that cross a unit boundary, where a unit's port has only its 1,250 ps
+budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Unit
+     - Miss
+     - Fix
+   * - bmb_wdma, bmb_rdma, bmb_kvapp
+     - Setup -586, -191 and -318 ps at WC, and wdma's hold 2.8 ps at BC
+     - wdma and rdma register their readys and kvapp its inputs. The 20 ps hold margin
+       cleared the hold miss
+   * - bmb_csr
+     - A path from the APB write decode through bmb_cmdq back to the PSLVERR of a refused
+       ABORT
+     - PSLVERR comes from bmb_cmdq's PRESENT and FULL flags, which are flops
+   * - bmb_smax_exp
+     - Setup -44 ps at WC
+     - The V scales are registered one stage before the fold
+   * - bmb_kvbuf
+     - Setup -162 ps at WC on the shared-bank read grants, made in the same cycle from
+       the read and write valids
+     - The grants are flops, and every beat into the shared macro waits a cycle in a
+       write buffer (Design, Slot pool). The hold at the macros is described below
+   * - bmb_sched
+     - Four paths from one unit port to another, -279 to -394 ps before placement
+     - The burst stage registers the abort flags, the status to cmdq is registered,
+       translations go through a spare register and the sequencer works from a
+       registered copy of the descriptor
+   * - bmb_smax, bmb_norm
+     - About 60,000 cells each, too large for one layout
+     - Split into sub-modules, with the Q scale select, the row stream to norm, the row
+       take into the reciprocal and the first half of an output beat registered
+   * - bmb_mac_ctrl
+     - Setup -257 ps at WC from i_cmd to o_cmd_ready, a path through the unit with no
+       time at all
+     - A one-entry command register at the input, so the ready comes from a flop. It
+       costs a cycle only when the load stage is idle, and four_sequences still takes
+       19,324 cycles
+   * - bmb_mac
+     - The parent held the broadcast-row select and the accumulator read ready, which
+       no layout covered
+     - The select sits in bmb_mac_array in front of its broadcast register and the ready
+       is an output of bmb_mac_ctrl, made from its registers. Every top-level test gives
+       the same cycles
+
+bmb_kvbuf passed on its third attempt. The first two, at 25 % and 35 % utilization,
+stopped at clock tree synthesis when hold repair reached the flow's buffer limit. With the
+flow stopped after clock tree synthesis, the clock latency at BC was 245.7 to 403.1 ps at
+the nine macro clock pins and 204.1 to 286.7 ps at the registers, so the clock reached the
+write-buffer flops 154.3 ps before the shared macro they feed. Before repair, 1,170 of the
+1,277 endpoints under the 20 ps hold margin were macro pins. The worst hold path, at
+-149.9 ps, ran from ``buffer_data_r[5]`` to ``wd_in[5]`` of the shared macro, whose Liberty
+gives a hold time of 50 ps. The sink clustering settings of clock tree synthesis,
+``-balance_levels`` and ``-delay_buffer_derate`` changed nothing. Clock tree synthesis
+with ``-no_insertion_delay`` alone left 150 macro pins failing, and placing the macros by
+script alone left 668. Both together left none. ``syn/bmb_kvbuf_macros.tcl`` places the
+nine macros as one block of three columns of three around two channels, at 45 %
+utilization, and the ``CTS_ARGS`` of bmb_kvbuf include ``-no_insertion_delay``, so the
+macros are sinks of the register tree. Hold repair then inserted 288 and later 23 buffers.
+After routing the worst macro pin had +30.7 ps at BC and the unit +19.4 ps. Its detail
+route took 1 h 28 min and up to 10.5 GB.
