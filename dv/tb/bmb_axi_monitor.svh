@@ -118,6 +118,18 @@ class bmb_axi_monitor;
   int unsigned error_windows;
   int unsigned error_judged;
 
+  // descriptor queue, from the fetch AR, the last fetch beat and the record's B
+  bit queue_check;
+  bit queue_known;
+  bit fetch_counted[int unsigned];
+  int unsigned fetch_beats[int unsigned];
+  int unsigned queue_fetched;
+  int unsigned queue_landed;
+  int unsigned queue_retired;
+  int unsigned most_fetched;
+  int unsigned most_landed;
+  longint unsigned full_cycles;
+
   // cover points
   cover_events_t events;
   range_t last_append_page;
@@ -132,6 +144,7 @@ class bmb_axi_monitor;
     this.tc = tc;
     this.sb = sb;
     trace = $test$plusargs("axi_trace");
+    queue_check = $test$plusargs("queue_full");
     restart();
   endfunction
 
@@ -180,7 +193,18 @@ class bmb_axi_monitor;
     aborts.delete();
     seq_reads.delete();
     seq_writes.delete();
+    restart_queue();
     sb.restart();
+  endfunction
+
+  // Also called by the host when it moves the rings, with the engine idle
+  function void restart_queue();
+    queue_known = 1;
+    fetch_counted.delete();
+    fetch_beats.delete();
+    queue_fetched = 0;
+    queue_landed = 0;
+    queue_retired = 0;
   endfunction
 
   function void tick(longint unsigned now);
@@ -213,6 +237,7 @@ class bmb_axi_monitor;
     if (vif.awvalid && vif.awready) take_aw(now);
     if (vif.wvalid && vif.wready) take_w();
     if (vif.bvalid && vif.bready) take_b(now);
+    cover_queue();
   endfunction
 
   // One line per handshake, for debugging a failure
@@ -347,6 +372,7 @@ class bmb_axi_monitor;
         if (desc < 0)
           bmb_report::fail($sformatf("descriptor read of ring entry %0d, RING_TAIL is %0d", entry, published_tail & (tc.ring_size - 1)));
         else entry_desc[entry] = desc;
+        if (desc >= 0 && !fetch_counted.exists(desc)) count_fetch(desc, start);
       end
     end
 
@@ -414,8 +440,12 @@ class bmb_axi_monitor;
     b = a[AXI_ADDR_W-1:5];
     if (vif.rresp != AXI_RESP_OKAY) cover_read_error(a, index);
     if (a >= ring_base_now && a < tc.ring_base + 64 * tc.ring_size && vif.rresp == AXI_RESP_OKAY &&
-        entry_desc.exists(int'((a - ring_base_now) >> 6)))
+        entry_desc.exists(int'((a - ring_base_now) >> 6))) begin
       desc_landed[entry_desc[int'((a - ring_base_now) >> 6)]] = now;
+      count_landing(entry_desc[int'((a - ring_base_now) >> 6)]);
+    end
+    // A fetch error discards entries that never get a record, so the count stops until the rings restart
+    if (a >= ring_base_now && a < tc.ring_base + 64 * tc.ring_size && vif.rresp != AXI_RESP_OKAY) queue_known = 0;
     if (vif.rlast != (burst.beat == burst.len)) bmb_report::fail($sformatf("RLAST %0b on beat %0d of a %0d-beat burst", vif.rlast, burst.beat, burst.len + 1));
     r_beats++;
     if (rd_pending[b] == 1) rd_pending.delete(b);
@@ -894,6 +924,7 @@ class bmb_axi_monitor;
     if (burst.data.size() != burst.len + 1) bmb_report::fail($sformatf("B for the burst at %010h before its last W beat", burst.addr));
     if (vif.bresp != AXI_RESP_OKAY && !in_record_ring(burst.addr))
       open_error_window(now, "WRITE_ERROR", burst, 1);
+    if (in_record_ring(burst.addr)) queue_retired++;
     for (int unsigned n = 0; n <= burst.len; n++) begin
       beat_t b = burst.beat_addr(n) >> 5;
       acked[b] = (acked.exists(b) ? acked[b] : '0) | burst.strb[n];
@@ -905,6 +936,44 @@ class bmb_axi_monitor;
       else wr_pending[b]--;
     end
     wr_open.delete(index);
+  endfunction
+
+  // Descriptor queue
+
+  // A fetch AR while 16 descriptors wait for the B of their record is one too many. A B taken in the
+  // same cycle does not count, because AXI allows no path from BVALID to ARVALID.
+  function void count_fetch(int unsigned desc, axi_addr_t addr);
+    int unsigned held;
+    fetch_counted[desc] = 1;
+    queue_fetched++;
+    if (!queue_known) return;
+    held = queue_fetched - queue_retired;
+    if (held > most_fetched) most_fetched = held;
+    if (queue_check && held > DESC_QUEUE_DEPTH)
+      bmb_report::fail($sformatf("fetch AR %010h of descriptor %0d makes %0d descriptors fetched without the B of their record, at most %0d may be queued",
+                                 addr, desc, held, DESC_QUEUE_DEPTH));
+  endfunction
+
+  function void count_landing(int unsigned desc);
+    fetch_beats[desc] = (fetch_beats.exists(desc) ? fetch_beats[desc] : 0) + 1;
+    if (fetch_beats[desc] == DESC_BYTES / BEAT_BYTES) queue_landed++;
+  endfunction
+
+  // Descriptors whose fetch has landed and whose record has no B yet, after this cycle's B
+  function void cover_queue();
+    int unsigned held;
+    if (!queue_known || queue_landed < queue_retired) return;
+    held = queue_landed - queue_retired;
+    if (held > most_landed) most_landed = held;
+    if (held >= DESC_QUEUE_DEPTH) begin
+      events.desc_queue_full = 1;
+      full_cycles++;
+    end
+  endfunction
+
+  function string queue_summary();
+    return $sformatf("descriptor queue: at most %0d fetched and %0d landed without the B of their record, %0d cycles with %0d landed",
+                     most_fetched, most_landed, full_cycles, DESC_QUEUE_DEPTH);
   endfunction
 
   // Read-side cover points of one AR
@@ -951,6 +1020,9 @@ class bmb_axi_monitor;
     end
     sb.final_check();
     check_walks();
+    bmb_report::note(queue_summary());
+    if (queue_check && most_landed < DESC_QUEUE_DEPTH)
+      bmb_report::fail($sformatf("the engine never held %0d descriptors, %s", DESC_QUEUE_DEPTH, queue_summary()));
     if (abort_phases.size() != 0 || aborts.size() != 0 || error_windows != 0) bmb_report::note($sformatf("aborts: %s", abort_summary()));
   endfunction
 

@@ -768,6 +768,7 @@ class bmb_host;
     mon.entry_desc.delete();
     mon.next_cpl = 0;
     mon.records_issued = 0;
+    mon.restart_queue();
   endtask
 
   // ERR_STATUS must still hold the first error since it was last cleared, that of descriptor k

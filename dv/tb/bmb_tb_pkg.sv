@@ -28,6 +28,7 @@ package bmb_tb_pkg;
     bit abort_reads_in_flight;
     bit cancelled_slot;
     bit withdrawn_append;
+    bit desc_queue_full;
   } cover_events_t;
 
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
@@ -41,6 +42,9 @@ package bmb_tb_pkg;
   localparam int READ_ADDRESS_QUEUE = 2;
   localparam int READ_REQUESTERS = 2;
   localparam int WRITE_BUFFER_BEATS = 64;
+
+  // Descriptors the engine may hold from their fetch to the B of their record
+  localparam int DESC_QUEUE_DEPTH = 16;
 
   // Register offsets
   localparam logic [11:0] REG_VERSION = 12'h000;

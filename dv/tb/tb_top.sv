@@ -53,5 +53,6 @@ module tb_top;
   abort_reads_in_flight : cover property (@(posedge clk) events_r.abort_reads_in_flight);
   cancelled_slot : cover property (@(posedge clk) events_r.cancelled_slot);
   withdrawn_append : cover property (@(posedge clk) events_r.withdrawn_append);
+  desc_queue_full : cover property (@(posedge clk) events_r.desc_queue_full);
 
 endmodule
