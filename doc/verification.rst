@@ -321,6 +321,16 @@ settings. Each runs one case.
    * - cpl_ring_small
      - 40 random descriptors over 8 sequences with a completion ring of two records, so
        the ring is full after every record and retirement waits on the host each time
+   * - queue_full, queue_full_fast
+     - 48 random descriptors over 10 sequences, posted at once into a ring of 64 entries,
+       with B responses delayed by up to 2,000 cycles, and in the second run by up to
+       3,000 cycles with read latency of 1 to 8 cycles and W backpressure. With
+       ``+queue_full`` the monitor counts the descriptor-fetch ARs, the fetches whose last
+       beat has landed and the B responses of completion records. A fetch AR that leaves
+       more than 16 descriptors without the B of their record fails the run, and so does
+       a run in which 16 landed descriptors are never waiting at once. A B taken in the
+       cycle of the AR does not free an entry for it, because AXI allows no combinational
+       path from BVALID to ARVALID
    * - ring_wrap_decode
      - 32 decodes over 6 sequences through a descriptor ring of 4 entries, each entry
        reused eight times
@@ -445,8 +455,9 @@ an R beat taken with every ID busy, an empty-row log-sum-exp write, an append th
 a page, a page read right after its append's B, back-to-back one-page descriptors, a
 reset in mid-traffic, an abort (host or error response) while reads of the sequence are
 in flight, an abort while a page of the sequence has only part of its bursts issued (a
-cancelled slot), and a completion after an append source read failed with none of its
-appended rows written (a withdrawn append).
+cancelled slot), a completion after an append source read failed with none of its
+appended rows written (a withdrawn append), and 16 descriptors whose fetch has landed
+waiting for the B of their record (a full descriptor queue).
 
 Formal and mutants
 ------------------
