@@ -226,7 +226,10 @@ ignore writes.
      - Bits 15:0, the ring index that belongs to ERR_STATUS, 0 while VALID is 0
 
 The descriptor ring is empty when RING_HEAD equals RING_TAIL, so the host keeps at most
-RING_SIZE - 1 descriptors outstanding. The engine writes a record only while
+RING_SIZE - 1 descriptors outstanding. The engine holds at most 16 descriptors at a time. A
+descriptor is held from the read address of its fetch until the B response of its
+completion record, so a fetch never makes a 17th, and a B response frees its entry for
+fetches in later cycles only. The engine writes a record only while
 (CPL_TAIL + 1) mod CPL_SIZE differs from CPL_HEAD, so a full completion ring stalls
 retirement but loses nothing. Writes to RING_BASE, RING_SIZE, CPL_BASE and CPL_SIZE
 are ignored while ENABLE is 1. The host clears ENABLE only when STATUS.IDLE is 1.
