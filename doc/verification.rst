@@ -464,10 +464,11 @@ read waits at most 3 cycles while no beat arrives. This harness has no Verilator
 The append hazard is checked over the sequencer, the pending-append table, the park queue
 and the burst stage with aborts and withdraws, as a bounded proof of depth 16: no page
 read while a write owed to it by its own or an older descriptor lacks its B, every table
-count accounted for, and no entry left when its descriptor retires. The same properties
-run as concurrent assertions in Verilator. Thirty-one one-line faults drawn across the units
-are kept in ``dv/mutants/mutants.tsv``, each with the test that should catch it. Rows
-whose line was rewritten left the table and later draws added new rows.
+count accounted for, and no entry left when its descriptor retires. Its walker keeps each
+translation up and unchanged until the sequencer takes it, as bwalk does. The same
+properties run as concurrent assertions in Verilator. Thirty-one one-line faults drawn
+across the units are kept in ``dv/mutants/mutants.tsv``, each with the test that should
+catch it. Rows whose line was rewritten left the table and later draws added new rows.
 
 The read reorder, the append hazards with PAGE_ALIAS, the abort path and the Q buffer
 hand-over with no_pages markers are also model-checked with rumur (``make model``, see

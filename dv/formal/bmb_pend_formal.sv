@@ -105,12 +105,31 @@ module bmb_pend_formal
   logic                          status_valid;
   status_e                       status;
 
+  // Walker model: a translation stays up, unchanged, until the sequencer takes it
+  logic       xlat_valid;
+  walk_xlat_t xlat_offer;
+  logic       xlat_held_r;
+  walk_xlat_t xlat_held_data_r;
+
   always_comb begin
-    xlat = '0;
-    xlat.qid = next_qid_r - qid_t'(1);
-    xlat.page = page_t'(i_xlat_page);
-    xlat.out_of_range = i_xlat_range;
-    xlat.skip = i_xlat_skip;
+    xlat_offer = '0;
+    xlat_offer.qid = next_qid_r - qid_t'(1);
+    xlat_offer.page = page_t'(i_xlat_page);
+    xlat_offer.out_of_range = i_xlat_range;
+    xlat_offer.skip = i_xlat_skip;
+  end
+
+  assign xlat_valid = xlat_held_r || i_xlat_go;
+  assign xlat = xlat_held_r ? xlat_held_data_r : xlat_offer;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xlat_held_r <= 1'b0;
+      xlat_held_data_r <= '0;
+    end else begin
+      xlat_held_r <= xlat_valid && !xlat_ready;
+      xlat_held_data_r <= xlat;
+    end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -120,7 +139,7 @@ module bmb_pend_formal
       .i_rec_valid      (rec_valid_r),
       .o_rec_ready      (rec_ready),
       .i_rec            (rec_r),
-      .i_xlat_valid     (i_xlat_go),
+      .i_xlat_valid     (xlat_valid),
       .o_xlat_ready     (xlat_ready),
       .i_xlat           (xlat),
       .i_abort          (abort_r),
