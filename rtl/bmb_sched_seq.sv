@@ -861,6 +861,11 @@ module bmb_sched_seq
       i_xlat_valid && o_xlat_ready |-> xlat_load || spare_load || o_aborted[i_xlat.qid])
   else $error("bmb_sched_seq: translation of entry %0d taken and lost", i_xlat.qid);
 
+  a_xlat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_xlat_valid && !o_xlat_ready |=> i_xlat_valid && $stable(i_xlat))
+  else $error("bmb_sched_seq: translation dropped or changed while waiting");
+
   a_alias_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alias_abort |-> !local_abort_r[desc_r.qid] && !desc_abort_r)
