@@ -588,7 +588,8 @@ arbitrary word, a descriptor grant comes only with a request, the two grants are
 high together, and a descriptor read waits at most 3 cycles while no beat arrives. The
 append-hazard harness includes aborts and withdraws. It checks that no page is read while
 a write owed to it by its own or an older descriptor lacks its B, that every table count
-is accounted for, and that no entry is left when its descriptor retires.
+is accounted for, and that no entry is left when its descriptor retires. Its walker keeps each
+translation up and unchanged until the sequencer takes it, as bwalk does.
 
 The same script also runs the properties of the bmb_rob, bmb_kvbuf and bmb_pend harnesses
 as concurrent assertions in Verilator under random stimulus (sva_sim). The shared-macro
