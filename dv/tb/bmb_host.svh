@@ -951,7 +951,7 @@ class bmb_host;
       bmb_report::fail($sformatf("read errors at offsets %0d to %0d from the ERR_STATUS clear are in neither record", lost_first, lost_last));
   endtask
 
-  // A read error and a write error of two descriptors, with the B taken skew cycles second_read the
+  // A read error and a write error of two descriptors, with the B taken skew cycles after the
   // RLAST, for every skew from -half to half. The first of the two must be recorded, and in the
   // same cycle that of the earlier descriptor in ring order.
   task order_sweep(int half);
