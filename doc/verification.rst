@@ -1024,20 +1024,20 @@ The C++ compiler needs about 100 MB for every MB of the largest generated functi
 ``bmb_gls.f`` splits the functions and compiles the fast code at ``-O1`` and the code that
 runs once at ``-O0``.
 
-Both checks were run on the netlist that ``make synth`` wrote for commit 5c3b3db, whose
-RTL differs from the current main only in assertions. It has about 564,000 cells of 71
-types and the 66 SRAM macros. Its one sequential cell is DFFHQx4 (46,090 flops), beside
-TIEHIx1 and TIELOx1, so the flattened netlist holds no latch or clock gate. ``make gls``
-passes four_sequences bit-exact in 19,324 cycles, the same count as on the RTL. ``make
-gls-x`` passes, with every control output known in all 361 cycles from the release of
-reset. Icarus warns three times that it does not support an ``ifnone`` edge path in the
-flop models. These are timing paths of the ``specify`` blocks, which the check does not
-use. Both had passed the same way on the netlist of fcb5033, before the command register
-of bmb_mac_ctrl.
+Both checks were run on the netlist that ``make synth`` wrote for commit 2a73e2d, whose
+RTL differs from the release only in assertions and comments. It has about 565,000 cells
+of 69 types and the 66 SRAM macros. Its one sequential cell is DFFHQx4 (46,090 flops),
+beside TIEHIx1 and TIELOx1, so the flattened netlist holds no latch or clock gate. ``make
+gls`` passes four_sequences bit-exact in 19,324 cycles, the same count as on the RTL, in
+25 min with a peak of 8.7 GB in one process. ``make gls-x`` passes, with every control
+output known in all 361 cycles from the release of reset. Icarus warns three times that it
+does not support an ``ifnone`` edge path in the flop models. These are timing paths of the
+``specify`` blocks, which the check does not use. Both had passed the same way on the
+netlists of fcb5033 and 5c3b3db, before the broadcast select moved into bmb_mac_array.
 
 Yosys and Verilator need far more memory for this netlist than for the RTL, because every
-gate of a cell function becomes a net of its own. The figures below were measured with
-GNU time (``time -v``) and by sampling the process tree every 2 s.
+gate of a cell function becomes a net of its own. The figures below were measured on the
+netlist of fcb5033 with GNU time (``time -v``) and by sampling the process tree every 2 s.
 
 .. list-table::
    :header-rows: 1
