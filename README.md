@@ -149,7 +149,7 @@ of commit 2a73e2d, whose RTL differs from the release only in assertions and com
 The slack is taken before placement, so wires add no delay. The read-port figures, the
 test counts, the mutants, the coverage and the formal results come from one run of
 `.ci/run` on commit b91b6e0, in 48 min on a clean clone with an empty HOME. The release
-differs from it only in the README and one testbench comment.
+differs from it only in the README, Verification and one testbench comment.
 
 ## Area by unit
 
