@@ -364,7 +364,7 @@ class bmb_axi_monitor;
     end
 
     // descriptor ring, every entry the burst touches
-    if (start >= ring_base_now && start < tc.ring_base + 64 * tc.ring_size) begin
+    if (in_desc_ring(start)) begin
       for (axi_addr_t a = start; a < stop; a += BEAT_BYTES) begin
         int unsigned entry = int'((a - ring_base_now) >> 6);
         int desc;
@@ -443,13 +443,15 @@ class bmb_axi_monitor;
     a = burst.beat_addr(burst.beat);
     b = a[AXI_ADDR_W-1:5];
     if (vif.rresp != AXI_RESP_OKAY) cover_read_error(a, index);
-    if (a >= ring_base_now && a < tc.ring_base + 64 * tc.ring_size && vif.rresp == AXI_RESP_OKAY &&
-        entry_desc.exists(int'((a - ring_base_now) >> 6))) begin
-      desc_landed[entry_desc[int'((a - ring_base_now) >> 6)]] = now;
-      count_landing(entry_desc[int'((a - ring_base_now) >> 6)]);
+    if (in_desc_ring(a)) begin
+      int unsigned entry = int'((a - ring_base_now) >> 6);
+      // A fetch error discards entries that never get a record, so the count stops until the rings restart
+      if (vif.rresp != AXI_RESP_OKAY) queue_known = 0;
+      else if (entry_desc.exists(entry)) begin
+        desc_landed[entry_desc[entry]] = now;
+        count_landing(entry_desc[entry]);
+      end
     end
-    // A fetch error discards entries that never get a record, so the count stops until the rings restart
-    if (a >= ring_base_now && a < tc.ring_base + 64 * tc.ring_size && vif.rresp != AXI_RESP_OKAY) queue_known = 0;
     if (vif.rlast != (burst.beat == burst.len)) bmb_report::fail($sformatf("RLAST %0b on beat %0d of a %0d-beat burst", vif.rlast, burst.beat, burst.len + 1));
     r_beats++;
     if (rd_pending[b] == 1) rd_pending.delete(b);
@@ -715,6 +717,10 @@ class bmb_axi_monitor;
   endfunction
 
   // Completion-record entries of the current ring, which starts at cpl_base_now after a restart
+  function bit in_desc_ring(axi_addr_t addr);
+    return addr >= ring_base_now && addr < tc.ring_base + 64 * tc.ring_size;
+  endfunction
+
   function bit in_record_ring(axi_addr_t addr);
     return addr >= cpl_base_now && addr < tc.cpl_base + 32 * tc.cpl_size;
   endfunction
