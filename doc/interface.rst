@@ -251,7 +251,8 @@ A descriptor is 64 bytes at ring base + 64 x index. Fields are little-endian.
      - Sequence and KV head the descriptor works on
    * - 2
      - flags
-     - Bit 0 D128 (head dimension 128, else 64), bit 1 CAUSAL, other bits 0
+     - Bit 0 D128 (head dimension 128, else 64), bit 1 CAUSAL, bits 3:2 KV_FORMAT (0 INT8,
+       1 FP8 E4M3), other bits 0
    * - 3
      - group
      - Query heads per KV head G, 1 to 16
@@ -299,7 +300,8 @@ A descriptor is 64 bytes at ring base + 64 x index. Fields are little-endian.
      - 0
 
 Pointers are 40-bit byte addresses, 32-byte aligned unless the table says otherwise. A
-descriptor is malformed when a reserved flag bit is set, G is 0 or above 16, ctx_len is
+descriptor is malformed when a reserved flag bit is set, KV_FORMAT is 2 or 3, G is 0 or
+above 16, ctx_len is
 0 or above 32,768, app_count exceeds ctx_len, or a pointer is misaligned. A malformed
 descriptor reads and writes nothing and completes with status MALFORMED.
 
@@ -314,7 +316,8 @@ Memory layouts
 
 For head dimension D, physical page P of the pool takes 32 x D bytes at
 kv_base + 32 x D x P. Its first half holds the K rows of its 16 tokens and the second
-half the V rows, each row D INT8 values.
+half the V rows, each row D bytes in the descriptor's KV_FORMAT (INT8, or FP8 E4M3 as
+defined in Numerics).
 
 .. list-table::
    :header-rows: 1
@@ -325,10 +328,10 @@ half the V rows, each row D INT8 values.
      - Contents
    * - K row of token j of page P
      - kv_base + 32 D P + D j
-     - D INT8
+     - D bytes
    * - V row of token j of page P
      - kv_base + 32 D P + 16 D + D j
-     - D INT8
+     - D bytes
    * - Scale line of page P
      - scale_base + 64 P
      - 16 BF16 K scales (token j at byte 2j), then 16 BF16 V scales at byte 32 + 2j
@@ -357,6 +360,15 @@ half the V rows, each row D INT8 values.
 Token position t lives in logical page t / 16 and token slot t mod 16 of that page. The
 numeric formats of the scales, outputs and log-sum-exp are given in the numerics
 section of the design.
+
+KV_FORMAT applies to every page a descriptor appends to or reads, and the page layout,
+block table and scale lines are the same for both formats. An element's value is its
+INT8 or E4M3 value times its token's K or V scale. The engine cannot tell the format of a
+page, so the host must read a page with the format it was written in. A descriptor that
+reads an INT8 page as FP8, or the other way round, completes OK with meaningless outputs.
+An E4M3 NaN byte in the cache (0x7F or 0xFF) is data, not an error. It is read as 0 and
+the descriptor completes with its usual status. The engine's own appends never write a
+NaN or a negative zero.
 
 The completion record is written as one beat with all strobes set.
 

@@ -16,8 +16,15 @@ Inputs
 A BF16 value has a sign, an 8-bit exponent field ``ef`` and a 7-bit fraction ``f``. A
 normal value is ``(-1)^s x M x 2^(ef - 134)`` with the integer mantissa
 ``M = 128 + f``. An exponent field of 0 is read as zero, so subnormals flush. Infinities
-and NaNs must not be given to the engine. K and V are INT8, and each token has one BF16
-K scale and one BF16 V scale.
+and NaNs must not be given to the engine. K and V are INT8 or FP8 E4M3, chosen per
+descriptor, and each token has one BF16 K scale and one BF16 V scale.
+
+An E4M3 byte has a sign, a 4-bit exponent field ``e`` and a 3-bit fraction ``m``. A byte
+with ``e`` of 1 to 15 is normal and worth ``(8 + m) x 2^(e - 10)``, and a byte with
+``e = 0`` is subnormal and worth ``m x 2^-9``. There are no infinities. The two bytes
+0x7F and 0xFF (exponent 15, fraction 7) are NaN, so the largest magnitude is 448
+(0x7E). The dequantized value of a stored byte is its E4M3 value times the token's BF16
+scale, and a NaN byte is read as 0.
 
 Row quantizer
 -------------
@@ -43,6 +50,34 @@ The K or V scale is ``a / 127`` rounded to nearest even in BF16. For each fracti
 exponent step of 0 or 1, and the scale's exponent field is ``EA - 7 + step``. A scale
 whose exponent field would be 0 or less is written as 0x0000. For example an absmax of
 1.0 gives a scale of 0x3C01 (0.0078735).
+
+An append of an FP8 descriptor writes E4M3 bytes instead, through the same table
+multiply with a second table. Each element ``x`` is scaled by ``448 / a`` and rounded to
+nearest even on the E4M3 grid, with ``rne(v, s)`` the integer nearest to ``v / 2^s``,
+ties to even:
+
+.. code-block:: text
+
+   RF[f] = floor(2^22 x 448 / (128 + f) + 1/2)         f = 0..127
+   k     = EA - ex
+   y     = MX x RF[fa]                         x x 448 / a  is  y x 2^-(22 + k)
+   xs    = max(floor(log2 y) - 22 - k, -6) - 3         exponent of one fraction step
+   n     = rne(y, 22 + k + xs)                         0..16
+   if n = 16:              n = 8, xs = xs + 1
+   if n >= 8:              e = xs + 10, m = n - 8
+   else:                   e = 0, m = n
+   if e = 15 and m = 7:    m = 6                       saturate at 448
+   byte  = n = 0 ? 0x00 : {s, e, m}
+
+The shift ``22 + k + xs`` is always 13 or more. The absmax element itself becomes 0x7E
+or 0xFE (448), and the quantizer never writes NaN or a negative zero. An all-zero row
+writes zero bytes and a zero scale.
+
+The scale of an FP8 row is ``a / 448`` rounded to nearest even in BF16. For each fraction
+``f`` a table gives the rounded value of ``(128 + f) / 112``, brought into [1, 2), as a
+7-bit fraction and a step of 0 or 1, and the scale's exponent field is ``EA - 9 + step``.
+A scale whose exponent field would be 0 or less is written as 0x0000. An absmax of 1.0
+gives 0x3B12 (0.0022278), and an absmax of 448.0 gives 0x3F80 (1.0).
 
 A query row's scale also carries ``log2(e) / sqrt(D)``, so that scores come out in
 base-2 units. The constant ``log2(e) / sqrt(D) / 127`` is ``KD x 2^-25`` with
@@ -76,21 +111,51 @@ element in sixteenths of the same unit. With ``mag`` as above,
 so the element is represented as ``q + r / 16`` in units of the row scale. For a zero
 row, or a zero element, ``r`` is 0. K and V rows of an append get no residual.
 
+FP8 decode
+----------
+
+The array multiplies integers, so an FP8 page is turned into integers against a
+per-token exponent before it is loaded, and the token's scale takes the rest. For every
+token of an FP8 page the token exponent ``Et`` is the largest ``eff`` over the D bytes of
+its K row, and separately over the D bytes of its V row:
+
+.. code-block:: text
+
+   eff = 1 for a zero, subnormal or NaN byte, else its exponent field      1..15
+
+Each byte then decodes to a signed integer with the same rounding as everywhere else,
+K to 10 bits and V to 8 bits:
+
+.. code-block:: text
+
+   M, e  = 8 + m, e for a normal byte;  m, 1 for a subnormal or zero byte
+   sh    = e - Et + 5   (K)             e - Et + 3   (V)
+   mag   = sh >= 0 ? M << sh : rshr(M, -sh)
+   kd    = sign ? -mag : mag            0 for a NaN byte        |kd| <= 480, |vd| <= 120
+
+A decoded K value times ``2^(Et - 15)`` and a decoded V value times ``2^(Et - 13)`` is the
+E4M3 value, exactly when no bits were shifted out. A byte whose exponent is within 5 of
+its token's (K) or within 3 (V) keeps every bit. INT8 bytes are used as they are, with
+``Et`` taken as 15 for K and 13 for V, so the adds below are 0 for an INT8 page.
+
 Scores
 ------
 
 The array forms the exact dot products of the INT8 query row and of its residual row
-with a K row, and the score bank combines them into one exact 26-bit signed value,
+with a K row (INT8, or decoded FP8), and the score bank combines them into one exact
+28-bit signed value,
 
 .. code-block:: text
 
-   dot = 16 x sum(q x k) + sum(r x k)            |dot| < 2^25
+   dot = 16 x sum(q x k) + sum(r x k)            |dot| < 2^25 for INT8 K, < 2^27 for FP8 K
 
-The softmax scales it to a fixed-point score in log2 units with 10 fraction bits:
+The largest FP8 dot is ``16 x 127 x 480 x 128 + 8 x 480 x 128`` = 125,337,600, and one
+lane's sum over a 32-dimension slice stays below 2^21. The softmax scales the dot to a
+fixed-point score in log2 units with 10 fraction bits:
 
 .. code-block:: text
 
-   KM   = K scale mantissa (0 when its exponent field is 0),  KEXP = ef - 134
+   KM   = K scale mantissa (0 when its exponent field is 0),  KEXP = ef - 134 + Et - 15
    prod = |dot| x QM x KM
    sh   = QE + KEXP + 10 - 4
    mag  = min(2^23 - 1, sh >= 0 ? prod << sh : rshr(prod, -sh))
@@ -135,7 +200,8 @@ state is cleared at the first page of a tile. For one row on one page:
       L    = L_old + sum of c
 
 4. The V scale is folded into each weight, ``Z = E x VM`` with ``VM`` the V scale mantissa
-   (0 for a zero scale) and the exponent ``e = VE - n`` where ``VE = ef - 134``. For a
+   (0 for a zero scale) and the exponent ``e = VE - n`` where ``VE = ef - 134 + Et - 13``
+   with the token's V exponent. For a
    non-zero Z the leading bit sits at ``lz = floor(log2 Z) + e - 15``. The block exponent
    is ``Bmax``, the largest ``lz`` of the row on this page, and every weight is rounded to
    an unsigned 8-bit P under it:
@@ -178,7 +244,7 @@ PV accumulate
 -------------
 
 The page partial of row r and dimension j is the exact sum of ``P x v`` over the 16
-tokens, below 2^19 + 2^15 in magnitude. Each accumulator word is updated in one
+tokens (v INT8, or decoded FP8 V of at most 120), below 2^19 + 2^15 in magnitude. Each accumulator word is updated in one
 read-modify-write:
 
 .. code-block:: text
@@ -235,6 +301,11 @@ INT8 rounding is not counted. What remains is as follows.
   residual clamps at 7), which makes this term about 16 times smaller. We chose 4 bits because the broadcast takes one cycle whatever the width, so
   only the residual store grows with it, and 3 bits would leave the query term close to
   the other terms together.
+- FP8 decode. A K byte more than 5 binades below the largest of its token loses low
+  bits, and so does a V byte more than 3 below. The K error passes through the
+  exponential, which is why K keeps 10 bits, while a V element moves an output by at
+  most half a step of one token's V. Accuracy is measured over FP8 heads as over INT8
+  ones.
 - Score rounding to 2^-10 log2 units and the interpolated exponential, each below 0.1 %.
 - P rounding to 8 bits under a per-row, per-page block exponent. The largest weight on a
   page keeps at least 7 bits, and tokens far below it lose theirs, but those carry little

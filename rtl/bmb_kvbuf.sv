@@ -42,7 +42,16 @@ module bmb_kvbuf
     input  logic                        i_load_valid,
     input  slot_t                       i_load_slot,
     input  word_addr_t                  i_load_word,
+    input  logic                        i_load_d128,
     output logic       [AXI_DATA_W-1:0] o_load_data,
+    output kv_exp_t                     o_load_exp,
+
+    // Token exponent port
+    input  logic                             i_exp_rd_valid,
+    input  slot_t                            i_exp_rd_slot,
+    input  logic                             i_exp_rd_d128,
+    input  logic                             i_exp_rd_v,
+    output kv_exp_t    [PAGE_TOKENS-1:0]     o_exp_rd_data,
 
     // Quantizer port
     input  logic                        i_quant_rd_valid,
@@ -75,6 +84,10 @@ module bmb_kvbuf
     input slot_t                     i_cancel_slot,
     input logic  [SLOT_BURSTS_W-1:0] i_cancel_bursts
 );
+
+  // FP8 placeholder until the exponent table is built
+  assign o_load_exp = '0;
+  assign o_exp_rd_data = '0;
 
   localparam int RELEASE_W = 2;
 

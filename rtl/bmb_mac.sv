@@ -16,7 +16,9 @@ module bmb_mac
     output logic                         o_load_valid,
     output slot_t                        o_load_slot,
     output word_addr_t                   o_load_word,
+    output logic                         o_load_d128,
     input  logic       [ AXI_DATA_W-1:0] i_load_data,
+    input  kv_exp_t                      i_load_exp,
     input  logic       [  NUM_SLOTS-1:0] i_slot_ready,
     output logic                         o_release_valid,
     output slot_t                        o_release_slot,
@@ -58,6 +60,9 @@ module bmb_mac
     input  logic                         i_acc_release_half,
     input  logic                         i_acc_release_full
 );
+
+  // FP8 placeholder until the decoder is built
+  assign o_load_d128 = 1'b0;
 
   localparam int PART_W = 20;
   localparam int LANE_SUM_W = PART_W + 1;

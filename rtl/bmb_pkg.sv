@@ -53,7 +53,7 @@ package bmb_pkg;
   // Number formats, see the numerics section of the design specification
   localparam int BF16_W = 16;
   localparam int FP32_W = 32;
-  localparam int SCORE_DOT_W = 26;
+  localparam int SCORE_DOT_W = 28;
   localparam int SCORE_ROW_W = PAGE_TOKENS * SCORE_DOT_W;
   localparam int QRES_W = 4;
   localparam int QRES_BEAT_W = SLICE_DIMS * QRES_W;
@@ -71,6 +71,14 @@ package bmb_pkg;
   localparam int OLD_SHIFT_W = 6;
   localparam int PART_SHIFT_W = 8;
 
+  // FP8 E4M3 KV: token exponent, decoded stationary operand and scale exponent offsets
+  localparam int KV_EXP_W = 4;
+  localparam int KV_EXP_ENTRIES = 32;
+  localparam int STAT_W = 10;
+  localparam int STAT_BEAT_W = LANE_MACS * STAT_W;
+  localparam int K_EXP_BIAS = 15;
+  localparam int V_EXP_BIAS = 13;
+
   // Q scale constant log2(e) / sqrt(D) / 127 as mantissa times 2^QCONST_EXP
   localparam logic [15:0] QCONST_MANT_D64 = 16'hba1e;
   localparam logic [15:0] QCONST_MANT_D128 = 16'h839b;
@@ -87,6 +95,7 @@ package bmb_pkg;
   typedef logic [PAGE_W-1:0] page_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic signed [EXPO_W-1:0] expo_t;
+  typedef logic [KV_EXP_W-1:0] kv_exp_t;
 
   // Error codes of ERR_STATUS beyond the status codes
   localparam logic [3:0] ERR_FETCH = 4'd8;
@@ -122,6 +131,10 @@ package bmb_pkg;
   localparam int DESC_OFF_APPPTR = 54;
   localparam int DESC_FLAG_D128 = 0;
   localparam int DESC_FLAG_CAUSAL = 1;
+  localparam int DESC_FLAG_KV_FORMAT = 2;
+  localparam int KV_FORMAT_W = 2;
+  localparam logic [KV_FORMAT_W-1:0] KV_FORMAT_INT8 = 2'd0;
+  localparam logic [KV_FORMAT_W-1:0] KV_FORMAT_FP8 = 2'd1;
 
   typedef struct packed {
     logic [15:0] seq_id;
@@ -242,6 +255,7 @@ package bmb_pkg;
     word_addr_t word;
     logic d128;
     logic q_fold;
+    logic fp8;
     logic release_slot;
   } quant_req_t;
 
@@ -267,6 +281,7 @@ package bmb_pkg;
     logic qk;
     slot_t slot;
     logic d128;
+    logic fp8;
     row_t rows_m1;
     logic qbuf;
     logic bank;
@@ -280,6 +295,8 @@ package bmb_pkg;
 
   typedef struct packed {
     slot_t k_slot;
+    logic d128;
+    logic fp8;
     logic bank;
     logic qbuf;
     row_t rows_m1;
@@ -314,6 +331,7 @@ package bmb_pkg;
     logic [2:0] tokens_m1;
     pos_t pos;
     logic d128;
+    logic fp8;
     addr_t kv_base;
     addr_t scale_base;
     page_t page0;

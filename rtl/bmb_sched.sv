@@ -58,6 +58,9 @@ module bmb_sched
     output logic       o_smax_cmd_valid,
     input  logic       i_smax_cmd_ready,
     output smax_cmd_t  o_smax_cmd,
+    output logic       o_smax_vslot_valid,
+    input  logic       i_smax_vslot_ready,
+    output slot_t      o_smax_vslot,
     output logic       o_norm_cmd_valid,
     input  logic       i_norm_cmd_ready,
     output norm_cmd_t  o_norm_cmd,
@@ -75,6 +78,10 @@ module bmb_sched
     output logic [QUEUE_DEPTH-1:0] o_war_clear,
     output logic [QUEUE_DEPTH-1:0] o_rd_pending
 );
+
+  // FP8 placeholder until the V slot stream is built
+  assign o_smax_vslot_valid = 1'b0;
+  assign o_smax_vslot = '0;
 
   localparam int REC_DEPTH = 2;
   localparam int CMD_DEPTH = 4;

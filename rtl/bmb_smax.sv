@@ -12,6 +12,9 @@ module bmb_smax
     input  logic                                                    i_cmd_valid,
     output logic                                                    o_cmd_ready,
     input  smax_cmd_t                                               i_cmd,
+    input  logic                                                    i_vslot_valid,
+    output logic                                                    o_vslot_ready,
+    input  slot_t                                                   i_vslot,
     // mac scores
     input  logic       [            1:0]                            i_score_full,
     output logic                                                    o_score_rd_valid,
@@ -40,6 +43,12 @@ module bmb_smax
     output word_addr_t                                              o_scale_rd_word,
     input  logic                                                    i_scale_rd_grant,
     input  logic       [ AXI_DATA_W-1:0]                            i_scale_rd_data,
+    input  logic       [  NUM_SLOTS-1:0]                            i_slot_ready,
+    output logic                                                    o_exp_rd_valid,
+    output slot_t                                                   o_exp_rd_slot,
+    output logic                                                    o_exp_rd_d128,
+    output logic                                                    o_exp_rd_v,
+    input  kv_exp_t    [PAGE_TOKENS-1:0]                            i_exp_rd_data,
     output logic                                                    o_release_valid,
     output slot_t                                                   o_release_slot,
     // norm
@@ -47,6 +56,13 @@ module bmb_smax
     input  logic                                                    i_row_ready,
     output row_state_t                                              o_row
 );
+
+  // FP8 placeholder until the V exponent wait is built
+  assign o_vslot_ready = 1'b1;
+  assign o_exp_rd_valid = 1'b0;
+  assign o_exp_rd_slot = '0;
+  assign o_exp_rd_d128 = 1'b0;
+  assign o_exp_rd_v = 1'b0;
 
   // Pipeline links
   logic                                                        grp_valid;

@@ -146,7 +146,14 @@ module bmb_top
   logic                  load_valid;
   slot_t                 load_slot;
   word_addr_t            load_word;
+  logic                  load_d128;
   logic [AXI_DATA_W-1:0] load_data;
+  kv_exp_t               load_exp;
+  logic                  exp_rd_valid;
+  slot_t                 exp_rd_slot;
+  logic                  exp_rd_d128;
+  logic                  exp_rd_v;
+  kv_exp_t [PAGE_TOKENS-1:0] exp_rd_data;
   logic                  quant_rd_valid;
   slot_t                 quant_rd_slot;
   word_addr_t            quant_rd_word;
@@ -184,6 +191,9 @@ module bmb_top
   logic                  smax_cmd_valid;
   logic                  smax_cmd_ready;
   smax_cmd_t             smax_cmd;
+  logic                  smax_vslot_valid;
+  logic                  smax_vslot_ready;
+  slot_t                 smax_vslot;
   logic                  norm_cmd_valid;
   logic                  norm_cmd_ready;
   norm_cmd_t             norm_cmd;
@@ -439,6 +449,9 @@ module bmb_top
       .o_smax_cmd_valid   (smax_cmd_valid),
       .i_smax_cmd_ready   (smax_cmd_ready),
       .o_smax_cmd         (smax_cmd),
+      .o_smax_vslot_valid (smax_vslot_valid),
+      .i_smax_vslot_ready (smax_vslot_ready),
+      .o_smax_vslot       (smax_vslot),
       .o_norm_cmd_valid   (norm_cmd_valid),
       .i_norm_cmd_ready   (norm_cmd_ready),
       .o_norm_cmd         (norm_cmd),
@@ -559,7 +572,14 @@ module bmb_top
       .i_load_valid         (load_valid),
       .i_load_slot          (load_slot),
       .i_load_word          (load_word),
+      .i_load_d128          (load_d128),
       .o_load_data          (load_data),
+      .o_load_exp           (load_exp),
+      .i_exp_rd_valid       (exp_rd_valid),
+      .i_exp_rd_slot        (exp_rd_slot),
+      .i_exp_rd_d128        (exp_rd_d128),
+      .i_exp_rd_v           (exp_rd_v),
+      .o_exp_rd_data        (exp_rd_data),
       .i_quant_rd_valid     (quant_rd_valid),
       .i_quant_rd_slot      (quant_rd_slot),
       .i_quant_rd_word      (quant_rd_word),
@@ -627,7 +647,9 @@ module bmb_top
       .o_load_valid          (load_valid),
       .o_load_slot           (load_slot),
       .o_load_word           (load_word),
+      .o_load_d128           (load_d128),
       .i_load_data           (load_data),
+      .i_load_exp            (load_exp),
       .i_slot_ready          (slot_ready),
       .o_release_valid       (mac_release_valid),
       .o_release_slot        (mac_release_slot),
@@ -673,6 +695,9 @@ module bmb_top
       .i_cmd_valid          (smax_cmd_valid),
       .o_cmd_ready          (smax_cmd_ready),
       .i_cmd                (smax_cmd),
+      .i_vslot_valid        (smax_vslot_valid),
+      .o_vslot_ready        (smax_vslot_ready),
+      .i_vslot              (smax_vslot),
       .i_score_full         (score_full),
       .o_score_rd_valid     (score_rd_valid),
       .o_score_rd_bank      (score_rd_bank),
@@ -697,6 +722,12 @@ module bmb_top
       .o_scale_rd_word      (scale_rd_word),
       .i_scale_rd_grant     (scale_rd_grant),
       .i_scale_rd_data      (scale_rd_data),
+      .i_slot_ready         (slot_ready),
+      .o_exp_rd_valid       (exp_rd_valid),
+      .o_exp_rd_slot        (exp_rd_slot),
+      .o_exp_rd_d128        (exp_rd_d128),
+      .o_exp_rd_v           (exp_rd_v),
+      .i_exp_rd_data        (exp_rd_data),
       .o_release_valid      (smax_release_valid),
       .o_release_slot       (smax_release_slot),
       .o_row_valid          (row_valid),
