@@ -21,6 +21,7 @@ TEST_BY_UNIT = {
     "qload": "tb_bmb_quant",
     "kvapp": "tb_bmb_quant",
     "wdma": "tb_bmb_wdma",
+    "kvdec": "tb_bmb_mac",
 }
 DEFAULT_TEST = "mixed_dims"
 SKIPPED_FILES = {"bmb_pkg.sv", "bmb_tables_pkg.sv", "bmb_top.sv"}
@@ -245,6 +246,17 @@ def classify(text):
     return "control" if CONTROL_WORDS.search(head.lower()) else "data"
 
 
+def changed_lines(root, name, since):
+    """Line numbers of name that are new or changed since the commit since."""
+    diff = subprocess.run(["git", "-C", str(root), "diff", "-U0", since, "--", name],
+                          check=True, capture_output=True, text=True).stdout
+    lines = set()
+    for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(m.group(1)), int(m.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
 def test_for(path):
     unit = path.stem.split("_")[1]
     return TEST_BY_UNIT.get(unit, DEFAULT_TEST)
@@ -284,6 +296,7 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--table", type=pathlib.Path, default=ROOT / "dv/mutants/mutants.tsv")
     parser.add_argument("--root", type=pathlib.Path, default=ROOT)
+    parser.add_argument("--since", help="draw only over lines new or changed since this commit")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -293,7 +306,11 @@ def main():
     entries = []
     for path in unit_files(args.root / "rtl"):
         name = path.relative_to(args.root).as_posix()
-        entries += [f"{name}:{n}" for n in candidate_lines(path) if (name, str(n)) not in taken]
+        lines = candidate_lines(path)
+        if args.since:
+            changed = changed_lines(args.root, name, args.since)
+            lines = [n for n in lines if n in changed]
+        entries += [f"{name}:{n}" for n in lines if (name, str(n)) not in taken]
 
     # Half control, half data
     quota = {"control": args.count - args.count // 2, "data": args.count // 2}
