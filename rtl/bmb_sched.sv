@@ -79,10 +79,6 @@ module bmb_sched
     output logic [QUEUE_DEPTH-1:0] o_rd_pending
 );
 
-  // FP8 placeholder until the V slot stream is built
-  assign o_smax_vslot_valid = 1'b0;
-  assign o_smax_vslot = '0;
-
   localparam int REC_DEPTH = 2;
   localparam int CMD_DEPTH = 4;
 
@@ -90,6 +86,11 @@ module bmb_sched
   // (eight one-slot pages at D = 64), or they rather than the pool limit the read-ahead.
   localparam int MAC_CMD_DEPTH = 2 * NUM_SLOTS;
   localparam int SMAX_CMD_DEPTH = NUM_SLOTS;
+
+  // smax pops a V slot before it sends that page's P rows, so every entry still holds its
+  // V slot, and every entry behind the oldest also a K slot smax has not started on. Five
+  // entries would take nine slots, so four never hold back a V step the pool would allow.
+  localparam int VSLOT_DEPTH = NUM_SLOTS / 2;
 
   // Planner to sequencer
   logic rec_push_valid;
@@ -141,6 +142,9 @@ module bmb_sched
   logic smax_push_valid;
   logic smax_push_ready;
   smax_cmd_t smax_push;
+  logic vslot_push_valid;
+  logic vslot_push_ready;
+  slot_t vslot_push;
   logic norm_push_valid;
   logic norm_push_ready;
   norm_cmd_t norm_push;
@@ -230,6 +234,9 @@ module bmb_sched
       .o_smax_valid     (smax_push_valid),
       .i_smax_ready     (smax_push_ready),
       .o_smax           (smax_push),
+      .o_vslot_valid    (vslot_push_valid),
+      .i_vslot_ready    (vslot_push_ready),
+      .o_vslot          (vslot_push),
       .o_norm_valid     (norm_push_valid),
       .i_norm_ready     (norm_push_ready),
       .o_norm           (norm_push),
@@ -336,6 +343,20 @@ module bmb_sched
   );
 
   assign o_smax_cmd = smax_unpack(smax_entry);
+
+  bmb_sched_fifo #(
+      .WIDTH($bits(slot_t)),
+      .DEPTH(VSLOT_DEPTH)
+  ) u_vslot_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(vslot_push_valid),
+      .o_push_ready(vslot_push_ready),
+      .i_push_data (vslot_push),
+      .o_pop_valid (o_smax_vslot_valid),
+      .i_pop_ready (i_smax_vslot_ready),
+      .o_pop_data  (o_smax_vslot)
+  );
 
   bmb_sched_fifo #(
       .WIDTH($bits(norm_entry_t)),
@@ -474,6 +495,17 @@ module bmb_sched
       o_smax_cmd
   ))
   else $error("bmb_sched: smax command changed while waiting");
+
+  a_vslot_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vslot_push_valid |-> vslot_push_ready)
+  else $error("bmb_sched: V slot pushed into a full FIFO");
+
+  a_vslot_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_smax_vslot_valid && !i_smax_vslot_ready |=> o_smax_vslot_valid && $stable(
+      o_smax_vslot
+  ))
+  else $error("bmb_sched: V slot to smax changed while waiting");
 
   a_norm_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

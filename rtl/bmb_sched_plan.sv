@@ -52,6 +52,7 @@ module bmb_sched_plan
   logic desc_done;
   logic d128;
   logic causal;
+  logic [KV_FORMAT_W-1:0] kv_format;
   logic [GROUP_W-1:0] group;
 
   state_e state_r;
@@ -126,6 +127,8 @@ module bmb_sched_plan
   assign causal = desc.flags[DESC_FLAG_CAUSAL];
   assign group  = desc.group[GROUP_W-1:0];
 
+  assign kv_format = desc.flags[DESC_FLAG_KV_FORMAT+:KV_FORMAT_W];
+
   // Query tokens per tile, floor(16 / G)
   // Called only from a continuous assignment, where Verilator counts no hits
   /* verilator coverage_off */
@@ -147,7 +150,8 @@ module bmb_sched_plan
   // Descriptor checks
   always_comb begin
     malformed = 1'b0;
-    if (desc.flags[7:2] != '0) malformed = 1'b1;
+    if (desc.flags[7:DESC_FLAG_KV_FORMAT+KV_FORMAT_W] != '0) malformed = 1'b1;
+    if (kv_format != KV_FORMAT_INT8 && kv_format != KV_FORMAT_FP8) malformed = 1'b1;
     if (desc.group == '0 || desc.group > 8'd16) malformed = 1'b1;
     if (desc.ctx_len == '0 || desc.ctx_len > pos_t'(MAX_CONTEXT)) malformed = 1'b1;
     if (pos_t'(desc.app_count) > desc.ctx_len) malformed = 1'b1;
@@ -206,6 +210,7 @@ module bmb_sched_plan
     desc_rec.qid = desc_cmd_r.qid;
     desc_rec.malformed = malformed;
     desc_rec.d128 = d128;
+    desc_rec.fp8 = kv_format == KV_FORMAT_FP8;
     desc_rec.causal = causal;
     desc_rec.group = group;
     desc_rec.ctx_len = desc.ctx_len;

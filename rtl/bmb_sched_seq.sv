@@ -73,6 +73,9 @@ module bmb_sched_seq
     output logic       o_smax_valid,
     input  logic       i_smax_ready,
     output smax_cmd_t  o_smax,
+    output logic       o_vslot_valid,
+    input  logic       i_vslot_ready,
+    output slot_t      o_vslot,
     output logic       o_norm_valid,
     input  logic       i_norm_ready,
     output norm_cmd_t  o_norm,
@@ -191,6 +194,7 @@ module bmb_sched_seq
   logic want_qload;
   logic want_mac;
   logic want_smax;
+  logic want_vslot;
   logic want_norm;
   logic want_kvapp;
   logic want_add;
@@ -319,6 +323,7 @@ module bmb_sched_seq
   always_comb begin
     empty_mac = '0;
     empty_mac.d128 = desc_r.d128;
+    empty_mac.fp8 = desc_r.fp8;
     empty_mac.rows_m1 = rec_tile.rows_m1;
     empty_mac.qbuf = tile_bit_r;
     empty_mac.tile_first = 1'b1;
@@ -328,6 +333,8 @@ module bmb_sched_seq
 
   always_comb begin
     empty_smax = '0;
+    empty_smax.d128 = desc_r.d128;
+    empty_smax.fp8 = desc_r.fp8;
     empty_smax.bank = page_bit_r;
     empty_smax.qbuf = tile_bit_r;
     empty_smax.rows_m1 = rec_tile.rows_m1;
@@ -354,6 +361,7 @@ module bmb_sched_seq
     want_qload = 1'b0;
     want_mac = 1'b0;
     want_smax = 1'b0;
+    want_vslot = 1'b0;
     want_norm = 1'b0;
     want_kvapp = 1'b0;
     want_add = 1'b0;
@@ -382,6 +390,7 @@ module bmb_sched_seq
 
     o_mac = '0;
     o_mac.d128 = desc_r.d128;
+    o_mac.fp8 = desc_r.fp8;
     o_mac.rows_m1 = rec_tile.rows_m1;
     o_mac.qbuf = tile_qbuf_r;
     o_mac.acc_half = tile_half_r;
@@ -389,6 +398,8 @@ module bmb_sched_seq
 
     o_smax = '0;
     o_smax.k_slot = i_alloc_slot;
+    o_smax.d128 = desc_r.d128;
+    o_smax.fp8 = desc_r.fp8;
     o_smax.bank = page_bit_r;
     o_smax.qbuf = tile_qbuf_r;
     o_smax.rows_m1 = rec_tile.rows_m1;
@@ -418,6 +429,7 @@ module bmb_sched_seq
     o_kvapp.tokens_m1 = rec_chunk.tokens_m1;
     o_kvapp.pos = rec_chunk.pos;
     o_kvapp.d128 = desc_r.d128;
+    o_kvapp.fp8 = desc_r.fp8;
     o_kvapp.kv_base = desc_r.kv_base;
     o_kvapp.scale_base = desc_r.scale_base;
     o_kvapp.page0 = phys0_r;
@@ -496,6 +508,7 @@ module bmb_sched_seq
               o_kvapp = '0;
               o_kvapp.desc_end = 1'b1;
               o_kvapp.qid = desc_r.qid;
+              o_kvapp.fp8 = desc_r.fp8;
             end
 
             // Unreachable, the case lists all four record kinds
@@ -580,9 +593,11 @@ module bmb_sched_seq
         state_nxt = (fetch_first && !fetch_end) ? S_FETCH : S_LATE;
       end
 
-      // PV of the page before, with its V half at D128
+      // PV of the page before, with its V half at D128. smax gets the V slot too, for the
+      // page's V exponents, and that includes the empty one of a tile closed by an abort.
       S_LATE: begin
         want_mac = 1'b1;
+        want_vslot = desc_r.d128;
         need_alloc = desc_r.d128;
         need_seg = desc_r.d128 && !desc_abort_r;
         page_seg = 1'b1;
@@ -612,8 +627,8 @@ module bmb_sched_seq
   assign step_ready = (state_r != S_FIRST || i_rec_valid) && !hold &&
       (!need_xlat || xlat_valid_r) && (!need_seg || seg_path_ready) &&
       (!want_qload || i_qload_ready) && (!want_mac || i_mac_ready) &&
-      (!want_smax || i_smax_ready) && (!want_norm || i_norm_ready) &&
-      (!want_kvapp || i_kvapp_ready);
+      (!want_smax || i_smax_ready) && (!want_vslot || i_vslot_ready) &&
+      (!want_norm || i_norm_ready) && (!want_kvapp || i_kvapp_ready);
   assign o_alloc_valid = need_alloc && step_ready;
   assign alloc_wait = o_alloc_valid && !i_alloc_ready;
   assign fire = step_ready && (!need_alloc || i_alloc_ready);
@@ -626,6 +641,8 @@ module bmb_sched_seq
   assign o_qload_valid = fire && want_qload;
   assign o_mac_valid = fire && want_mac;
   assign o_smax_valid = fire && want_smax;
+  assign o_vslot_valid = fire && want_vslot;
+  assign o_vslot = i_alloc_slot;
   assign o_norm_valid = fire && want_norm;
   assign o_kvapp_valid = fire && want_kvapp;
   assign o_pend_add_valid = fire && want_add;
@@ -915,11 +932,43 @@ module bmb_sched_seq
       o_alloc_bursts <= SLOT_BURSTS_W'(6))
   else $error("bmb_sched_seq: %0d bursts for one slot", o_alloc_bursts);
 
+  // smax page commands at D = 128 still owed their V slot. A K step runs at most one page
+  // ahead of the V step, so two can be owed, and none are once the tile has closed.
+  logic [1:0] vslot_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vslot_owed_r <= '0;
+    end else begin
+      vslot_owed_r <= vslot_owed_r + 2'(o_smax_valid && o_smax.d128 && !o_smax.no_pages) -
+          2'(o_vslot_valid);
+    end
+  end
+
+  a_vslot_after_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vslot_valid |-> vslot_owed_r != '0)
+  else $error("bmb_sched_seq: V slot sent to smax ahead of its page command");
+
+  a_vslot_owed_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vslot_owed_r <= 2'd2)
+  else $error("bmb_sched_seq: %0d smax pages wait for their V slot", vslot_owed_r);
+
+  a_vslot_tile_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_FIRST |-> vslot_owed_r == '0)
+  else $error("bmb_sched_seq: tile closed with %0d smax pages short of a V slot", vslot_owed_r);
+
+  a_vslot_with_pv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_vslot_valid == (o_mac_valid && !o_mac.qk && !o_mac.no_pages && o_mac.d128) &&
+      (!o_vslot_valid || o_vslot == o_mac.slot))
+  else $error("bmb_sched_seq: V slot to smax apart from its PV command");
+
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!o_qload_valid || i_qload_ready) && (!o_mac_valid || i_mac_ready) &&
-      (!o_smax_valid || i_smax_ready) && (!o_norm_valid || i_norm_ready) &&
-      (!o_kvapp_valid || i_kvapp_ready))
+      (!o_smax_valid || i_smax_ready) && (!o_vslot_valid || i_vslot_ready) &&
+      (!o_norm_valid || i_norm_ready) && (!o_kvapp_valid || i_kvapp_ready))
   else $error("bmb_sched_seq: command pushed into a full FIFO");
 `endif
 

@@ -85,6 +85,7 @@ module bmb_pend_formal
   logic                          qload_valid;
   logic                          mac_valid;
   logic                          smax_valid;
+  logic                          vslot_valid;
   logic                          norm_valid;
   logic                          kvapp_valid;
   kvapp_cmd_t                    kvapp;
@@ -99,6 +100,7 @@ module bmb_pend_formal
   logic       [             4:0] cmd_push;
   logic                          alloc_room_r;
   logic       [             4:0] cmd_room_r;
+  logic                          vslot_room_r;
   qid_t                          next_qid_r;
   qid_t                          head_r;
   logic                          retire;
@@ -184,6 +186,9 @@ module bmb_pend_formal
       .o_smax_valid     (smax_valid),
       .i_smax_ready     (cmd_room_r[2]),
       .o_smax           (),
+      .o_vslot_valid    (vslot_valid),
+      .i_vslot_ready    (vslot_room_r),
+      .o_vslot          (),
       .o_norm_valid     (norm_valid),
       .i_norm_ready     (cmd_room_r[3]),
       .o_norm           (),
@@ -247,16 +252,19 @@ module bmb_pend_formal
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Room in the slot pool and the command FIFOs only grows until the sequencer takes some
+  // Room in the slot pool and the command FIFOs only grows until the sequencer takes some.
+  // The V slot FIFO drains with smax, so it takes the smax choice.
   assign cmd_push = {kvapp_valid, norm_valid, smax_valid, mac_valid, qload_valid};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_room_r <= 1'b0;
       cmd_room_r   <= '0;
+      vslot_room_r <= 1'b0;
     end else begin
       alloc_room_r <= (alloc_room_r && !(alloc_valid && alloc_room_r)) || i_alloc_ready;
       cmd_room_r   <= (cmd_room_r & ~cmd_push) | i_cmd_ready;
+      vslot_room_r <= (vslot_room_r && !vslot_valid) || i_cmd_ready[2];
     end
   end
 
