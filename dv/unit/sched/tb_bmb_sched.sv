@@ -80,13 +80,23 @@ module tb_bmb_sched;
     int item;
   } rd_flight_t;
 
+  // vslot is -1 for none and -2 while smax still has to pop it. A D = 128 PV waits for
+  // smax to finish the page whose V slot it reads (after_smax), as P rows would make it.
   typedef struct {
     int slot0;
     int slot1;
     bit release0;
     bit release1;
     int delay;
+    int vslot;
+    bit vslot_ready;
+    bit after_smax;
   } use_t;
+
+  typedef struct {
+    int v_item;
+    int k_item;
+  } exp_vslot_t;
 
   typedef struct {
     bit last;
@@ -177,6 +187,9 @@ module tb_bmb_sched;
   logic o_smax_cmd_valid;
   logic i_smax_cmd_ready;
   smax_cmd_t o_smax_cmd;
+  logic o_smax_vslot_valid;
+  logic i_smax_vslot_ready;
+  slot_t o_smax_vslot;
   logic o_norm_cmd_valid;
   logic i_norm_cmd_ready;
   norm_cmd_t o_norm_cmd;
@@ -209,59 +222,62 @@ module tb_bmb_sched;
   logic walk_done_error;
 
   bmb_sched u_sched (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_desc_valid     (i_desc_valid),
-      .o_desc_ready     (o_desc_ready),
-      .i_desc           (i_desc),
-      .o_status_valid   (o_status_valid),
-      .o_status_qid     (o_status_qid),
-      .o_status         (o_status),
-      .i_queue_valid    (i_queue_valid),
-      .i_queue_head     (i_queue_head),
-      .i_retire_valid   (i_retire_valid),
-      .i_retire_qid     (i_retire_qid),
-      .i_abort          (i_abort),
-      .i_older          (i_older),
-      .o_alloc_valid    (o_alloc_valid),
-      .i_alloc_ready    (i_alloc_ready),
-      .o_alloc_users    (o_alloc_users),
-      .o_alloc_bursts   (o_alloc_bursts),
-      .i_alloc_slot     (i_alloc_slot),
-      .o_cancel_valid   (o_cancel_valid),
-      .o_cancel_slot    (o_cancel_slot),
-      .o_cancel_bursts  (o_cancel_bursts),
-      .o_job_valid      (job_valid),
-      .i_job_ready      (job_ready),
-      .o_job            (job),
-      .i_xlat_valid     (xlat_valid),
-      .o_xlat_ready     (xlat_ready),
-      .i_xlat           (dut_xlat),
-      .o_rd_req_valid   (o_rd_req_valid),
-      .i_rd_req_ready   (i_rd_req_ready),
-      .o_rd_req         (o_rd_req),
-      .i_rd_busy        (i_rd_busy),
-      .o_qload_cmd_valid(o_qload_cmd_valid),
-      .i_qload_cmd_ready(i_qload_cmd_ready),
-      .o_qload_cmd      (o_qload_cmd),
-      .o_mac_cmd_valid  (o_mac_cmd_valid),
-      .i_mac_cmd_ready  (i_mac_cmd_ready),
-      .o_mac_cmd        (o_mac_cmd),
-      .o_smax_cmd_valid (o_smax_cmd_valid),
-      .i_smax_cmd_ready (i_smax_cmd_ready),
-      .o_smax_cmd       (o_smax_cmd),
-      .o_norm_cmd_valid (o_norm_cmd_valid),
-      .i_norm_cmd_ready (i_norm_cmd_ready),
-      .o_norm_cmd       (o_norm_cmd),
-      .o_kvapp_cmd_valid(o_kvapp_cmd_valid),
-      .i_kvapp_cmd_ready(i_kvapp_cmd_ready),
-      .o_kvapp_cmd      (o_kvapp_cmd),
-      .i_wr_resp_valid  (i_wr_resp_valid),
-      .i_wr_resp        (i_wr_resp),
-      .i_withdraw_valid (i_withdraw_valid),
-      .i_withdraw_tag   (i_withdraw_tag),
-      .i_withdraw_count (i_withdraw_count),
-      .o_war_clear      (o_war_clear)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_desc_valid      (i_desc_valid),
+      .o_desc_ready      (o_desc_ready),
+      .i_desc            (i_desc),
+      .o_status_valid    (o_status_valid),
+      .o_status_qid      (o_status_qid),
+      .o_status          (o_status),
+      .i_queue_valid     (i_queue_valid),
+      .i_queue_head      (i_queue_head),
+      .i_retire_valid    (i_retire_valid),
+      .i_retire_qid      (i_retire_qid),
+      .i_abort           (i_abort),
+      .i_older           (i_older),
+      .o_alloc_valid     (o_alloc_valid),
+      .i_alloc_ready     (i_alloc_ready),
+      .o_alloc_users     (o_alloc_users),
+      .o_alloc_bursts    (o_alloc_bursts),
+      .i_alloc_slot      (i_alloc_slot),
+      .o_cancel_valid    (o_cancel_valid),
+      .o_cancel_slot     (o_cancel_slot),
+      .o_cancel_bursts   (o_cancel_bursts),
+      .o_job_valid       (job_valid),
+      .i_job_ready       (job_ready),
+      .o_job             (job),
+      .i_xlat_valid      (xlat_valid),
+      .o_xlat_ready      (xlat_ready),
+      .i_xlat            (dut_xlat),
+      .o_rd_req_valid    (o_rd_req_valid),
+      .i_rd_req_ready    (i_rd_req_ready),
+      .o_rd_req          (o_rd_req),
+      .i_rd_busy         (i_rd_busy),
+      .o_qload_cmd_valid (o_qload_cmd_valid),
+      .i_qload_cmd_ready (i_qload_cmd_ready),
+      .o_qload_cmd       (o_qload_cmd),
+      .o_mac_cmd_valid   (o_mac_cmd_valid),
+      .i_mac_cmd_ready   (i_mac_cmd_ready),
+      .o_mac_cmd         (o_mac_cmd),
+      .o_smax_cmd_valid  (o_smax_cmd_valid),
+      .i_smax_cmd_ready  (i_smax_cmd_ready),
+      .o_smax_cmd        (o_smax_cmd),
+      .o_smax_vslot_valid(o_smax_vslot_valid),
+      .i_smax_vslot_ready(i_smax_vslot_ready),
+      .o_smax_vslot      (o_smax_vslot),
+      .o_norm_cmd_valid  (o_norm_cmd_valid),
+      .i_norm_cmd_ready  (i_norm_cmd_ready),
+      .o_norm_cmd        (o_norm_cmd),
+      .o_kvapp_cmd_valid (o_kvapp_cmd_valid),
+      .i_kvapp_cmd_ready (i_kvapp_cmd_ready),
+      .o_kvapp_cmd       (o_kvapp_cmd),
+      .i_wr_resp_valid   (i_wr_resp_valid),
+      .i_wr_resp         (i_wr_resp),
+      .i_withdraw_valid  (i_withdraw_valid),
+      .i_withdraw_tag    (i_withdraw_tag),
+      .i_withdraw_count  (i_withdraw_count),
+      .o_war_clear       (o_war_clear)
   );
 
   // The walker here marks no translation skip and carries no queue entry, so the test
@@ -311,6 +327,7 @@ module tb_bmb_sched;
   exp_qload_t exp_qload[$];
   exp_mac_t exp_mac[$];
   exp_smax_t exp_smax[$];
+  exp_vslot_t exp_vslot[$];
   norm_cmd_t exp_norm[$];
   exp_kvapp_t exp_kvapp[$];
 
@@ -378,7 +395,7 @@ module tb_bmb_sched;
 
   // Reference model: items and commands of one descriptor in program order
   function automatic bit is_malformed(desc_t d);
-    if (d.flags[7:2] != 0) return 1'b1;
+    if (d.flags[7:4] != 0 || d.flags[3:2] > 1) return 1'b1;
     if (d.group == 0 || d.group > 16) return 1'b1;
     if (d.ctx_len == 0 || d.ctx_len > 32768) return 1'b1;
     if (longint'(d.app_count) > longint'(d.ctx_len)) return 1'b1;
@@ -440,9 +457,11 @@ module tb_bmb_sched;
     bit aborted;
     longint last_p1;
     int held;
+    bit fp8;
     norm_cmd_t  nc;
     kvapp_cmd_t kc;
     d   = descs[di].d;
+    fp8 = d.flags[3:2] == 2'd1;
     qid = descs[di].qid;
     dim = d.flags[0] ? 128 : 64;
     g   = int'(d.group);
@@ -525,6 +544,7 @@ module tb_bmb_sched;
         kc.tokens_m1 = 3'(n - 1);
         kc.pos = pos_t'(pos);
         kc.d128 = d.flags[0];
+        kc.fp8 = fp8;
         kc.kv_base = d.kv_base;
         kc.scale_base = d.scale_base;
         kc.page0 = page_t'(p0);
@@ -627,6 +647,8 @@ module tb_bmb_sched;
           exp_smax_t es;
           es.item = -1;
           es.c = '0;
+          es.c.d128 = d.flags[0];
+          es.c.fp8 = fp8;
           es.c.bank = page_counter[0];
           es.c.qbuf = qbuf;
           es.c.rows_m1 = row_t'(rows - 1);
@@ -645,6 +667,7 @@ module tb_bmb_sched;
             em.item = -1;
             em.c = '0;
             em.c.d128 = d.flags[0];
+            em.c.fp8 = fp8;
             em.c.rows_m1 = row_t'(rows - 1);
             em.c.qbuf = qbuf;
             em.c.tile_first = 1'b1;
@@ -689,6 +712,8 @@ module tb_bmb_sched;
             k_items.push_back(it);
             es.item = it;
             es.c = '0;
+            es.c.d128 = d.flags[0];
+            es.c.fp8 = fp8;
             es.c.bank = 1'(banks[i]);
             es.c.qbuf = qbuf;
             es.c.rows_m1 = row_t'(rows - 1);
@@ -705,6 +730,7 @@ module tb_bmb_sched;
             em.c = '0;
             em.c.qk = 1'b1;
             em.c.d128 = d.flags[0];
+            em.c.fp8 = fp8;
             em.c.rows_m1 = row_t'(rows - 1);
             em.c.qbuf = qbuf;
             em.c.bank = 1'(banks[i]);
@@ -738,6 +764,7 @@ module tb_bmb_sched;
                   k,
                   j
               );
+              exp_vslot.push_back('{it, k_items[j]});
               if (k == 0 && i == 1 && descs[di].abort_mode == ABORT_AT_K1) aborted = 1'b1;
             end else begin
               it = k_items[j];
@@ -746,6 +773,7 @@ module tb_bmb_sched;
             em.c = '0;
             em.c.qk = 1'b0;
             em.c.d128 = d.flags[0];
+            em.c.fp8 = fp8;
             em.c.rows_m1 = row_t'(rows - 1);
             em.c.qbuf = qbuf;
             em.c.bank = 1'(banks[j]);
@@ -772,6 +800,7 @@ module tb_bmb_sched;
       kc = '0;
       kc.desc_end = 1'b1;
       kc.qid = qid_t'(qid);
+      kc.fp8 = fp8;
       ek.item = -1;
       ek.c = kc;
       exp_kvapp.push_back(ek);
@@ -780,12 +809,13 @@ module tb_bmb_sched;
 
   // Descriptor construction
   function automatic void add_desc(int seq, bit d128, bit causal, int group, int q_count, int q_pos,
-                                   int ctx_len, int app_count, int window, bit slow_b = 1'b0);
+                                   int ctx_len, int app_count, int window, bit slow_b = 1'b0,
+                                   bit fp8 = 1'b0);
     tb_desc_t t;
     desc_t d;
     d = '0;
     d.seq_id = 16'(seq);
-    d.flags = {6'd0, causal, d128};
+    d.flags = {4'd0, 1'b0, fp8, causal, d128};
     d.group = 8'(group);
     d.q_count = 16'(q_count);
     d.app_count = 16'(app_count);
@@ -874,7 +904,13 @@ module tb_bmb_sched;
     d.q_count = 16'd1;
     add_raw(d);
     d.group = 8'd1;
-    d.flags = 8'h04;
+    d.flags = 8'h08;
+    add_raw(d);
+    d.flags = 8'h0c;
+    add_raw(d);
+    d.flags = 8'h15;
+    add_raw(d);
+    d.flags = 8'h80;
     add_raw(d);
     d.flags   = 8'h00;
     d.kv_base = 40'h1000_0800;
@@ -885,6 +921,12 @@ module tb_bmb_sched;
     d.app_count = 16'd0;
     d.ctx_len   = 32'd40000;
     add_raw(d);
+
+    // FP8 pages: a long D = 128 decode that keeps several V slots in flight to smax, a
+    // D = 64 tile with appends, and a D = 128 tile with appends and a tile without pages
+    add_desc(62, 1'b1, 1'b1, 8, 1, 399, 400, 0, 0, 1'b0, 1'b1);
+    add_desc(63, 1'b0, 1'b1, 4, 6, 34, 40, 6, 0, 1'b0, 1'b1);
+    add_desc(64, 1'b1, 1'b1, 2, 10, 36, 38, 5, 6, 1'b0, 1'b1);
 
     // Reads run ahead of a parked one: page 1 of the first waits for its own append while
     // the second, of another sequence, reads six pages
@@ -970,6 +1012,8 @@ module tb_bmb_sched;
     descs[descs.size()-1].abort_mode = ABORT_AT_K1;
     add_desc(27, 1'b1, 1'b1, 8, 1, 95, 96, 0, 0);
     descs[descs.size()-1].abort_mode = ABORT_AT_K1;
+    add_desc(65, 1'b1, 1'b1, 8, 1, 95, 96, 0, 0, 1'b0, 1'b1);
+    descs[descs.size()-1].abort_mode = ABORT_AT_K1;
 
     // Abort of an append-only descriptor after its second chunk is pushed, with the
     // first chunk's responses slow, so the withdraw meets a B response to the same entry
@@ -1005,7 +1049,7 @@ module tb_bmb_sched;
       qpos = ctx - qc + rand_range(-3, 3);
       if (qpos < 0) qpos = 0;
       win = chance(25) ? rand_range(1, 64) : 0;
-      add_desc(seq, d128, causal, g, qc, qpos, ctx, app, win, chance(10));
+      add_desc(seq, d128, causal, g, qc, qpos, ctx, app, win, chance(10), chance(50));
     end
   endfunction
 
@@ -1025,6 +1069,7 @@ module tb_bmb_sched;
   int slot_item[SLOTS];
   int slot_bursts[SLOTS];
   int slot_done[SLOTS];
+  bit vslot_read[SLOTS];
   int alloc_count = 0;
   int item_slot[$];
   int item_issued[$];
@@ -1074,6 +1119,10 @@ module tb_bmb_sched;
   int cov_withdraw = 0;
   int cov_withdraw_with_b = 0;
   int cov_key_split = 0;
+  int cov_fp8_pages = 0;
+  int cov_vslot_wait = 0;
+  int cov_vslot_depth = 0;
+  int cov_vslot_closing = 0;
 
   // Consumer models
   use_t qload_use[$];
@@ -1108,12 +1157,16 @@ module tb_bmb_sched;
     if (q.size() == 0) return;
     if (q[0].slot0 >= 0 && !slot_ready(q[0].slot0)) return;
     if (q[0].slot1 >= 0 && !slot_ready(q[0].slot1)) return;
+    if (q[0].vslot == -2) return;
+    if (q[0].vslot_ready && !slot_ready(q[0].vslot)) return;
+    if (q[0].after_smax && !vslot_read[q[0].slot0]) return;
     if (q[0].delay > 0) begin
       q[0].delay--;
       return;
     end
     if (q[0].release0) release_slot(q[0].slot0, who);
     if (q[0].release1) release_slot(q[0].slot1, who);
+    if (q[0].vslot >= 0) vslot_read[q[0].vslot] = 1'b1;
     void'(q.pop_front());
   endtask
 
@@ -1229,7 +1282,7 @@ module tb_bmb_sched;
     if (c != e.c) fail($sformatf("qload command %p, expected %p", c, e.c));
     if (e.item1 != e.item0) cov_two_q_slots++;
     qload_use.push_back('{int'(c.slot0), (e.item1 != e.item0) ? int'(c.slot1) : -1, 1'b1,
-                        e.item1 != e.item0, rand_range(0, consumer_delay)});
+                        e.item1 != e.item0, rand_range(0, consumer_delay), -1, 1'b0, 1'b0});
   endtask
 
   task automatic check_mac(mac_cmd_t c);
@@ -1242,7 +1295,8 @@ module tb_bmb_sched;
     if (e.item >= 0) e.c.slot = slot_t'(item_slot[e.item]);
     if (c != e.c) fail($sformatf("mac command %p, expected %p", c, e.c));
     if (!c.no_pages)
-      mac_use.push_back('{int'(c.slot), -1, c.release_slot, 1'b0, rand_range(0, consumer_delay)});
+      mac_use.push_back('{int'(c.slot), -1, c.release_slot, 1'b0, rand_range(0, consumer_delay), -1,
+                          1'b0, c.d128 && !c.qk});
   endtask
 
   task automatic check_smax(smax_cmd_t c);
@@ -1257,7 +1311,34 @@ module tb_bmb_sched;
     if (c != e.c) fail($sformatf("smax command %p, expected %p", c, e.c));
     if (c.no_pages) cov_no_pages++;
     if (!c.no_pages)
-      smax_use.push_back('{int'(c.k_slot), -1, 1'b1, 1'b0, rand_range(0, consumer_delay)});
+      smax_use.push_back('{int'(c.k_slot), -1, 1'b1, 1'b0, rand_range(0, consumer_delay),
+                           c.d128 ? -2 : -1, c.d128 && c.fp8, 1'b0});
+    if (c.fp8) cov_fp8_pages += !c.no_pages;
+  endtask
+
+  // smax pops a V slot only for the page it works on, which is the oldest page command
+  // still without one
+  task automatic check_vslot(slot_t v);
+    exp_vslot_t e;
+    if (exp_vslot.size() == 0) begin
+      fail("unexpected V slot to smax");
+      return;
+    end
+    e = exp_vslot.pop_front();
+    if (int'(v) != item_slot[e.v_item]) begin
+      fail($sformatf("V slot %0d to smax, expected %0d of item %0d", v, item_slot[e.v_item],
+                     e.v_item));
+    end
+    if (smax_use.size() == 0 || smax_use[0].vslot != -2) begin
+      fail("V slot to smax with no page waiting for it");
+      return;
+    end
+    if (smax_use[0].slot0 != item_slot[e.k_item]) begin
+      fail($sformatf("V slot of item %0d given to the page in K slot %0d, expected item %0d",
+                     e.v_item, smax_use[0].slot0, e.k_item));
+    end
+    smax_use[0].vslot = int'(v);
+    if (items[e.v_item].zero) cov_vslot_closing++;
   endtask
 
   task automatic check_norm(norm_cmd_t c);
@@ -1456,6 +1537,23 @@ module tb_bmb_sched;
         else cov_backstop++;
       end
     end
+    if (rst_n && smax_use.size() != 0 && smax_use[0].vslot == -2 && !o_smax_vslot_valid) begin
+      cov_vslot_wait++;
+    end
+    if (rst_n && int'(u_sched.u_vslot_fifo.count_r) > cov_vslot_depth) begin
+      cov_vslot_depth = int'(u_sched.u_vslot_fifo.count_r);
+    end
+
+    // Every entry still holds a V slot and every entry behind the oldest a K slot, so the
+    // FIFO is full only when the pool is
+    if (rst_n && u_sched.u_seq.want_vslot && !u_sched.vslot_push_ready) begin
+      foreach (slot_busy[i]) begin
+        if (!slot_busy[i]) begin
+          fail($sformatf("V step held by a full V slot FIFO with slot %0d free", i));
+          break;
+        end
+      end
+    end
     if (rst_n && u_sched.u_seq.alias_found && u_sched.u_seq.want_add && u_sched.u_seq.hold &&
         u_sched.u_seq.tag_full) begin
       cov_fold_wait++;
@@ -1531,6 +1629,7 @@ module tb_bmb_sched;
     i_qload_cmd_ready = 1'b0;
     i_mac_cmd_ready = 1'b0;
     i_smax_cmd_ready = 1'b0;
+    i_smax_vslot_ready = 1'b0;
     i_norm_cmd_ready = 1'b0;
     i_kvapp_cmd_ready = 1'b0;
     i_wr_resp_valid = 1'b0;
@@ -1564,7 +1663,8 @@ module tb_bmb_sched;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    while ((head_idx < descs.size() || exp_mac.size() + exp_smax.size() + exp_qload.size() != 0) &&
+    while ((head_idx < descs.size() ||
+            exp_mac.size() + exp_smax.size() + exp_vslot.size() + exp_qload.size() != 0) &&
            cycle < WATCHDOG_CYCLES && errors < 20) begin
       @(posedge clk);
       cycle++;
@@ -1650,6 +1750,7 @@ module tb_bmb_sched;
           slot_item[s]   = it;
           slot_bursts[s] = int'(o_alloc_bursts);
           slot_done[s]   = 0;
+          vslot_read[s]  = 1'b0;
           if ((o_alloc_bursts == 0) != items[it].zero) begin
             fail($sformatf("item %0d kind %0d: %0d bursts, expected empty %0d", it,
                            items[it].kind, o_alloc_bursts, items[it].zero));
@@ -1720,6 +1821,7 @@ module tb_bmb_sched;
       if (o_qload_cmd_valid && i_qload_cmd_ready) check_qload(o_qload_cmd);
       if (o_mac_cmd_valid && i_mac_cmd_ready) check_mac(o_mac_cmd);
       if (o_smax_cmd_valid && i_smax_cmd_ready) check_smax(o_smax_cmd);
+      if (o_smax_vslot_valid && i_smax_vslot_ready) check_vslot(o_smax_vslot);
       if (o_norm_cmd_valid && i_norm_cmd_ready) check_norm(o_norm_cmd);
       if (o_kvapp_cmd_valid && i_kvapp_cmd_ready) check_kvapp(o_kvapp_cmd);
       req_pending = o_rd_req_valid && !i_rd_req_ready;
@@ -1914,6 +2016,8 @@ module tb_bmb_sched;
       i_qload_cmd_ready <= qload_use.size() < 2 && chance(ready_percent);
       i_mac_cmd_ready <= mac_use.size() < 3 && chance(ready_percent);
       i_smax_cmd_ready <= smax_use.size() < 3 && chance(ready_percent);
+      i_smax_vslot_ready <= smax_use.size() != 0 && smax_use[0].vslot == -2 &&
+          chance(ready_percent);
       i_norm_cmd_ready <= chance(ready_percent);
       i_kvapp_cmd_ready <= !kvapp_active && writes.size() < 32 && chance(ready_percent);
 
@@ -1929,6 +2033,7 @@ module tb_bmb_sched;
         $display("stall: job %p pages %0d taken %0d", job, jobs_pages, xlats_taken);
         $display("stall: slots busy %p uses q%0d m%0d s%0d kvapp %0d writes %0d", slot_busy,
                  qload_use.size(), mac_use.size(), smax_use.size(), kvapp_active, writes.size());
+        if (smax_use.size() != 0) $display("stall: smax waits on %p", smax_use[0]);
         fail($sformatf(
              "no progress for %0d cycles, %0d of %0d descriptors retired",
              STALL_CYCLES,
@@ -1945,12 +2050,14 @@ module tb_bmb_sched;
       fail($sformatf("%0d descriptors never retired", descs.size() - head_idx));
     if (alloc_count != items.size())
       fail($sformatf("%0d of %0d items allocated", alloc_count, items.size()));
-    if (exp_qload.size() + exp_mac.size() + exp_smax.size() + exp_norm.size() + exp_kvapp.size() != 0) begin
+    if (exp_qload.size() + exp_mac.size() + exp_smax.size() + exp_vslot.size() + exp_norm.size() +
+        exp_kvapp.size() != 0) begin
       fail($sformatf(
-           "commands missing: qload %0d mac %0d smax %0d norm %0d kvapp %0d",
+           "commands missing: qload %0d mac %0d smax %0d V slots %0d norm %0d kvapp %0d",
            exp_qload.size(),
            exp_mac.size(),
            exp_smax.size(),
+           exp_vslot.size(),
            exp_norm.size(),
            exp_kvapp.size()
            ));
@@ -1972,6 +2079,10 @@ module tb_bmb_sched;
              cov_cancel_partial, cov_cancel_parked, cov_withdraw, cov_withdraw_with_b);
     $display("tb_bmb_sched: coverage: cycles with pages 2^28 apart in two entries %0d",
              cov_key_split);
+    $display("tb_bmb_sched: coverage: FP8 pages %0d, cycles smax waits for a V slot %0d",
+             cov_fp8_pages, cov_vslot_wait);
+    $display("tb_bmb_sched: coverage: most V slots waiting for smax %0d, empty V slots %0d",
+             cov_vslot_depth, cov_vslot_closing);
     if (perf) begin
       $display("tb_bmb_sched: read port busy %0d of %0d cycles (%0.1f%%)", beats_returned,
                last_beat_cycle - first_burst_cycle + 1,
@@ -1982,7 +2093,8 @@ module tb_bmb_sched;
         cov_cancel_partial == 0 || cov_cancel_parked == 0 || cov_closing == 0 ||
         cov_withdraw_with_b == 0 || cov_alias_first == 0 || cov_alias_second == 0 ||
         cov_backstop == 0 || cov_backstop_second == 0 || cov_fold_wait == 0 ||
-        cov_key_split == 0) begin
+        cov_key_split == 0 || cov_fp8_pages == 0 || cov_vslot_wait == 0 ||
+        cov_vslot_closing == 0) begin
       fail("a directed case was not reached");
     end
     $display("tb_bmb_sched: %0d cycles, %0d read bursts, %0d errors", cycle, sched_requests,
