@@ -1,6 +1,6 @@
 // QK and PV engine. This level holds only the sub-modules and their wiring: the
-// phase controller, the MAC array, the two partial-score banks and the accumulator
-// file. QK holds K stationary and broadcasts each Q row and its residual row, and
+// phase controller, the load decoder, the MAC array, the two partial-score banks and
+// the accumulator file. QK holds K stationary and broadcasts each Q row and its residual row, and
 // sums each slice into a score bank for smax. PV holds V stationary, broadcasts P
 // rows twice over and folds each row into the accumulators.
 module bmb_mac
@@ -61,12 +61,14 @@ module bmb_mac
     input  logic                         i_acc_release_full
 );
 
-  // FP8 placeholder until the decoder is built
-  assign o_load_d128 = 1'b0;
-
   localparam int PART_W = 20;
-  localparam int LANE_SUM_W = PART_W + 1;
+  localparam int LANE_SUM_W = PART_W + 2;
 
+  logic                                           dec_valid;
+  logic                                           dec_fp8;
+  logic                                           dec_v;
+  logic                                           dec_out_valid;
+  logic       [  STAT_BEAT_W-1:0]                 dec_data;
   logic                                           array_load_valid;
   logic                                           array_load_transpose;
   logic       [$clog2(LANES)-1:0]                 array_load_index;
@@ -96,9 +98,13 @@ module bmb_mac
       .o_load_valid          (o_load_valid),
       .o_load_slot           (o_load_slot),
       .o_load_word           (o_load_word),
+      .o_load_d128           (o_load_d128),
       .i_slot_ready          (i_slot_ready),
       .o_release_valid       (o_release_valid),
       .o_release_slot        (o_release_slot),
+      .o_dec_valid           (dec_valid),
+      .o_dec_fp8             (dec_fp8),
+      .o_dec_v               (dec_v),
       .o_array_load_valid    (array_load_valid),
       .o_array_load_transpose(array_load_transpose),
       .o_array_load_index    (array_load_index),
@@ -143,13 +149,25 @@ module bmb_mac
       .i_acc_release_full    (i_acc_release_full)
   );
 
+  bmb_kvdec u_kvdec (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(dec_valid),
+      .i_fp8  (dec_fp8),
+      .i_v    (dec_v),
+      .i_exp  (i_load_exp),
+      .i_data (i_load_data),
+      .o_valid(dec_out_valid),
+      .o_data (dec_data)
+  );
+
   bmb_mac_array u_array (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_load_valid    (array_load_valid),
       .i_load_transpose(array_load_transpose),
       .i_load_index    (array_load_index),
-      .i_load_data     (i_load_data),
+      .i_load_data     (dec_data),
       .i_swap          (array_swap),
       .i_qk            (array_qk),
       .i_residual      (array_residual),
@@ -199,6 +217,10 @@ module bmb_mac
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_score_rd_valid |-> o_score_full[i_score_rd_bank])
   else $error("bmb_mac: smax reads score bank %0d before it is full", i_score_rd_bank);
+
+  a_kvdec_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_out_valid == array_load_valid)
+  else $error("bmb_mac: decoded beat and array load out of step");
 
   a_acc_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,7 +7,7 @@ module bmb_mac_acc
   import bmb_pkg::*;
 #(
     localparam int PART_W = 20,
-    localparam int LANE_SUM_W = PART_W + 1
+    localparam int LANE_SUM_W = PART_W + 2
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,

@@ -1,6 +1,6 @@
-// The 16 x 32 INT8 multiply array with its operand registers and reduction trees.
-// Each lane holds 32 stationary bytes in a shadow register, loaded one beat per
-// cycle and copied to the active register on i_swap. The broadcast row is picked
+// The 16 x 32 multiply array with its operand registers and reduction trees.
+// Each lane holds 32 stationary 10-bit operands (decoded K or V) in a shadow
+// register, loaded one beat per cycle and copied to the active register on i_swap. The broadcast row is picked
 // from the Q row, its sign-extended residual row or the P row twice over, and
 // reaches every lane, where the lane sums its 32 products (QK) or two halves of 16
 // products (PV). The sums leave four register stages after the broadcast enters. A
@@ -10,14 +10,14 @@ module bmb_mac_array
 #(
     parameter  int NUM_LANES = LANES,
     localparam int HALF_W    = 20,
-    localparam int FULL_W    = HALF_W + 1
+    localparam int FULL_W    = HALF_W + 2
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic                                 i_load_valid,
     input  logic                                 i_load_transpose,
     input  logic [$clog2(LANES)-1:0]             i_load_index,
-    input  logic [   AXI_DATA_W-1:0]             i_load_data,
+    input  logic [  STAT_BEAT_W-1:0]             i_load_data,
     input  logic                                 i_swap,
     input  logic                                 i_qk,
     input  logic                                 i_residual,
@@ -29,10 +29,11 @@ module bmb_mac_array
 );
 
   localparam int HALF_MACS = LANE_MACS / 2;
-  localparam int PROD_W = 16;
+  localparam int PROD_W = 17;
   localparam int SUM1_W = PROD_W + 1;
   localparam int SUM2_W = PROD_W + 2;
   localparam int SUM3_W = PROD_W + 3;
+  localparam int SUM4_W = PROD_W + 4;
 
   // Broadcast register
   logic [LANE_MACS-1:0][7:0] residual_bytes;
@@ -78,32 +79,33 @@ module bmb_mac_array
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    logic        [LANE_MACS-1:0][7:0] shadow_r;
-    logic        [LANE_MACS-1:0][7:0] active_r;
-    logic signed [   PROD_W-1:0]      product  [  LANE_MACS];
-    logic signed [   SUM1_W-1:0]      sum1     [  HALF_MACS];
-    logic signed [   SUM1_W-1:0]      sum1_r   [  HALF_MACS];
-    logic signed [   SUM2_W-1:0]      sum2     [LANE_MACS/4];
-    logic signed [   SUM3_W-1:0]      sum3     [LANE_MACS/8];
-    logic signed [   SUM3_W-1:0]      sum3_r   [LANE_MACS/8];
-    logic signed [   HALF_W-1:0]      half_lo;
-    logic signed [   HALF_W-1:0]      half_hi;
-    logic signed [   FULL_W-1:0]      full;
-    logic        [   FULL_W-1:0]      sum_lo_r;
-    logic        [   HALF_W-1:0]      sum_hi_r;
+    logic        [LANE_MACS-1:0][STAT_W-1:0] shadow_r;
+    logic        [LANE_MACS-1:0][STAT_W-1:0] active_r;
+    logic signed [   PROD_W-1:0]             product  [  LANE_MACS];
+    logic signed [   SUM1_W-1:0]             sum1     [  HALF_MACS];
+    logic signed [   SUM1_W-1:0]             sum1_r   [  HALF_MACS];
+    logic signed [   SUM2_W-1:0]             sum2     [LANE_MACS/4];
+    logic signed [   SUM3_W-1:0]             sum3     [LANE_MACS/8];
+    logic signed [   SUM3_W-1:0]             sum3_r   [LANE_MACS/8];
+    logic signed [   SUM4_W-1:0]             half_lo;
+    logic signed [   SUM4_W-1:0]             half_hi;
+    logic signed [   FULL_W-1:0]             full;
+    logic        [   FULL_W-1:0]             sum_lo_r;
+    logic        [   HALF_W-1:0]             sum_hi_r;
 
     // Shadow load. A transposed beat holds token i_load_index of a V block, and
-    // its bytes 2 lane and 2 lane + 1 go to products i_load_index and
+    // its fields 2 lane and 2 lane + 1 go to products i_load_index and
     // i_load_index + 16 of this lane.
     for (genvar mac = 0; mac < LANE_MACS; mac++) begin : g_shadow
       localparam int TOKEN = mac % HALF_MACS;
       localparam int PAIR = mac / HALF_MACS;
       logic write;
-      logic [7:0] data;
+      logic [STAT_W-1:0] data;
 
       assign write = i_load_valid && (i_load_transpose ?
           32'(i_load_index) == TOKEN : 32'(i_load_index) == lane);
-      assign data = i_load_transpose ? i_load_data[8*(2*lane+PAIR)+:8] : i_load_data[8*mac+:8];
+      assign data = i_load_transpose ? i_load_data[STAT_W*(2*lane+PAIR)+:STAT_W] :
+          i_load_data[STAT_W*mac+:STAT_W];
 
       always_ff @(posedge i_clk) begin
         if (write) begin
@@ -120,12 +122,13 @@ module bmb_mac_array
 
     // Multiply and first level
     for (genvar mac = 0; mac < LANE_MACS; mac++) begin : g_mul
-      logic signed [7:0] stationary;
-      logic signed [8:0] broadcast;
+      logic signed [STAT_W-1:0] stationary;
+      logic signed [       8:0] broadcast;
 
       assign stationary = active_r[mac];
       assign broadcast = {bcast_signed_r & bcast_r[mac][7], bcast_r[mac]};
-      // A signed or unsigned byte times a signed byte always fits 16 bits
+      // A query byte times a decoded K of up to 480 needs 17 bits, and PV,
+      // whose V stays within 8 bits, fits 16
       assign product[mac] = PROD_W'(stationary * broadcast);
     end
 
@@ -150,14 +153,15 @@ module bmb_mac_array
       end
     end
 
-    // Halves and full sum
-    assign half_lo = HALF_W'(sum3_r[0]) + HALF_W'(sum3_r[1]);
-    assign half_hi = HALF_W'(sum3_r[2]) + HALF_W'(sum3_r[3]);
+    // Halves and full sum. A PV half fits HALF_W bits, so the top bit of each
+    // half is only needed by the QK sum.
+    assign half_lo = SUM4_W'(sum3_r[0]) + SUM4_W'(sum3_r[1]);
+    assign half_hi = SUM4_W'(sum3_r[2]) + SUM4_W'(sum3_r[3]);
     assign full = FULL_W'(half_lo) + FULL_W'(half_hi);
 
     always_ff @(posedge i_clk) begin
       sum_lo_r <= split_s3_r ? FULL_W'(half_lo) : full;
-      sum_hi_r <= half_hi;
+      sum_hi_r <= HALF_W'(half_hi);
     end
 
     assign o_sum_lo[lane] = sum_lo_r;

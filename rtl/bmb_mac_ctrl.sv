@@ -1,7 +1,7 @@
 // Phase controller of bmb_mac. Every command is cut into slice jobs, one per 32
-// dimensions. A job's 16 loads fill the array's shadow register while the previous
-// job broadcasts its rows, and the job advances into the compute stage once that
-// stage is free and its phase may start. A QK job broadcasts every query row and
+// dimensions. A job's 16 loads pass through the load decoder and fill the array's
+// shadow register while the previous job broadcasts its rows, and the job advances
+// into the compute stage once that stage is free and its phase may start. A QK job broadcasts every query row and
 // then its residual row, in 16 cycles for up to 8 rows and 32 cycles above, and a
 // PV job takes 16 cycles. Each broadcast row carries a tag down the pipeline to the
 // score and accumulator read-modify-writes. Commands run in the order they arrive,
@@ -23,9 +23,14 @@ module bmb_mac_ctrl
     output logic                           o_load_valid,
     output slot_t                          o_load_slot,
     output word_addr_t                     o_load_word,
+    output logic                           o_load_d128,
     input  logic       [    NUM_SLOTS-1:0] i_slot_ready,
     output logic                           o_release_valid,
     output slot_t                          o_release_slot,
+    // Load decoder, with the beat
+    output logic                           o_dec_valid,
+    output logic                           o_dec_fp8,
+    output logic                           o_dec_v,
     // Array
     output logic                           o_array_load_valid,
     output logic                           o_array_load_transpose,
@@ -101,6 +106,12 @@ module bmb_mac_ctrl
   } row_tag_t;
 
   typedef struct packed {
+    logic qbuf;
+    word_addr_t word;
+    logic [SLICE_W-1:0] slice;
+  } read_addr_t;
+
+  typedef struct packed {
     logic clear;
     logic [OLD_SHIFT_W-1:0] old_shift;
     logic [PART_SHIFT_W-1:0] part_shift;
@@ -120,6 +131,10 @@ module bmb_mac_ctrl
   logic                      ld_done;
   logic                      release_valid_r;
   slot_t                     release_slot_r;
+  logic                      dec_valid_r;
+  logic                      dec_fp8_r;
+  logic                      dec_v_r;
+  logic        [ BEAT_W-1:0] dec_index_r;
   logic                      array_load_valid_r;
   logic                      array_load_transpose_r;
   logic        [ BEAT_W-1:0] array_load_index_r;
@@ -164,7 +179,8 @@ module bmb_mac_ctrl
 
   // Row tags
   row_tag_t                  tag0;
-  row_tag_t                  tag_r                  [1:READ_STAGE + 1];
+  row_tag_t                  tag_r                  [0:READ_STAGE + 1];
+  read_addr_t                read_r;
   acc_ctrl_t                 ctrl_r                 [    2:READ_STAGE];
 
   // Load stage
@@ -174,6 +190,7 @@ module bmb_mac_ctrl
 
   assign o_load_valid = ld_state_r == LD_RUN;
   assign o_load_slot = ld_cmd_r.slot;
+  assign o_load_d128 = ld_cmd_r.d128;
   assign o_load_word = ld_cmd_r.d128 ? {ld_beat_r, ld_slice_r} :
       {!ld_cmd_r.qk, ld_beat_r, ld_slice_r[0]};
 
@@ -296,23 +313,36 @@ module bmb_mac_ctrl
     end
   end
 
-  // Array load one cycle after the slot read, slot release after the last data
+  // Decoder flags with the slot data, one cycle after the read, and the array load
+  // one cycle later, after the decoder's register. The slot goes back after its
+  // last read, because kvbuf samples the token exponent with the bank read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      dec_valid_r            <= 1'b0;
+      dec_fp8_r              <= 1'b0;
+      dec_v_r                <= 1'b0;
+      dec_index_r            <= '0;
       array_load_valid_r     <= 1'b0;
       array_load_transpose_r <= 1'b0;
       array_load_index_r     <= '0;
       release_valid_r        <= 1'b0;
       release_slot_r         <= '0;
     end else begin
-      array_load_valid_r     <= o_load_valid;
-      array_load_transpose_r <= !ld_cmd_r.qk;
-      array_load_index_r     <= ld_beat_r;
+      dec_valid_r            <= o_load_valid;
+      dec_fp8_r              <= ld_cmd_r.fp8;
+      dec_v_r                <= !ld_cmd_r.qk;
+      dec_index_r            <= ld_beat_r;
+      array_load_valid_r     <= dec_valid_r;
+      array_load_transpose_r <= dec_v_r;
+      array_load_index_r     <= dec_index_r;
       release_valid_r        <= ld_last_beat && ld_last_slice && ld_cmd_r.release_slot;
       release_slot_r         <= ld_cmd_r.slot;
     end
   end
 
+  assign o_dec_valid = dec_valid_r;
+  assign o_dec_fp8 = dec_fp8_r;
+  assign o_dec_v = dec_v_r;
   assign o_array_load_valid = array_load_valid_r;
   assign o_array_load_transpose = array_load_transpose_r;
   assign o_array_load_index = array_load_index_r;
@@ -344,9 +374,11 @@ module bmb_mac_ctrl
   assign cp_residual = cp_cmd_r.qk && (cp_long ? cp_cycle_r[BEAT_W] : cp_cycle_r[BEAT_W-1]);
   assign cp_row = (cp_cmd_r.qk && !cp_long) ? {1'b0, cp_cycle_r[ROW_W-2:0]} : cp_cycle_r[ROW_W-1:0];
 
-  // The first row's operand reaches the multipliers two cycles after its read,
-  // so the stationary register is swapped in the cycle after that read.
-  assign o_array_swap = cp_active_r && cp_cycle_r == CYCLE_W'(1);
+  // Rows are read one cycle after their compute cycle, and the first row's operand
+  // reaches the multipliers two cycles after its read, so the stationary register
+  // is swapped in the cycle after that read. The job's last beat lands in the shadow
+  // register one cycle before, through the decoder.
+  assign o_array_swap = cp_active_r && cp_cycle_r == CYCLE_W'(2);
 
   assign cp_last_slice = cp_cmd_r.d128 ? cp_slice_r == 2'd3 : cp_slice_r == 2'd1;
   assign cp_row_word = cp_cmd_r.d128 ? {cp_row, cp_slice_r} : {1'b0, cp_row, cp_slice_r[0]};
@@ -368,29 +400,40 @@ module bmb_mac_ctrl
     tag0.tile_done = tag0.valid && !cp_cmd_r.qk && cp_cmd_r.tile_last && tag0.phase_last;
   end
 
-  assign o_qbuf_rd_valid = tag0.valid && cp_cmd_r.qk && !cp_residual;
-  assign o_qbuf_rd_buf = cp_cmd_r.qbuf;
-  assign o_qbuf_rd_word = cp_row_word;
-  assign o_qres_rd_valid = tag0.valid && cp_residual;
-  assign o_qres_rd_buf = cp_cmd_r.qbuf;
-  assign o_qres_rd_row = cp_row;
-  assign o_qres_rd_slice = cp_slice_r;
-  assign o_p_rd_valid = tag0.valid && !cp_cmd_r.qk;
-  assign o_p_rd_buf = cp_cmd_r.bank;
-  assign o_p_rd_row = cp_row;
+  // Row reads, from the first tag register. The register puts the decoder's cycle
+  // between a job's last load and its first multiply, so jobs still follow each
+  // other without a gap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r <= '0;
+    end else begin
+      read_r <= '{qbuf: cp_cmd_r.qbuf, word: cp_row_word, slice: cp_slice_r};
+    end
+  end
+
+  assign o_qbuf_rd_valid = tag_r[0].valid && tag_r[0].qk && !tag_r[0].residual;
+  assign o_qbuf_rd_buf = read_r.qbuf;
+  assign o_qbuf_rd_word = read_r.word;
+  assign o_qres_rd_valid = tag_r[0].valid && tag_r[0].residual;
+  assign o_qres_rd_buf = read_r.qbuf;
+  assign o_qres_rd_row = tag_r[0].row;
+  assign o_qres_rd_slice = read_r.slice;
+  assign o_p_rd_valid = tag_r[0].valid && !tag_r[0].qk;
+  assign o_p_rd_buf = tag_r[0].bank;
+  assign o_p_rd_row = tag_r[0].row;
 
   // Row tag pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 1; stage <= READ_STAGE + 1; stage++) begin
+      for (int stage = 0; stage <= READ_STAGE + 1; stage++) begin
         tag_r[stage] <= '0;
       end
       for (int stage = 2; stage <= READ_STAGE; stage++) begin
         ctrl_r[stage] <= '0;
       end
     end else begin
-      tag_r[1] <= tag0;
-      for (int stage = 2; stage <= READ_STAGE + 1; stage++) begin
+      tag_r[0] <= tag0;
+      for (int stage = 1; stage <= READ_STAGE + 1; stage++) begin
         tag_r[stage] <= tag_r[stage-1];
       end
       ctrl_r[2] <= '{clear: i_p_clear, old_shift: i_p_old_shift, part_shift: i_p_part_shift};
@@ -494,6 +537,18 @@ module bmb_mac_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acc_release_valid |-> (acc_release & ~acc_busy_r) == '0)
   else $error("bmb_mac_ctrl: release of an accumulator half that is not in use");
+
+  // At the swap the shadow register may take only the next job's first beat
+  a_swap_load_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_array_swap && o_array_load_valid |-> o_array_load_index == '0)
+  else $error("bmb_mac_ctrl: shadow load of beat %0d at the swap", o_array_load_index);
+
+  a_load_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_array_load_valid |-> $past(
+      o_load_valid, 2
+  ))
+  else $error("bmb_mac_ctrl: array load without a slot read two cycles before");
 
   a_half_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

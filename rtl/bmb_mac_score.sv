@@ -4,7 +4,7 @@
 module bmb_mac_score
   import bmb_pkg::*;
 #(
-    localparam int LANE_SUM_W = 21
+    localparam int LANE_SUM_W = 22
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,

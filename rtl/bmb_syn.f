@@ -14,6 +14,7 @@ rtl/bmb_cmdq_abort.sv
 rtl/bmb_csr.sv
 rtl/bmb_kvapp.sv
 rtl/bmb_kvbuf.sv
+rtl/bmb_kvdec.sv
 rtl/bmb_mac.sv
 rtl/bmb_mac_acc.sv
 rtl/bmb_mac_array.sv
