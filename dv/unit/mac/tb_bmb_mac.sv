@@ -1,4 +1,5 @@
-// bmb_mac against an integer model, with behavioral kvbuf, qload, smax and norm
+// bmb_mac against an integer model, with behavioral kvbuf, qload, smax and norm, on
+// INT8 and FP8 pages
 module tb_bmb_mac;
   import bmb_pkg::*;
 
@@ -7,14 +8,15 @@ module tb_bmb_mac;
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
 
-  localparam int MAX_TILES = 96;
-  localparam int MAX_PAGES = 512;
+  localparam int MAX_TILES = 160;
+  localparam int MAX_PAGES = 1024;
   localparam int MAX_DIMS = 128;
   localparam longint CYCLE_LIMIT = 1_000_000;
   localparam longint STALL_LIMIT = 20_000;
   localparam int SEED = 32'h1bad_5eed;
   localparam int PERF_FIRST = 2;
   localparam int PERF_LAST = 10;
+  localparam int PERF_TILES = 3;
   localparam int HALF_WORDS = ACC_WORDS / 2;
 
   // Tile kinds
@@ -66,7 +68,9 @@ module tb_bmb_mac;
   logic load_valid;
   slot_t load_slot;
   word_addr_t load_word;
+  logic load_d128;
   bit [AXI_DATA_W-1:0] load_data;
+  kv_exp_t load_exp;
   bit [NUM_SLOTS-1:0] slot_ready;
   logic release_valid;
   slot_t release_slot;
@@ -110,6 +114,7 @@ module tb_bmb_mac;
   int page_count = 0;
   int half_tiles = 0;
   bit tile_d128[MAX_TILES];
+  bit tile_fp8[MAX_TILES];
   int tile_rows[MAX_TILES];
   int tile_pages[MAX_TILES];
   int tile_first_page[MAX_TILES];
@@ -120,6 +125,9 @@ module tb_bmb_mac;
   byte r_data[MAX_TILES][MAX_ROWS][MAX_DIMS];
   byte k_data[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
   byte v_data[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
+  int k_value[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
+  int v_value[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
+  int fp8_tiles = 0;
   byte unsigned p_data[MAX_PAGES][MAX_ROWS][PAGE_TOKENS];
   bit p_clear[MAX_PAGES][MAX_ROWS];
   int p_old_shift[MAX_PAGES][MAX_ROWS];
@@ -133,6 +141,8 @@ module tb_bmb_mac;
   longint slot_ready_at[NUM_SLOTS];
   int slot_wait_tiles[NUM_SLOTS];
   logic [AXI_DATA_W-1:0] kv_mem[NUM_SLOTS][SLOT_WORDS];
+  kv_exp_t kv_entry[NUM_SLOTS][KV_EXP_ENTRIES];
+  bit slot_d128[NUM_SLOTS];
   logic [AXI_DATA_W-1:0] qbuf_mem[2][SLOT_WORDS];
   logic [QRES_BEAT_W-1:0] qres_mem[2][MAX_ROWS][4];
   int qbuf_loads[2];
@@ -169,7 +179,9 @@ module tb_bmb_mac;
       .o_load_valid         (load_valid),
       .o_load_slot          (load_slot),
       .o_load_word          (load_word),
+      .o_load_d128          (load_d128),
       .i_load_data          (load_data),
+      .i_load_exp           (load_exp),
       .i_slot_ready         (slot_ready),
       .o_release_valid      (release_valid),
       .o_release_slot       (release_slot),
@@ -265,6 +277,30 @@ module tb_bmb_mac;
     return value;
   endfunction
 
+  // FP8 decode as Numerics gives it: the token exponent is the largest effective
+  // exponent of the token's D bytes, K keeps 10 bits and V 8
+  function automatic int effective_exponent(byte value);
+    int field = (int'(value) >> 3) & 15;
+    if (field == 0 || (field == 15 && (int'(value) & 7) == 7)) begin
+      return 1;
+    end
+    return field;
+  endfunction
+
+  function automatic int fp8_decode(byte value, int token_exp, bit is_v);
+    int field = (int'(value) >> 3) & 15;
+    int fraction = int'(value) & 7;
+    int mantissa = field == 0 ? fraction : 8 + fraction;
+    int exponent = field == 0 ? 1 : field;
+    int shift = exponent - token_exp + (is_v ? 3 : 5);
+    int magnitude;
+    if (field == 15 && fraction == 7) begin
+      return 0;
+    end
+    magnitude = shift >= 0 ? mantissa << shift : int'(rshr(longint'(mantissa), -shift));
+    return value < 0 ? -magnitude : magnitude;
+  endfunction
+
   // Scenario build
   function automatic byte data_byte(int kind, int index);
     if (kind == KIND_EXTREME) begin
@@ -288,7 +324,25 @@ module tb_bmb_mac;
     return byte'(pick(-8, 7));
   endfunction
 
-  function automatic void add_tile(bit d128, int rows, int pages, int kind, int bp);
+  // E4M3 bytes mostly within 10 binades below the token's top exponent, with NaN,
+  // zero and subnormal bytes mixed in
+  function automatic byte fp8_byte(int top);
+    int choice = pick(0, 19);
+    int field = choice == 2 ? 0 : top - pick(0, 10);
+    int sign = pick(0, 1);
+    if (choice == 0) begin
+      return byte'(sign == 1 ? 8'hff : 8'h7f);
+    end
+    if (choice == 1) begin
+      return byte'(sign == 1 ? 8'h80 : 8'h00);
+    end
+    if (field < 1 && choice != 2) begin
+      field = 1;
+    end
+    return byte'({sign[0], field[3:0], 3'(pick(0, 7))});
+  endfunction
+
+  function automatic void add_tile(bit d128, int rows, int pages, int kind, int bp, bit fp8 = 1'b0);
     int tile = tile_count;
     int dims = d128 ? 128 : 64;
     int start_page[MAX_ROWS];
@@ -298,6 +352,8 @@ module tb_bmb_mac;
     end
     tile_count++;
     tile_d128[tile] = d128;
+    tile_fp8[tile]  = fp8;
+    fp8_tiles += int'(fp8);
     tile_rows[tile] = rows;
     tile_pages[tile] = pages;
     tile_first_page[tile] = page_count;
@@ -330,6 +386,42 @@ module tb_bmb_mac;
           if (kind == KIND_SATURATE) begin
             v_data[page][t][i] = i < dims / 2 ? 8'sd127 : -8'sd128;
           end
+        end
+      end
+
+      // FP8 pages. 0x77 and 0xF7 are 15 x 2^4, the largest decoded magnitude.
+      if (fp8) begin
+        for (int t = 0; t < PAGE_TOKENS; t++) begin
+          int k_top = pick(1, 15);
+          int v_top = pick(1, 15);
+          for (int i = 0; i < MAX_DIMS; i++) begin
+            k_data[page][t][i] = fp8_byte(k_top);
+            v_data[page][t][i] = fp8_byte(v_top);
+            if (kind == KIND_EXTREME) begin
+              k_data[page][t][i] = byte'(t % 2 == 0 ? 8'hf7 : 8'h77);
+              v_data[page][t][i] = byte'((i + t) % 3 == 0 ? 8'h77 : 8'hf7);
+            end
+            if (kind == KIND_SATURATE) begin
+              v_data[page][t][i] = byte'(i < dims / 2 ? 8'h77 : 8'hf7);
+            end
+          end
+        end
+      end
+
+      for (int t = 0; t < PAGE_TOKENS; t++) begin
+        int k_exp = 1;
+        int v_exp = 1;
+        for (int i = 0; i < dims; i++) begin
+          k_exp = effective_exponent(k_data[page][t][i]) > k_exp ?
+              effective_exponent(k_data[page][t][i]) : k_exp;
+          v_exp = effective_exponent(v_data[page][t][i]) > v_exp ?
+              effective_exponent(v_data[page][t][i]) : v_exp;
+        end
+        for (int i = 0; i < MAX_DIMS; i++) begin
+          k_value[page][t][i] = fp8 ? fp8_decode(k_data[page][t][i], k_exp, 1'b0) :
+              int'(k_data[page][t][i]);
+          v_value[page][t][i] = fp8 ? fp8_decode(v_data[page][t][i], v_exp, 1'b1) :
+              int'(v_data[page][t][i]);
         end
       end
 
@@ -386,8 +478,7 @@ module tb_bmb_mac;
         for (int t = 0; t < PAGE_TOKENS; t++) begin
           int dot = 0;
           for (int i = 0; i < dims; i++) begin
-            dot += (16 * int'(q_data[tile][r][i]) + int'(r_data[tile][r][i])) *
-                int'(k_data[page][t][i]);
+            dot += (16 * int'(q_data[tile][r][i]) + int'(r_data[tile][r][i])) * k_value[page][t][i];
           end
           if (dot >= (1 << (SCORE_DOT_W - 1)) || dot < -(1 << (SCORE_DOT_W - 1))) begin
             $fatal(1, "tb_bmb_mac: dot product beyond the score width");
@@ -407,7 +498,7 @@ module tb_bmb_mac;
           longint old_term;
           longint part_term;
           for (int t = 0; t < PAGE_TOKENS; t++) begin
-            part += longint'(p_data[page][r][t]) * longint'(v_data[page][t][j]);
+            part += longint'(p_data[page][r][t]) * longint'(v_value[page][t][j]);
           end
           old_term = p_clear[page][r] ? 0 : rshr(acc, p_old_shift[page][r]);
           part_term = p_part_shift[page][r] >= 0 ? part <<< p_part_shift[page][r] :
@@ -430,6 +521,7 @@ module tb_bmb_mac;
     // Throughput, every input ready
     add_tile(1'b0, 16, 12, KIND_RANDOM, 0);
     add_tile(1'b1, 8, 12, KIND_RANDOM, 0);
+    add_tile(1'b0, 16, 12, KIND_RANDOM, 0, 1'b1);
 
     // Row counts and sizes
     foreach (shapes[s]) begin
@@ -501,6 +593,29 @@ module tb_bmb_mac;
       end
       add_tile(pick(0, 1) == 1, rows, pick(1, 6), KIND_RANDOM, bp);
     end
+
+    // FP8 pages: shapes, single pages whose slots come straight back, extreme
+    // and saturating values, then INT8 and FP8 tiles mixed
+    foreach (shapes[s]) begin
+      add_tile(1'b0, shapes[s], 3 + s, KIND_RANDOM, BP_ALL, 1'b1);
+      add_tile(1'b1, shapes[s], 2 + s, KIND_RANDOM, BP_ALL, 1'b1);
+    end
+    for (int i = 0; i < 8; i++) begin
+      add_tile(i % 4 >= 2, i % 2 == 0 ? 16 : 3, 1, KIND_RANDOM, 0, 1'b1);
+    end
+    add_tile(1'b0, 16, 2, KIND_EXTREME, 0, 1'b1);
+    add_tile(1'b1, 16, 2, KIND_EXTREME, BP_ALL, 1'b1);
+    add_tile(1'b0, 4, 20, KIND_SATURATE, BP_ALL, 1'b1);
+    add_tile(1'b1, 12, 0, KIND_RANDOM, SLOW_EMPTY, 1'b1);
+    add_tile(1'b1, 16, 3, KIND_RANDOM, LATE_SLOT | SLOW_SMAX, 1'b1);
+    for (int i = 0; i < 30; i++) begin
+      int rows = pick(0, 3) == 0 ? shapes[pick(0, 2)] : pick(1, 16);
+      int bp = pick(0, BP_ALL);
+      if (pick(0, 7) == 0) begin
+        bp |= pick(0, 1) == 0 ? SLOW_SMAX : SLOW_NORM;
+      end
+      add_tile(pick(0, 1) == 1, rows, pick(1, 6), KIND_RANDOM, bp, pick(0, 1) == 1);
+    end
   endfunction
 
   // Clock count and watchdog
@@ -536,7 +651,11 @@ module tb_bmb_mac;
       end
     end
     slot_state[slot] = SLOT_FILLING;
-    slot_ready_at[slot] = cycle + 1 + longint'(pause(tile, BP_SLOT, 40));
+    slot_d128[slot]  = tile_d128[tile];
+    for (int entry = 0; entry < KV_EXP_ENTRIES; entry++) begin
+      kv_entry[slot][entry] = '0;
+    end
+    slot_ready_at[slot]   = cycle + 1 + longint'(pause(tile, BP_SLOT, 40));
     slot_wait_tiles[slot] = late ? tile : 0;
   endtask
 
@@ -563,12 +682,24 @@ module tb_bmb_mac;
           end
         end
       end
+
+      // Token exponents as kvbuf merges them, the largest of each beat into entry
+      // word / 2, for INT8 pages too
+      for (int word = 0; word < SLOT_WORDS; word++) begin
+        for (int i = 0; i < BEAT_BYTES; i++) begin
+          automatic int effective = effective_exponent(byte'(kv_mem[slot][word][8*i+:8]));
+          if (effective > int'(kv_entry[slot][word/2])) begin
+            kv_entry[slot][word/2] = kv_exp_t'(effective);
+          end
+        end
+      end
       page_slot[page] = slot;
     end
 
     command.qk = qk;
     command.slot = slot_t'(page_slot[page]);
     command.d128 = tile_d128[tile];
+    command.fp8 = tile_fp8[tile];
     command.rows_m1 = row_t'(tile_rows[tile] - 1);
     command.qbuf = tile % 2 == 1;
     command.bank = page % 2 == 1;
@@ -645,7 +776,17 @@ module tb_bmb_mac;
       if (slot_state[load_slot] != SLOT_READY) begin
         fail($sformatf("load from slot %0d that is not ready", load_slot));
       end
+      if (load_d128 !== slot_d128[load_slot]) begin
+        fail($sformatf("load from slot %0d with d128 %0b", load_slot, load_d128));
+      end
       load_data <= kv_mem[load_slot][load_word];
+      if (load_d128) begin
+        automatic int entry = 2 * (int'(load_word) / 4);
+        load_exp <= kv_entry[load_slot][entry] > kv_entry[load_slot][entry+1] ?
+            kv_entry[load_slot][entry] : kv_entry[load_slot][entry+1];
+      end else begin
+        load_exp <= kv_entry[load_slot][int'(load_word)/2];
+      end
     end
     if (release_valid) begin
       if (slot_state[release_slot] != SLOT_READY) begin
@@ -979,8 +1120,8 @@ module tb_bmb_mac;
         acc_words += tile_rows[tile] * (tile_d128[tile] ? 4 : 2);
       end
     end
-    $display("tb_bmb_mac: %0d tiles, %0d pages, %0d saturating updates", tile_count, page_count,
-             saturations);
+    $display("tb_bmb_mac: %0d tiles (%0d FP8), %0d pages, %0d saturating updates", tile_count,
+             fp8_tiles, page_count, saturations);
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -989,9 +1130,9 @@ module tb_bmb_mac;
     wait (norm_finished && smax_finished);
     repeat (20) @(posedge clk);
 
-    // Throughput of the first two tiles. A page takes D cycles, or 3D / 2 with
+    // Throughput of the first tiles. A page takes D cycles, or 3D / 2 with
     // more than 8 rows, where the residual rows double the QK slices.
-    for (int tile = 0; tile < 2; tile++) begin
+    for (int tile = 0; tile < PERF_TILES; tile++) begin
       automatic int first = tile_first_page[tile] + PERF_FIRST;
       automatic int last = tile_first_page[tile] + PERF_LAST;
       automatic int dims = tile_d128[tile] ? 128 : 64;
@@ -999,8 +1140,8 @@ module tb_bmb_mac;
       automatic
       real
       per_page = real'(qk_start[last] - qk_start[first]) / real'(PERF_LAST - PERF_FIRST);
-      $display("tb_bmb_mac: D%0d R%0d %0.1f cycles per page (QK plus PV)", dims, tile_rows[tile],
-               per_page);
+      $display("tb_bmb_mac: D%0d R%0d %s %0.1f cycles per page (QK plus PV)", dims,
+               tile_rows[tile], tile_fp8[tile] ? string'("FP8") : string'("INT8"), per_page);
       if (per_page != real'(expected)) begin
         fail($sformatf(
              "D%0d R%0d throughput %0.1f cycles per page, expected %0d",
