@@ -22,13 +22,14 @@ SIZE_NOTES = {
     "bmb_mac_score": "part of bmb_mac",
     "bmb_mac_array": "part of bmb_mac",
     "bmb_mac_ctrl": "part of bmb_mac",
+    "bmb_kvdec": "part of bmb_mac",
 }
 
 # Every layout top of the block, in the order of the README table
 UNITS = ["bmb_csr", "bmb_cmdq", "bmb_kvapp", "bmb_wdma", "bmb_rdma", "bmb_bwalk", "bmb_kvbuf",
          "bmb_sched", "bmb_qload", "bmb_smax_ctrl", "bmb_smax_row", "bmb_smax_score", "bmb_smax_exp",
          "bmb_smax_pquant", "bmb_norm_ctrl", "bmb_norm_lanes", "bmb_norm_recip", "bmb_mac_array",
-         "bmb_mac_score", "bmb_mac_acc", "bmb_mac_ctrl"]
+         "bmb_mac_score", "bmb_mac_acc", "bmb_mac_ctrl", "bmb_kvdec"]
 
 # The array may be laid out with fewer lanes than the block has
 BLOCK_LANES = re.compile(r"localparam\s+int\s+LANES\s*=\s*([0-9]+)\s*;")
