@@ -1,7 +1,7 @@
-// The 16 x 32 multiply array with its operand registers and reduction trees.
-// Each lane holds 32 stationary 10-bit operands (decoded K or V) in a shadow
-// register, loaded one beat per cycle and copied to the active register on i_swap. The broadcast row is picked
-// from the Q row, its sign-extended residual row or the P row twice over, and
+// The 16 x 32 multiply array with its operand registers and reduction trees. Each lane
+// holds 32 stationary 10-bit operands (decoded K or V) in a shadow register, loaded one
+// beat per cycle and copied to the active register on i_swap. The broadcast row is
+// picked from the Q row, its sign-extended residual row or the P row twice over, and
 // reaches every lane, where the lane sums its 32 products (QK) or two halves of 16
 // products (PV). The sums leave four register stages after the broadcast enters. A
 // layout of the array alone builds its first NUM_LANES lanes only.

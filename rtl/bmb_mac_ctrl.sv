@@ -1,13 +1,13 @@
 // Phase controller of bmb_mac. Every command is cut into slice jobs, one per 32
 // dimensions. A job's 16 loads pass through the load decoder and fill the array's
-// shadow register while the previous job broadcasts its rows, and the job advances
-// into the compute stage once that stage is free and its phase may start. A QK job broadcasts every query row and
-// then its residual row, in 16 cycles for up to 8 rows and 32 cycles above, and a
-// PV job takes 16 cycles. Each broadcast row carries a tag down the pipeline to the
-// score and accumulator read-modify-writes. Commands run in the order they arrive,
-// so a tile's first QK follows the last PV of the tile before. A tile without pages
-// sends one no_pages marker, which only retires its Q buffer fill and never reaches
-// the array.
+// shadow register while the previous job broadcasts its rows, and the job advances into
+// the compute stage once that stage is free and its phase may start. A QK job
+// broadcasts every query row and then its residual row, in 16 cycles for up to 8 rows
+// and 32 cycles above, and a PV job takes 16 cycles. Each broadcast row carries a tag
+// down the pipeline to the score and accumulator read-modify-writes. Commands run in
+// the order they arrive, so a tile's first QK follows the last PV of the tile before. A
+// tile without pages sends one no_pages marker, which only retires its Q buffer fill
+// and never reaches the array.
 module bmb_mac_ctrl
   import bmb_pkg::*;
 #(
