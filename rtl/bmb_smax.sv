@@ -1,7 +1,8 @@
 // Softmax unit. The control sub-module takes each page command, fetches the page's K
-// and V scales and issues the tile's rows of scores from the mac score bank, four
-// scores a cycle, into the score, row, exp and P lanes. It keeps the P rows in the
-// page's bank of the P buffers and streams the row states to norm at the end of a tile.
+// and V scales with the token exponents of an FP8 page, and issues the tile's rows of
+// scores from the mac score bank, four scores a cycle, into the score, row, exp and P
+// lanes. It keeps the P rows in the page's bank of the P buffers and streams the row
+// states to norm at the end of a tile.
 module bmb_smax
   import bmb_pkg::*;
   import bmb_smax_pkg::*;
@@ -57,20 +58,15 @@ module bmb_smax
     output row_state_t                                              o_row
 );
 
-  // FP8 placeholder until the V exponent wait is built
-  assign o_vslot_ready = 1'b1;
-  assign o_exp_rd_valid = 1'b0;
-  assign o_exp_rd_slot = '0;
-  assign o_exp_rd_d128 = 1'b0;
-  assign o_exp_rd_v = 1'b0;
-
   // Pipeline links
   logic                                                        grp_valid;
   smax_grp_t                                                   grp;
   logic        [          QMANT_W-1:0]                         qmant;
   expo_t                                                       qexp;
   logic        [SMAX_LANES*BF16_W-1:0]                         kscale;
+  exp_off_t    [       SMAX_LANES-1:0]                         kexp_off;
   logic        [                  1:0][PAGE_TOKENS*BF16_W-1:0] vscale;
+  exp_off_t    [                  1:0][       PAGE_TOKENS-1:0] vexp_off;
   logic                                                        score_valid;
   smax_grp_t                                                   score_grp;
   score_t      [       SMAX_LANES-1:0]                         score;
@@ -109,6 +105,9 @@ module bmb_smax
       .i_cmd_valid          (i_cmd_valid),
       .o_cmd_ready          (o_cmd_ready),
       .i_cmd                (i_cmd),
+      .i_vslot_valid        (i_vslot_valid),
+      .o_vslot_ready        (o_vslot_ready),
+      .i_vslot              (i_vslot),
       .i_score_full         (i_score_full),
       .o_score_rd_valid     (o_score_rd_valid),
       .o_score_rd_bank      (o_score_rd_bank),
@@ -132,6 +131,12 @@ module bmb_smax
       .o_scale_rd_word      (o_scale_rd_word),
       .i_scale_rd_grant     (i_scale_rd_grant),
       .i_scale_rd_data      (i_scale_rd_data),
+      .i_slot_ready         (i_slot_ready),
+      .o_exp_rd_valid       (o_exp_rd_valid),
+      .o_exp_rd_slot        (o_exp_rd_slot),
+      .o_exp_rd_d128        (o_exp_rd_d128),
+      .o_exp_rd_v           (o_exp_rd_v),
+      .i_exp_rd_data        (i_exp_rd_data),
       .o_release_valid      (o_release_valid),
       .o_release_slot       (o_release_slot),
       .o_row_valid          (o_row_valid),
@@ -142,7 +147,9 @@ module bmb_smax
       .o_qmant              (qmant),
       .o_qexp               (qexp),
       .o_kscale             (kscale),
+      .o_kexp_off           (kexp_off),
       .o_vscale             (vscale),
+      .o_vexp_off           (vexp_off),
       .i_pw_valid           (pw_valid),
       .i_pw_grp             (pw_grp),
       .i_pw_data            (pw_data),
@@ -166,6 +173,7 @@ module bmb_smax
       .i_qmant    (qmant),
       .i_qexp     (qexp),
       .i_kscale   (kscale),
+      .i_kexp_off (kexp_off),
       .o_valid    (score_valid),
       .o_grp      (score_grp),
       .o_score    (score)
@@ -204,6 +212,7 @@ module bmb_smax
       .i_score       (score),
       .i_row_max     (row_max),
       .i_vscale      (vscale),
+      .i_vexp_off    (vexp_off),
       .o_rowsum_valid(rowsum_valid),
       .o_rowsum_row  (rowsum_row),
       .o_rowsum      (rowsum),

@@ -1,9 +1,11 @@
-// Control of bmb_smax. The command stage fetches each page's K and V scales, the row
-// issuer reads the page's scores four at a time and feeds the score lanes, and each
-// row's P weights wait here for their control before going into the P buffers. At the
-// end of a tile the row states go to norm through a registered stream. No input reaches
-// an output through logic, because the module is laid out on its own with half a period
-// on each side of its ports.
+// Control of bmb_smax. The command stage fetches each page's K and V scales and the
+// token exponents of an FP8 page, the row issuer reads the page's scores four at a time
+// and feeds the score lanes, and each row's P weights wait here for their control before
+// going into the P buffers. At D = 128 the V stage pops the page's V slot and reads the V
+// token exponents of an FP8 page once that slot is READY. At the end of a tile the row
+// states go to norm through a registered stream. No input reaches an output through
+// logic, because the module is laid out on its own with half a period on each side of
+// its ports.
 module bmb_smax_ctrl
   import bmb_pkg::*;
   import bmb_smax_pkg::*;
@@ -14,6 +16,9 @@ module bmb_smax_ctrl
     input  logic                                                         i_cmd_valid,
     output logic                                                         o_cmd_ready,
     input  smax_cmd_t                                                    i_cmd,
+    input  logic                                                         i_vslot_valid,
+    output logic                                                         o_vslot_ready,
+    input  slot_t                                                        i_vslot,
     // mac scores
     input  logic        [             1:0]                               i_score_full,
     output logic                                                         o_score_rd_valid,
@@ -41,6 +46,12 @@ module bmb_smax_ctrl
     output word_addr_t                                                   o_scale_rd_word,
     input  logic                                                         i_scale_rd_grant,
     input  logic        [  AXI_DATA_W-1:0]                               i_scale_rd_data,
+    input  logic        [   NUM_SLOTS-1:0]                               i_slot_ready,
+    output logic                                                         o_exp_rd_valid,
+    output slot_t                                                        o_exp_rd_slot,
+    output logic                                                         o_exp_rd_d128,
+    output logic                                                         o_exp_rd_v,
+    input  kv_exp_t     [ PAGE_TOKENS-1:0]                               i_exp_rd_data,
     output logic                                                         o_release_valid,
     output slot_t                                                        o_release_slot,
     // norm
@@ -53,8 +64,10 @@ module bmb_smax_ctrl
     output logic        [     QMANT_W-1:0]                               o_qmant,
     output expo_t                                                        o_qexp,
     output logic        [  SMAX_LANES-1:0][     BF16_W-1:0]              o_kscale,
+    output exp_off_t    [  SMAX_LANES-1:0]                               o_kexp_off,
     // smax_exp
     output logic        [             1:0][PAGE_TOKENS-1:0][ BF16_W-1:0] o_vscale,
+    output exp_off_t    [             1:0][PAGE_TOKENS-1:0]              o_vexp_off,
     // smax_pquant
     input  logic                                                         i_pw_valid,
     // Only the group number is needed from the P weight record
@@ -81,6 +94,8 @@ module bmb_smax_ctrl
   localparam logic [SMAX_GROUP_W-1:0] LAST_GROUP = SMAX_GROUP_W'(SMAX_GROUPS - 1);
   localparam int P_STAGE_ROWS = 3;
   localparam int P_WORDS = 2 * MAX_ROWS;
+  localparam int V_QUEUE_DEPTH = 4;
+  localparam int V_QUEUE_PTR_W = $clog2(V_QUEUE_DEPTH);
   localparam row_state_t EMPTY_ROW = '{
       row_sum: '0,
       row_max: '0,
@@ -100,83 +115,106 @@ module bmb_smax_ctrl
   } setup_e;
 
   // Command stage
-  setup_e                                          setup_state_r;
+  setup_e                                           setup_state_r;
   // The positions become gaps as the command is taken, so their bits are not kept
   /* verilator lint_off UNUSEDSIGNAL */
-  smax_cmd_t                                       setup_cmd_r;
+  smax_cmd_t                                        setup_cmd_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                            setup_window_on_r;
-  gap_t                                            setup_causal_gap_r;
-  gap_t                                            setup_window_gap_r;
-  gap_t                                            setup_ctx_gap_r;
-  logic                                            key_data_r;
-  logic                                            value_data_r;
-  logic       [             1:0][SCALE_LINE_W-1:0] kscale_r;
-  logic       [             1:0][SCALE_LINE_W-1:0] vscale_r;
-  logic       [             1:0]                   bank_busy_r;
-  logic       [             1:0]                   p_full_r;
-  logic                                            pend_valid_r;
-  smax_page_t                                      pend_page_r;
-  smax_page_t                                      setup_page;
-  logic                                            setup_start;
-  logic                                            setup_hand;
-  logic                                            empty_start;
-  logic       [             1:0]                   marker_count_r;
+  logic                                             setup_window_on_r;
+  gap_t                                             setup_causal_gap_r;
+  gap_t                                             setup_window_gap_r;
+  gap_t                                             setup_ctx_gap_r;
+  logic                                             key_data_r;
+  logic                                             value_data_r;
+  logic       [              1:0][SCALE_LINE_W-1:0] kscale_r;
+  logic       [              1:0][SCALE_LINE_W-1:0] vscale_r;
+  kv_exp_t    [              1:0][ PAGE_TOKENS-1:0] kexp_r;
+  kv_exp_t    [              1:0][ PAGE_TOKENS-1:0] vexp_r;
+  logic                                             setup_exp_rd;
+  logic                                             setup_v_late;
+  logic       [              1:0]                   bank_busy_r;
+  logic       [              1:0]                   p_full_r;
+  logic                                             pend_valid_r;
+  smax_page_t                                       pend_page_r;
+  logic                                             pend_v_wait_r;
+  smax_page_t                                       setup_page;
+  logic                                             setup_start;
+  logic                                             setup_hand;
+  logic                                             empty_start;
+  logic       [              1:0]                   marker_count_r;
+
+  // V stage
+  logic                                             v_queue_fp8_r      [V_QUEUE_DEPTH];
+  logic                                             v_queue_bank_r     [V_QUEUE_DEPTH];
+  logic       [V_QUEUE_PTR_W-1:0]                   v_queue_wr_r;
+  logic       [V_QUEUE_PTR_W-1:0]                   v_queue_rd_r;
+  logic       [  V_QUEUE_PTR_W:0]                   v_queue_count_r;
+  logic                                             v_queue_push;
+  logic                                             v_queue_full;
+  logic                                             vslot_pop;
+  logic                                             v_wait_r;
+  slot_t                                            v_slot_r;
+  logic                                             v_bank_r;
+  logic                                             v_ready_r;
+  logic                                             v_exp_rd;
+  logic                                             v_data_r;
+  logic       [              1:0]                   v_done_r;
 
   // Row issuer
-  logic                                            issue_active_r;
-  smax_page_t                                      issue_page_r;
-  row_t                                            issue_row_r;
-  logic       [SMAX_GROUP_W-1:0]                   issue_group_r;
-  logic       [     GROUP_W-1:0]                   issue_head_r;
-  logic       [    MAX_ROWS-1:0]                   inflight_r;
-  logic                                            tile_hold_r;
-  logic                                            issue_fire;
-  logic                                            issue_row_end;
-  logic                                            issue_page_end;
-  logic                                            issue_load;
-  logic       [  SMAX_LANES-1:0]                   issue_masked;
-  logic                                            issue_qbuf_nxt;
-  row_t                                            issue_row_nxt;
-  logic       [     QMANT_W-1:0]                   qmant_r;
-  expo_t                                           qexp_r;
-  logic                                            f1_valid_r;
-  smax_grp_t                                       f1_grp_r;
+  logic                                             issue_active_r;
+  smax_page_t                                       issue_page_r;
+  row_t                                             issue_row_r;
+  logic       [ SMAX_GROUP_W-1:0]                   issue_group_r;
+  logic       [      GROUP_W-1:0]                   issue_head_r;
+  logic       [     MAX_ROWS-1:0]                   inflight_r;
+  logic                                             tile_hold_r;
+  logic                                             issue_fire;
+  logic                                             issue_row_end;
+  logic                                             issue_page_end;
+  logic                                             issue_load;
+  logic       [   SMAX_LANES-1:0]                   issue_masked;
+  logic                                             issue_qbuf_nxt;
+  row_t                                             issue_row_nxt;
+  logic       [      QMANT_W-1:0]                   qmant_r;
+  expo_t                                            qexp_r;
+  logic                                             f1_valid_r;
+  smax_grp_t                                        f1_grp_r;
 
   // Row stream to norm
-  logic                                            stream_active_r;
-  logic                                            stream_empty_r;
-  row_t                                            stream_row_r;
-  row_t                                            stream_last_r;
-  logic                                            stream_load;
-  logic                                            fetch;
-  logic                                            fetch_done_r;
-  row_t                                            fetch_row_r;
-  logic                                            port_valid_r;
-  row_state_t                                      port_state;
-  logic                                            skid_load;
-  logic                                            skid_valid_r;
-  row_state_t                                      skid_state_r;
-  logic                                            out_valid_r;
-  row_state_t                                      out_state_r;
-  logic                                            qbuf_release_r;
-  logic                                            qbuf_release_buf_r;
+  logic                                             stream_active_r;
+  logic                                             stream_empty_r;
+  row_t                                             stream_row_r;
+  row_t                                             stream_last_r;
+  logic                                             stream_load;
+  logic                                             fetch;
+  logic                                             fetch_done_r;
+  row_t                                             fetch_row_r;
+  logic                                             port_valid_r;
+  row_state_t                                       port_state;
+  logic                                             skid_load;
+  logic                                             skid_valid_r;
+  row_state_t                                       skid_state_r;
+  logic                                             out_valid_r;
+  row_state_t                                       out_state_r;
+  logic                                             qbuf_release_r;
+  logic                                             qbuf_release_buf_r;
 
   // P buffers
-  logic                                            page_done;
-  logic                                            tile_done;
-  logic       [     P_ROW_W-1:0]                   p_stage_r          [P_STAGE_ROWS];
-  logic       [             1:0]                   p_stage_wr_r;
-  logic       [             1:0]                   p_stage_rd_r;
-  p_row_t                                          p_wr_data;
-  p_row_t                                          p_ram_rd;
-  row_t       [             1:0]                   p_rows_m1_r;
-  logic                                            p_rd_zero_r;
+  logic                                             page_done;
+  logic                                             tile_done;
+  logic       [      P_ROW_W-1:0]                   p_stage_r          [ P_STAGE_ROWS];
+  logic       [              1:0]                   p_stage_wr_r;
+  logic       [              1:0]                   p_stage_rd_r;
+  p_row_t                                           p_wr_data;
+  p_row_t                                           p_ram_rd;
+  row_t       [              1:0]                   p_rows_m1_r;
+  logic                                             p_rd_zero_r;
 
   // Command stage
   assign o_cmd_ready = setup_state_r == SETUP_IDLE;
   assign setup_start = setup_state_r == SETUP_WAIT && !setup_cmd_r.no_pages && i_score_full[setup_cmd_r.bank] &&
-      i_qbuf_ready[setup_cmd_r.qbuf] && !p_full_r[setup_cmd_r.bank] && !bank_busy_r[setup_cmd_r.bank];
+      i_qbuf_ready[setup_cmd_r.qbuf] && !p_full_r[setup_cmd_r.bank] && !bank_busy_r[setup_cmd_r.bank] &&
+      !(setup_cmd_r.d128 && v_queue_full);
   assign setup_hand = setup_state_r == SETUP_HAND && (!pend_valid_r || issue_load);
   assign empty_start = setup_state_r == SETUP_EMPTY && i_qbuf_ready[setup_cmd_r.qbuf] &&
       marker_count_r != '0 && !pend_valid_r && !issue_active_r && !tile_hold_r && !stream_active_r;
@@ -284,6 +322,101 @@ module bmb_smax_ctrl
     end
   end
 
+  // Token exponents of an FP8 page. K comes from the K slot with the K scale read, and
+  // at D = 64 V comes from the same slot with the V scale read, both before the slot is
+  // released. An INT8 page keeps the biases, so its adds are 0.
+  assign setup_v_late = setup_cmd_r.fp8 && setup_cmd_r.d128;
+  assign setup_exp_rd = setup_cmd_r.fp8 &&
+      (setup_state_r == SETUP_KEYS || (setup_state_r == SETUP_VALUES && !setup_cmd_r.d128));
+
+  assign o_exp_rd_valid = setup_exp_rd || v_exp_rd;
+  assign o_exp_rd_slot = setup_exp_rd ? setup_cmd_r.k_slot : v_slot_r;
+  assign o_exp_rd_d128 = setup_exp_rd ? setup_cmd_r.d128 : 1'b1;
+  assign o_exp_rd_v = setup_exp_rd && setup_state_r == SETUP_VALUES;
+
+  always_ff @(posedge i_clk) begin
+    if (key_data_r) begin
+      for (int token = 0; token < PAGE_TOKENS; token++) begin
+        kexp_r[setup_cmd_r.bank][token] <= setup_cmd_r.fp8 ? i_exp_rd_data[token] : kv_exp_t'(K_EXP_BIAS);
+      end
+    end
+    if (value_data_r && !setup_v_late) begin
+      for (int token = 0; token < PAGE_TOKENS; token++) begin
+        vexp_r[setup_cmd_r.bank][token] <= setup_cmd_r.fp8 ? i_exp_rd_data[token] : kv_exp_t'(V_EXP_BIAS);
+      end
+    end
+    if (v_data_r) begin
+      vexp_r[v_bank_r] <= i_exp_rd_data;
+    end
+  end
+
+  // V stage queue: one entry per D = 128 page from its start, in page order
+  assign v_queue_push = setup_start && setup_cmd_r.d128;
+  assign v_queue_full = v_queue_count_r == (V_QUEUE_PTR_W + 1)'(V_QUEUE_DEPTH);
+  assign o_vslot_ready = v_queue_count_r != '0 && !v_wait_r;
+  assign vslot_pop = o_vslot_ready && i_vslot_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v_queue_wr_r    <= '0;
+      v_queue_rd_r    <= '0;
+      v_queue_count_r <= '0;
+    end else begin
+      if (v_queue_push) begin
+        v_queue_wr_r <= v_queue_wr_r + 1'b1;
+      end
+      if (vslot_pop) begin
+        v_queue_rd_r <= v_queue_rd_r + 1'b1;
+      end
+      v_queue_count_r <= v_queue_count_r + (V_QUEUE_PTR_W + 1)'(v_queue_push) -
+          (V_QUEUE_PTR_W + 1)'(vslot_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (v_queue_push) begin
+      v_queue_fp8_r[v_queue_wr_r]  <= setup_cmd_r.fp8;
+      v_queue_bank_r[v_queue_wr_r] <= setup_cmd_r.bank;
+    end
+  end
+
+  // An INT8 page only pops its V slot. An FP8 page waits for the slot to turn READY and
+  // then reads its V exponents. READY is registered before use, which is safe because
+  // the popped slot was allocated before sched pushed it, and mac cannot release it
+  // before PV of this page, which needs our P rows.
+  assign v_exp_rd = v_wait_r && v_ready_r && !setup_exp_rd;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v_wait_r  <= 1'b0;
+      v_ready_r <= 1'b0;
+      v_data_r  <= 1'b0;
+      v_done_r  <= '0;
+    end else begin
+      if (vslot_pop && v_queue_fp8_r[v_queue_rd_r]) begin
+        v_wait_r <= 1'b1;
+      end else if (v_exp_rd) begin
+        v_wait_r <= 1'b0;
+      end
+      v_ready_r <= v_wait_r && i_slot_ready[v_slot_r];
+      v_data_r  <= v_exp_rd;
+      for (int bank = 0; bank < 2; bank++) begin
+        if (v_data_r && v_bank_r == bank[0]) begin
+          v_done_r[bank] <= 1'b1;
+        end else if (issue_load && pend_page_r.bank == bank[0]) begin
+          v_done_r[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (vslot_pop) begin
+      v_slot_r <= i_vslot;
+      v_bank_r <= v_queue_bank_r[v_queue_rd_r];
+    end
+  end
+
   // Page handed to the issuer
   assign setup_page.bank       = setup_cmd_r.bank;
   assign setup_page.qbuf       = setup_cmd_r.qbuf;
@@ -293,6 +426,7 @@ module bmb_smax_ctrl
   assign setup_page.window_on  = setup_window_on_r;
   assign setup_page.tile_first = setup_cmd_r.tile_first;
   assign setup_page.tile_last  = setup_cmd_r.tile_last;
+  assign setup_page.fp8        = setup_cmd_r.fp8;
   assign setup_page.causal_gap = setup_causal_gap_r;
   assign setup_page.window_gap = setup_window_gap_r;
   assign setup_page.ctx_gap    = setup_ctx_gap_r;
@@ -309,7 +443,8 @@ module bmb_smax_ctrl
 
   always_ff @(posedge i_clk) begin
     if (setup_hand) begin
-      pend_page_r <= setup_page;
+      pend_page_r   <= setup_page;
+      pend_v_wait_r <= setup_v_late;
     end
   end
 
@@ -330,11 +465,13 @@ module bmb_smax_ctrl
 
   // Row issuer. A row's four groups always issue back to back. Row r of a page
   // waits while row r of the previous page is still in the pipeline, because
-  // the row state is read and written at several stages.
+  // the row state is read and written at several stages. An FP8 page at D = 128
+  // starts only once its V exponents are in. The fold takes each row's weights as
+  // they come, so letting the scores run ahead would need a store of R x 16 weights.
   assign issue_fire = issue_active_r && (issue_group_r != '0 || !inflight_r[issue_row_r]);
   assign issue_row_end = issue_fire && issue_group_r == LAST_GROUP;
   assign issue_page_end = issue_row_end && issue_row_r == issue_page_r.rows_m1;
-  assign issue_load = pend_valid_r && !tile_hold_r &&
+  assign issue_load = pend_valid_r && !tile_hold_r && (!pend_v_wait_r || v_done_r[pend_page_r.bank]) &&
       (!issue_active_r || (issue_page_end && !issue_page_r.tile_last));
 
   for (genvar lane = 0; lane < SMAX_LANES; lane++) begin : g_mask
@@ -435,16 +572,27 @@ module bmb_smax_ctrl
   end
 
   assign o_score_release_valid = f1_valid_r && f1_grp_r.last_row && f1_grp_r.group == LAST_GROUP;
-  assign o_score_release_bank  = f1_grp_r.bank;
+  assign o_score_release_bank = f1_grp_r.bank;
 
   // Scales for the score lanes. bmb_smax_score registers them at its port on the cycle
   // of the read, one cycle ahead of the group.
   assign o_grp_valid = f1_valid_r;
-  assign o_grp       = f1_grp_r;
-  assign o_qmant     = qmant_r;
-  assign o_qexp      = qexp_r;
-  assign o_kscale    = kscale_r[issue_page_r.bank][GROUP_SCALE_W*issue_group_r+:GROUP_SCALE_W];
-  assign o_vscale    = vscale_r;
+  assign o_grp = f1_grp_r;
+  assign o_qmant = qmant_r;
+  assign o_qexp = qexp_r;
+  assign o_kscale = kscale_r[issue_page_r.bank][GROUP_SCALE_W*issue_group_r+:GROUP_SCALE_W];
+  assign o_vscale = vscale_r;
+
+  for (genvar lane = 0; lane < SMAX_LANES; lane++) begin : g_kexp_off
+    assign o_kexp_off[lane] = exp_off_t'({1'b0, kexp_r[issue_page_r.bank][SMAX_LANES*issue_group_r+lane]}) -
+        exp_off_t'(K_EXP_BIAS);
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_vexp_off
+    for (genvar token = 0; token < PAGE_TOKENS; token++) begin : g_token
+      assign o_vexp_off[bank][token] = exp_off_t'({1'b0, vexp_r[bank][token]}) - exp_off_t'(V_EXP_BIAS);
+    end
+  end
 
   // The Q scales come straight from qload's flops, so we select them a cycle early,
   // with the issuer's next buffer and row, to keep qload's outputs off the inputs of
@@ -535,8 +683,8 @@ module bmb_smax_ctrl
     end
   end
 
-  assign o_p_full    = p_full_r;
-  assign o_p_rd_data = p_rd_zero_r ? '0 : p_ram_rd;
+  assign o_p_full     = p_full_r;
+  assign o_p_rd_data  = p_rd_zero_r ? '0 : p_ram_rd;
 
   // Row states to norm at the end of a tile. A row read from bmb_smax_row is in its port
   // register on the next cycle and moves from there into the output register, or into the
@@ -641,12 +789,16 @@ module bmb_smax_ctrl
 `ifndef SYNTHESIS
   a_row_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_row_valid && !i_row_ready |=> o_row_valid && $stable(o_row))
+      o_row_valid && !i_row_ready |=> o_row_valid && $stable(
+      o_row
+  ))
   else $error("bmb_smax_ctrl: row state changed while waiting for norm");
 
   a_scale_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_scale_rd_valid && !i_scale_rd_grant |=> o_scale_rd_valid && $stable(o_scale_rd_word))
+      o_scale_rd_valid && !i_scale_rd_grant |=> o_scale_rd_valid && $stable(
+      o_scale_rd_word
+  ))
   else $error("bmb_smax_ctrl: scale read dropped before its grant");
 
   a_window_gap :
@@ -710,13 +862,11 @@ module bmb_smax_ctrl
   end
 
   a_p_stage_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      p_stage_rows_r <= 3'(P_STAGE_ROWS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_stage_rows_r <= 3'(P_STAGE_ROWS))
   else $error("bmb_smax_ctrl: more than %0d rows waiting for their control", P_STAGE_ROWS);
 
   a_p_stage_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ctl_valid |-> p_stage_rows_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctl_valid |-> p_stage_rows_r != '0)
   else $error("bmb_smax_ctrl: control for row %0d before its weights", i_ctl_grp.row);
 
   a_p_write_busy :
@@ -761,13 +911,83 @@ module bmb_smax_ctrl
   // o_state until the next read because we keep no copy of it
   a_port_state_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      port_valid_r && skid_valid_r && !stream_load |=> $stable(i_state))
+      port_valid_r && skid_valid_r && !stream_load |=> $stable(
+      i_state
+  ))
   else $error("bmb_smax_ctrl: row state changed in the port register of bmb_smax_row");
 
   a_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(i_cmd))
+      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+      i_cmd
+  ))
   else $error("bmb_smax_ctrl: command dropped or changed while waiting");
+
+  a_vslot_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vslot_valid && !o_vslot_ready |=> i_vslot_valid && $stable(
+      i_vslot
+  ))
+  else $error("bmb_smax_ctrl: V slot entry dropped or changed while waiting");
+
+  // D = 128 page commands taken whose V slot entry is not popped yet
+  logic [3:0] vslot_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vslot_owed_r <= '0;
+    end else begin
+      vslot_owed_r <= vslot_owed_r + 4'(o_cmd_ready && i_cmd_valid && i_cmd.d128 && !i_cmd.no_pages) -
+          4'(vslot_pop);
+    end
+  end
+
+  a_vslot_pop_d128 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vslot_pop |-> vslot_owed_r != '0)
+  else $error("bmb_smax_ctrl: V slot %0d popped without a D = 128 page", i_vslot);
+
+  a_v_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v_queue_push |-> !v_queue_full)
+  else $error("bmb_smax_ctrl: V stage queue overflow");
+
+  a_exp_rd_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_exp_rd_valid |-> i_slot_ready[o_exp_rd_slot])
+  else $error("bmb_smax_ctrl: token exponents read from slot %0d that is not READY", o_exp_rd_slot);
+
+  a_exp_rd_one_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(setup_exp_rd && v_exp_rd))
+  else $error("bmb_smax_ctrl: command stage and V stage read exponents in the same cycle");
+
+  a_exp_rd_held_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup_exp_rd |-> setup_state_r != SETUP_LAST && !o_release_valid)
+  else $error("bmb_smax_ctrl: K slot exponents read as the slot is released");
+
+  a_vexp_write_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      v_data_r && value_data_r && !setup_v_late |-> v_bank_r != setup_cmd_r.bank)
+  else $error("bmb_smax_ctrl: V exponents of bank %0d written twice in a cycle", v_bank_r);
+
+  a_vexp_before_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_load && pend_v_wait_r |-> v_done_r[pend_page_r.bank])
+  else $error("bmb_smax_ctrl: FP8 page issued before its V exponents");
+
+  a_int8_kexp_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire && !issue_page_r.fp8 |-> o_kexp_off == '0)
+  else $error("bmb_smax_ctrl: K exponent add on an INT8 page");
+
+  a_int8_vexp_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire && !issue_page_r.fp8 |-> o_vexp_off[issue_page_r.bank] == '0)
+  else $error("bmb_smax_ctrl: V exponent add on an INT8 page");
+
+  fp8_fold_waits_v_slot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_valid_r && pend_v_wait_r && v_wait_r && v_bank_r == pend_page_r.bank &&
+      !i_slot_ready[v_slot_r]);
 `endif
 
 endmodule

@@ -1,28 +1,30 @@
 // Exp lanes of bmb_smax. Each lane forms E = 2^15 * 2^(-frac(d)) from the 32-entry
-// table with linear interpolation, the row-sum term and the V fold Z = E * VM. The
-// row sum and the largest block exponent of the row are gathered over its four groups.
+// table with linear interpolation, the row-sum term and the V fold Z = E * VM, whose
+// exponent takes the V token exponent add of an FP8 page. The row sum and the largest
+// block exponent of the row are gathered over its four groups.
 module bmb_smax_exp
   import bmb_pkg::*;
   import bmb_tables_pkg::*;
   import bmb_smax_pkg::*;
 (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_valid,
-    input  smax_grp_t                                       i_grp,
-    input  score_t     [ SMAX_LANES-1:0]                    i_score,
-    input  expo_t                                           i_row_max,
-    input  logic       [            1:0][PAGE_TOKENS*BF16_W-1:0] i_vscale,
-    output logic                                            o_rowsum_valid,
-    output row_t                                            o_rowsum_row,
-    output logic       [ROWSUM_ROW_W-1:0]                   o_rowsum,
-    output logic                                            o_valid,
-    output smax_grp_t                                       o_grp,
-    output logic       [ SMAX_LANES-1:0][VFOLD_TOP_W-1:0]   o_vfold_top,
-    output expo_t      [ SMAX_LANES-1:0]                    o_vfold_exp,
-    output logic       [ SMAX_LANES-1:0]                    o_vfold_live,
-    output expo_t                                           o_block_max,
-    output logic                                            o_block_live
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    input  logic                                                 i_valid,
+    input  smax_grp_t                                            i_grp,
+    input  score_t    [  SMAX_LANES-1:0]                         i_score,
+    input  expo_t                                                i_row_max,
+    input  logic      [             1:0][PAGE_TOKENS*BF16_W-1:0] i_vscale,
+    input  exp_off_t  [             1:0][       PAGE_TOKENS-1:0] i_vexp_off,
+    output logic                                                 o_rowsum_valid,
+    output row_t                                                 o_rowsum_row,
+    output logic      [ROWSUM_ROW_W-1:0]                         o_rowsum,
+    output logic                                                 o_valid,
+    output smax_grp_t                                            o_grp,
+    output logic      [  SMAX_LANES-1:0][       VFOLD_TOP_W-1:0] o_vfold_top,
+    output expo_t     [  SMAX_LANES-1:0]                         o_vfold_exp,
+    output logic      [  SMAX_LANES-1:0]                         o_vfold_live,
+    output expo_t                                                o_block_max,
+    output logic                                                 o_block_live
 );
 
   // m' of a row comes out of bmb_smax_row eight cycles after the row's first
@@ -52,9 +54,9 @@ module bmb_smax_exp
   localparam exp_step_table_t EXP2_STEP = exp_steps();
 
   // Alignment delay
-  logic      [ALIGN-1:0]                 align_valid_r;
-  smax_grp_t                             align_grp_r   [ALIGN];
-  score_t    [SMAX_LANES-1:0]            align_score_r [ALIGN];
+  logic      [     ALIGN-1:0] align_valid_r;
+  smax_grp_t                  align_grp_r   [ALIGN];
+  score_t    [SMAX_LANES-1:0] align_score_r [ALIGN];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,6 +135,7 @@ module bmb_smax_exp
     logic [7:0] vscale_exp;
     logic [VMANT_W-1:0] vmant_r;
     logic [7:0] vscale_exp_r;
+    exp_off_t vexp_off_r;
 
     assign step_prod = (EXP_DIFF_W + EXP_FRAC_W)'(table_step_r) * (EXP_DIFF_W + EXP_FRAC_W)'(fraction_r);
     assign vscale_bits = i_vscale[grp_r[1].bank][BF16_W*(SMAX_LANES*grp_r[1].group+lane)+:BF16_W-1];
@@ -143,6 +146,7 @@ module bmb_smax_exp
       drop_2_r <= drop_1_r;
       vmant_r <= (vscale_exp == '0) ? '0 : {1'b1, vscale_bits[6:0]};
       vscale_exp_r <= vscale_exp;
+      vexp_off_r <= i_vexp_off[grp_r[1].bank][SMAX_LANES*grp_r[1].group+lane];
     end
 
     // Stage 3: V fold and row-sum term
@@ -154,7 +158,7 @@ module bmb_smax_exp
 
     always_ff @(posedge i_clk) begin
       vfold_r <= VFOLD_W'(exp_value_r) * VFOLD_W'(vmant_r);
-      vfold_exp_r <= expo_t'(vscale_exp_r) - expo_t'(VSCALE_BIAS) - expo_t'(drop_2_r);
+      vfold_exp_r <= expo_t'(vscale_exp_r) + expo_t'(vexp_off_r) - expo_t'(VSCALE_BIAS) - expo_t'(drop_2_r);
       term_r[lane] <= (masked_3 || drop_2_r >= DROP_W'(ROWSUM_TERM_W)) ? '0 :
           ({exp_value_r, ROWSUM_SHIFT'(0)} >> drop_2_r);
     end
@@ -165,10 +169,10 @@ module bmb_smax_exp
     assign vfold_top_bit = leading_one(64'(vfold_r));
 
     always_ff @(posedge i_clk) begin
-      vfold_top_4_r[lane] <= vfold_r[VFOLD_W-1:VFOLD_TOP_LSB];
-      vfold_exp_4_r[lane] <= vfold_exp_r;
+      vfold_top_4_r[lane]  <= vfold_r[VFOLD_W-1:VFOLD_TOP_LSB];
+      vfold_exp_4_r[lane]  <= vfold_exp_r;
       vfold_live_4_r[lane] <= !grp_r[3].masked[lane] && vfold_r != '0;
-      block_exp_4_r[lane] <= vfold_exp_r + expo_t'(vfold_top_bit) - expo_t'(VFOLD_BIAS);
+      block_exp_4_r[lane]  <= vfold_exp_r + expo_t'(vfold_top_bit) - expo_t'(VFOLD_BIAS);
     end
 
   end

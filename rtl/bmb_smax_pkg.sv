@@ -15,6 +15,8 @@ package bmb_smax_pkg;
   localparam int SCORE_PROD_W = ABS_DOT_W + SCALE_PROD_W;
   localparam int SCORE_MAG_W = SCORE_W - 1;
   localparam int WIDE_EXPO_W = 18;
+  localparam int KEXP_W = 10;
+  localparam int PROD_SPLIT = ABS_DOT_W - 2;
 
   // Exp lanes and row sum
   localparam int EXP_VAL_W = 16;
@@ -41,6 +43,11 @@ package bmb_smax_pkg;
 
   typedef logic signed [SCORE_W-1:0] score_t;
   typedef logic signed [WIDE_EXPO_W-1:0] wide_expo_t;
+
+  // Token exponent add of an FP8 page, Et minus its bias (0 for INT8)
+  localparam int EXP_OFF_W = 5;
+
+  typedef logic signed [EXP_OFF_W-1:0] exp_off_t;
 
   typedef struct packed {
     row_t row;
@@ -69,6 +76,7 @@ package bmb_smax_pkg;
     logic window_on;
     logic tile_first;
     logic tile_last;
+    logic fp8;
     gap_t causal_gap;
     gap_t window_gap;
     gap_t ctx_gap;

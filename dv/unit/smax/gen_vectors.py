@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Writes the vector folders of tb_bmb_smax, with expected values from dv/model/bmb_numerics.py."""
+"""Writes the vector folders of tb_bmb_smax, with expected values from dv/model/bmb_numerics.py
+for INT8 pages and from the FP8 score and weight functions below for FP8 pages."""
 import argparse
 import pathlib
 import random
@@ -13,7 +14,9 @@ MAX_ROWS = 16
 SLOTS = 8
 ACC_HALF_WORDS = 32
 LSE_EMPTY = 0xFF800000
-DOT_BITS = nm.DOT_BITS
+DOT_BITS = 28
+K_EXP_BIAS = 15
+V_EXP_BIAS = 13
 FINE = nm.RESIDUAL_BITS
 
 
@@ -32,11 +35,14 @@ def signed_bits(value, width):
     return value & ((1 << width) - 1)
 
 
-def smax_cmd(k_slot, bank, qbuf, rows, group, row_pos, key_pos, ctx_len, window, causal,
+def smax_cmd(k_slot, d128, fp8, bank, qbuf, rows, group, row_pos, key_pos, ctx_len, window, causal,
              tile_first, tile_last, no_pages):
-    return pack([(3, k_slot), (1, bank), (1, qbuf), (4, rows - 1), (5, group), (32, row_pos),
-                 (32, key_pos), (32, ctx_len), (32, window), (1, causal), (1, tile_first),
-                 (1, tile_last), (1, no_pages)])
+    return pack([(3, k_slot), (1, d128), (1, fp8), (1, bank), (1, qbuf), (4, rows - 1), (5, group),
+                 (32, row_pos), (32, key_pos), (32, ctx_len), (32, window), (1, causal),
+                 (1, tile_first), (1, tile_last), (1, no_pages)])
+
+
+CMD_BITS = 148
 
 
 def norm_cmd(desc_end, qid, rows, d128, out_addr, lse_addr, acc_half, acc_full, no_pages):
@@ -68,6 +74,90 @@ class Page:
         self.vscale = vscale
         self.dots = dots
         self.values = values
+        self.fp8 = False
+        self.k_et = [K_EXP_BIAS] * TOKENS
+        self.v_et = [V_EXP_BIAS] * TOKENS
+
+
+# FP8 pages, from Numerics (Scores, and step 4 of Online softmax). A token's scale
+# exponent takes Et - 15 (K) or Et - 13 (V), which is 0 for an INT8 page.
+
+def fp8_score(dot, qm, qe, kscale_bits, k_et):
+    ef = (kscale_bits >> 7) & 0xFF
+    km = 0 if ef == 0 else 128 + (kscale_bits & 0x7F)
+    shift = qe + (ef - 134 + k_et - K_EXP_BIAS) + 10 - FINE
+    prod = abs(dot) * qm * km
+    if shift >= 0:
+        mag = prod << shift
+    else:
+        mag = nm.rshr(prod, -shift)
+    mag = min(mag, (1 << 23) - 1)
+    return -mag if dot < 0 else mag
+
+
+def fp8_weights(state, scores, masked, vscale, v_et):
+    """One row on one page: P row, accumulator control and the next row state."""
+    new = nm.RowState(**vars(state))
+    visible = [t for t in range(TOKENS) if not masked[t]]
+    no_data = dict(clear=not state.started_a, old_shift=0, part_shift=0)
+    if not visible:
+        return [0] * TOKENS, no_data, new
+
+    ceiling = (max(scores[t] for t in visible) + 1023) >> 10
+    m_next = ceiling if not state.started_m else max(state.m, ceiling)
+    if state.started_m:
+        total = 0 if m_next - state.m >= 48 else state.L >> (m_next - state.m)
+    else:
+        total = 0
+    new.started_m = True
+    new.m = m_next
+
+    folds = {}
+    for t in visible:
+        d = 1024 * m_next - scores[t]
+        n = d >> 10
+        i = (d >> 5) & 31
+        u = d & 31
+        table = nm.EXP2_TABLE
+        e = table[i] - (((table[i] - table[i + 1]) * u + 16) >> 5)
+        if n < 48:
+            total += (e << 17) >> n
+        ef = (vscale[t] >> 7) & 0xFF
+        vm = 0 if ef == 0 else 128 + (vscale[t] & 0x7F)
+        if e * vm:
+            folds[t] = (e * vm, ef - 134 + v_et[t] - V_EXP_BIAS - n)
+    new.L = total % (1 << 48)
+    if not folds:
+        return [0] * TOKENS, no_data, new
+
+    bmax = max(z.bit_length() - 1 + e - 15 for z, e in folds.values())
+    p_row = [0] * TOKENS
+    for t, (z, e) in folds.items():
+        p_row[t] = min(255, nm.rshr(z, bmax + 8 - e))
+    pexp = bmax - 7 + m_next
+    b = 128 * sum(p_row)
+
+    bound = 1 << 30
+    if not state.started_a:
+        new.started_a, new.eacc, new.bound = True, pexp, b
+        return p_row, dict(clear=True, old_shift=0, part_shift=0), new
+    g = pexp - state.eacc
+    if g > 8 or (g >= 1 and state.bound + (b << g) >= bound):
+        old_shift = min(g, 63)
+        new.eacc = pexp
+        new.bound = (state.bound >> old_shift) + 1 + b
+        return p_row, dict(clear=False, old_shift=old_shift, part_shift=0), new
+    if g >= 1:
+        new.bound = state.bound + (b << g)
+        return p_row, dict(clear=False, old_shift=0, part_shift=g), new
+    bt = 1 if -g >= 32 else (b >> -g) + 1
+    if state.bound + bt < bound:
+        new.bound = state.bound + bt
+        return p_row, dict(clear=False, old_shift=0, part_shift=max(g, -63)), new
+    new.eacc = state.eacc + 1
+    bt = 1 if 1 - g >= 32 else (b >> (1 - g)) + 1
+    new.bound = (state.bound >> 1) + 1 + bt
+    return p_row, dict(clear=False, old_shift=1, part_shift=max(g - 1, -63)), new
 
 
 class Tile:
@@ -399,7 +489,55 @@ def case_dot_extremes(rng):
     return tiles, False
 
 
+def token_exponent(rng):
+    return rng.choice([1, 15, rng.randint(1, 15), rng.randint(1, 15), rng.randint(10, 15)])
+
+
+def make_fp8(rng, tile):
+    for page in tile.pages:
+        page.fp8 = True
+        page.k_et = [token_exponent(rng) for _ in range(TOKENS)]
+        page.v_et = [token_exponent(rng) for _ in range(TOKENS)]
+    return tile
+
+
+def case_fp8(rng):
+    # FP8 tiles with token exponents from 1 to 15 among INT8 tiles, at both head sizes.
+    # Dots reach the FP8 range (|dot| up to 2^27 - 16), and the V slots of D = 128 pages
+    # turn READY late in the testbench.
+    tiles = []
+    for index in range(16):
+        tile = random_tile(rng, d128=index & 1, max_pages=5)
+        fp8 = index % 4 != 3
+        if fp8:
+            make_fp8(rng, tile)
+            for page in tile.pages:
+                bits = rng.randint(14, 23)
+                limit = (1 << bits) - 1
+                page.dots = [[rng.randint(-limit, limit) << FINE for _ in range(TOKENS)] for _ in page.dots]
+        tiles.append(tile)
+    # Full-range dots with K exponents that bring the product back into range
+    for d128 in (0, 1):
+        d = 128 if d128 else 64
+        qscale = [random_qscale(rng, d) for _ in range(MAX_ROWS)]
+        pages = []
+        for index in range(3):
+            page = random_page(rng, 16 * index, MAX_ROWS, d, 19, k_exp=(120, 128))
+            page.dots = [[rng.choice([-1, 1]) * rng.choice([(1 << 27) - 1, (1 << 27) - 16, 1 << 26, rng.randint(1, (1 << 27) - 1)])
+                          for _ in range(TOKENS)] for _ in range(MAX_ROWS)]
+            pages.append(page)
+        tiles.append(make_fp8(rng, Tile(MAX_ROWS, 1, 100, 48, 0, 0, d128, qscale, pages)))
+    # Level tiles where only the V exponents set the block exponent
+    for d128 in (0, 1):
+        tile = make_fp8(rng, level_tile(rng, [0, 3, 9, 4, 20], rows=9, d128=d128))
+        for page in tile.pages:
+            page.k_et = [K_EXP_BIAS] * TOKENS
+        tiles.append(tile)
+    return tiles, False
+
+
 CASES = {
+    "fp8": case_fp8,
     "random": case_random,
     "growth": case_growth,
     "plateau": case_plateau,
@@ -435,12 +573,12 @@ def hex_line(value, width):
 def emit(name, tiles, rate, out_dir, rng):
     out = out_dir / name
     out.mkdir(parents=True, exist_ok=True)
-    files = {key: [] for key in ("cmd", "page", "score", "qscale", "pexp", "rowexp", "norm", "acc")}
+    files = {key: [] for key in ("cmd", "page", "exp", "score", "qscale", "pexp", "rowexp", "norm", "acc")}
     expect = {}
     done_qids = []
     stats = {key: 0 for key in ("clear", "grow", "rescale", "same", "half", "idle", "saturated", "left_shift",
                                 "p255", "empty_rows", "unstarted_rows", "no_page_tiles", "inf", "flushed",
-                                "lse_split")}
+                                "lse_split", "fp8_rows")}
 
     page_count = 0
     small_tiles = 0
@@ -469,18 +607,26 @@ def emit(name, tiles, rate, out_dir, rng):
 
         if not tile.pages:
             stats["no_page_tiles"] += 1
-            files["cmd"].append(hex_line(smax_cmd(0, 0, qbuf, rows, tile.group, tile.row_pos, 0,
-                                                  tile.ctx_len, tile.window, tile.causal, 1, 1, 1), 146))
+            files["cmd"].append(hex_line(smax_cmd(0, tile.d128, 0, 0, qbuf, rows, tile.group, tile.row_pos, 0,
+                                                  tile.ctx_len, tile.window, tile.causal, 1, 1, 1), CMD_BITS))
         for index, page in enumerate(tile.pages):
             bank = page_count & 1
             slot = page_count % SLOTS
             page_count += 1
-            files["cmd"].append(hex_line(smax_cmd(slot, bank, qbuf, rows, tile.group, tile.row_pos,
-                                                  page.key_pos, tile.ctx_len, tile.window, tile.causal,
-                                                  int(index == 0), int(index == len(tile.pages) - 1), 0), 146))
+            files["cmd"].append(hex_line(smax_cmd(slot, tile.d128, int(page.fp8), bank, qbuf, rows, tile.group,
+                                                  tile.row_pos, page.key_pos, tile.ctx_len, tile.window,
+                                                  tile.causal, int(index == 0), int(index == len(tile.pages) - 1),
+                                                  0), CMD_BITS))
             kline = sum(bits << (16 * t) for t, bits in enumerate(page.kscale))
             vline = sum(bits << (16 * t) for t, bits in enumerate(page.vscale))
             files["page"].append(hex_line((vline << 256) | kline, 512))
+            # The slot's exponent entries. Those of an INT8 page are noise that must not be used.
+            if page.fp8:
+                k_entries, v_entries = page.k_et, page.v_et
+            else:
+                k_entries = [rng.randrange(16) for _ in range(TOKENS)]
+                v_entries = [rng.randrange(16) for _ in range(TOKENS)]
+            files["exp"].append(hex_line(sum(et << (4 * t) for t, et in enumerate(k_entries + v_entries)), 128))
             for row in range(MAX_ROWS):
                 if row >= rows:
                     files["score"].append(hex_line(0, TOKENS * DOT_BITS))
@@ -491,9 +637,18 @@ def emit(name, tiles, rate, out_dir, rng):
                 files["score"].append(hex_line(sum(signed_bits(dot, DOT_BITS) << (DOT_BITS * t)
                                                    for t, dot in enumerate(dots)), TOKENS * DOT_BITS))
                 qm, qe = tile.qscale[row]
-                scores = [nm.score(dot, qm, qe, page.kscale[t]) for t, dot in enumerate(dots)]
                 masked = masked_row(tile, row, page.key_pos)
-                p_list, control, states[row] = nm.smax_page(states[row], scores, masked, page.vscale)
+                scores = [fp8_score(dot, qm, qe, page.kscale[t], page.k_et[t]) for t, dot in enumerate(dots)]
+                weights = fp8_weights(states[row], scores, masked, page.vscale, page.v_et)
+                if page.fp8:
+                    stats["fp8_rows"] += 1
+                else:
+                    # INT8 pages take the reference model, which the FP8 functions must match
+                    model_scores = [nm.score(dot, qm, qe, page.kscale[t]) for t, dot in enumerate(dots)]
+                    assert model_scores == scores, (model_scores, scores)
+                    model_weights = nm.smax_page(states[row], model_scores, masked, page.vscale)
+                    assert repr(model_weights) == repr(weights), (model_weights, weights)
+                p_list, control, states[row] = weights
                 files["pexp"].append(hex_line(p_row(p_list, control), 143))
                 stats["saturated"] += sum(abs(score) == nm.SCORE_MAX for score in scores)
                 stats["left_shift"] += sum(qe + ((bits >> 7) & 0xFF) - 128 >= 0 and (bits >> 7) & 0xFF

@@ -1,4 +1,4 @@
-// Unit test of bmb_smax and bmb_norm against gen_vectors.py, with models of mac, qload, kvbuf and wdma
+// Unit test of bmb_smax and bmb_norm against gen_vectors.py, with models of sched, mac, qload, kvbuf and wdma
 
 // The models keep their own counters with blocking assignments inside clocked blocks
 /* verilator lint_off BLKSEQ */
@@ -16,6 +16,7 @@ module tb_bmb_smax;
   localparam int RATE_PAGE_CYCLES = 64;
   localparam int MAX_REPORTS = 20;
   localparam int QIDS = 16;
+  localparam int V_READY_MAX = 300;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -37,6 +38,10 @@ module tb_bmb_smax;
 
   logic [ $bits(smax_cmd_t)-1:0] cmd_mem      [MAX_CMDS];
   logic [                 511:0] page_mem     [MAX_PAGES];
+  logic [                 127:0] exp_mem      [MAX_PAGES];
+  bit                            page_d128    [MAX_PAGES];
+  bit                            page_last    [MAX_PAGES];
+  int                            d128_pages;
   logic [       SCORE_ROW_W-1:0] score_mem    [MAX_PAGES*MAX_ROWS];
   logic [                  31:0] qscale_mem   [MAX_TILES*MAX_ROWS];
   logic [    $bits(p_row_t)-1:0] pexp_mem     [MAX_PAGES*MAX_ROWS];
@@ -118,6 +123,15 @@ module tb_bmb_smax;
   logic       [ AXI_DATA_W-1:0]                scale_rd_data;
   logic                                        release_valid;
   slot_t                                       release_slot;
+  logic                                        vslot_valid;
+  logic                                        vslot_ready;
+  slot_t                                       vslot;
+  logic       [  NUM_SLOTS-1:0]                slot_ready;
+  logic                                        exp_rd_valid;
+  slot_t                                       exp_rd_slot;
+  logic                                        exp_rd_d128;
+  logic                                        exp_rd_v;
+  kv_exp_t    [PAGE_TOKENS-1:0]                exp_rd_data;
   logic                                        row_valid;
   logic                                        row_ready;
   row_state_t                                  row;
@@ -148,6 +162,9 @@ module tb_bmb_smax;
       .i_cmd_valid          (cmd_valid),
       .o_cmd_ready          (cmd_ready),
       .i_cmd                (cmd),
+      .i_vslot_valid        (vslot_valid),
+      .o_vslot_ready        (vslot_ready),
+      .i_vslot              (vslot),
       .i_score_full         (score_full),
       .o_score_rd_valid     (score_rd_valid),
       .o_score_rd_bank      (score_rd_bank),
@@ -172,6 +189,12 @@ module tb_bmb_smax;
       .o_scale_rd_word      (scale_rd_word),
       .i_scale_rd_grant     (scale_rd_grant),
       .i_scale_rd_data      (scale_rd_data),
+      .i_slot_ready         (slot_ready),
+      .o_exp_rd_valid       (exp_rd_valid),
+      .o_exp_rd_slot        (exp_rd_slot),
+      .o_exp_rd_d128        (exp_rd_d128),
+      .o_exp_rd_v           (exp_rd_v),
+      .i_exp_rd_data        (exp_rd_data),
       .o_release_valid      (release_valid),
       .o_release_slot       (release_slot),
       .o_row_valid          (row_valid),
@@ -243,6 +266,10 @@ module tb_bmb_smax;
   logic [SCORE_ROW_W-1:0] score_bank[2][MAX_ROWS];
   logic [ AXI_DATA_W-1:0] scale_mem [2*NUM_SLOTS];
   logic [  NUM_SLOTS-1:0] slot_busy;
+  logic [  NUM_SLOTS-1:0] v_alloc;
+  logic [  NUM_SLOTS-1:0] v_ready;
+  kv_exp_t [PAGE_TOKENS-1:0] exp_low[NUM_SLOTS];
+  kv_exp_t [PAGE_TOKENS-1:0] exp_high[NUM_SLOTS];
   int fill_page;
   int release_page;
   int score_release_count;
@@ -269,13 +296,16 @@ module tb_bmb_smax;
         slot_busy[release_slot] <= 1'b0;
         release_page++;
       end
-      if (fill_page < page_count && !score_full[fill_page%2] && !slot_busy[fill_page%NUM_SLOTS] && !chance(40)) begin
+      if (fill_page < page_count && !score_full[fill_page%2] && !slot_busy[fill_page%NUM_SLOTS] &&
+          !v_alloc[fill_page%NUM_SLOTS] && !chance(40)) begin
         for (int r = 0; r < MAX_ROWS; r++) begin
           score_bank[fill_page%2][r] <= score_mem[fill_page*MAX_ROWS+r];
         end
         scale_mem[2*(fill_page%NUM_SLOTS)]   <= page_mem[fill_page][255:0];
         scale_mem[2*(fill_page%NUM_SLOTS)+1] <= page_mem[fill_page][511:256];
         slot_busy[fill_page%NUM_SLOTS] <= 1'b1;
+        exp_low[fill_page%NUM_SLOTS] <= exp_mem[fill_page][63:0];
+        exp_high[fill_page%NUM_SLOTS] <= exp_mem[fill_page][127:64];
         score_full[fill_page%2] <= 1'b1;
         fill_page++;
       end
@@ -296,6 +326,73 @@ module tb_bmb_smax;
       scale_rd_data <= scale_mem[scale_rd_word[3:0]];
       if (scale_rd_word[5:4] != '0 || !slot_busy[scale_rd_word[3:1]]) begin
         fail($sformatf("scale read of free slot %0d", scale_rd_word[3:1]));
+      end
+    end
+  end
+
+  // kvbuf exponent port: a K slot holds the page's K entries, and its V entries at D = 64.
+  // The V slot of a D = 128 page holds the V entries from its allocation on.
+  assign slot_ready = slot_busy | v_ready;
+
+  always @(posedge clk) begin
+    if (rst_n && exp_rd_valid) begin
+      exp_rd_data <= (exp_rd_v && !exp_rd_d128) ? exp_high[exp_rd_slot] : exp_low[exp_rd_slot];
+      if (!slot_ready[exp_rd_slot]) begin
+        fail($sformatf("exponent read of slot %0d that is not READY", exp_rd_slot));
+      end
+    end else begin
+      exp_rd_data <= 'x;
+    end
+  end
+
+  // sched V slot stream: the V slot of D = 128 page n is allocated after page n + 1 is
+  // filled (or with the tile's last page), at slot n xor 4, and turns READY up to
+  // V_READY_MAX cycles later. mac frees it when PV of the page is done.
+  int v_page;
+  int vslot_pops;
+  int v_ready_page[NUM_SLOTS];
+  longint v_ready_cycle[NUM_SLOTS];
+  slot_t v_stream[$];
+
+  always @(posedge clk) begin
+    slot_t slot;
+    if (!rst_n) begin
+      v_alloc     <= '0;
+      v_ready     <= '0;
+      vslot_valid <= 1'b0;
+      v_page = 0;
+      vslot_pops = 0;
+      v_stream.delete();
+    end else begin
+      if (vslot_valid && vslot_ready) begin
+        void'(v_stream.pop_front());
+        vslot_pops++;
+      end
+      while (v_page < page_count && !page_d128[v_page]) begin
+        v_page++;
+      end
+      slot = slot_t'((v_page % NUM_SLOTS) ^ 4);
+      if (v_page < page_count && (fill_page > v_page + 1 || (page_last[v_page] && fill_page > v_page)) &&
+          !slot_busy[slot] && !v_alloc[slot] && !chance(30)) begin
+        v_alloc[slot] <= 1'b1;
+        exp_low[slot] <= exp_mem[v_page][127:64];
+        v_ready_page[slot] = v_page;
+        v_ready_cycle[slot] = cycle + (chance(40) ? 0 : longint'($urandom_range(V_READY_MAX)));
+        v_stream.push_back(slot);
+        v_page++;
+      end
+      for (int index = 0; index < NUM_SLOTS; index++) begin
+        if (v_alloc[index] && !v_ready[index] && cycle >= v_ready_cycle[index]) begin
+          v_ready[index] <= 1'b1;
+        end
+        if (p_release_valid && v_alloc[index] && v_ready_page[index] == pv_page - 1) begin
+          v_alloc[index] <= 1'b0;
+          v_ready[index] <= 1'b0;
+        end
+      end
+      if (!(vslot_valid && !vslot_ready)) begin
+        vslot_valid <= v_stream.size() != 0 && !chance(20);
+        vslot       <= v_stream.size() != 0 ? v_stream[0] : 'x;
       end
     end
   end
@@ -640,6 +737,7 @@ module tb_bmb_smax;
     end
     $readmemh({case_dir, "/cmd.hex"}, cmd_mem);
     $readmemh({case_dir, "/page.hex"}, page_mem);
+    $readmemh({case_dir, "/exp.hex"}, exp_mem);
     $readmemh({case_dir, "/score.hex"}, score_mem);
     $readmemh({case_dir, "/qscale.hex"}, qscale_mem);
     $readmemh({case_dir, "/pexp.hex"}, pexp_mem);
@@ -664,12 +762,18 @@ module tb_bmb_smax;
     end
     pages = 0;
     tile = 0;
+    d128_pages = 0;
     for (int index = 0; index < cmd_count; index++) begin
       // Only the tile flags are read here
       /* verilator lint_off UNUSEDSIGNAL */
       smax_cmd_t page_cmd;
       /* verilator lint_on UNUSEDSIGNAL */
       page_cmd = smax_cmd_t'(cmd_mem[index]);
+      if (!page_cmd.no_pages) begin
+        page_d128[pages] = page_cmd.d128;
+        page_last[pages] = page_cmd.tile_last;
+        d128_pages += int'(page_cmd.d128);
+      end
       pages += page_cmd.no_pages ? 0 : 1;
       if (page_cmd.tile_last) begin
         tile_page_end[tile] = pages;
@@ -712,6 +816,9 @@ module tb_bmb_smax;
     end
     if (acc_release_tile != acc_tile) begin
       fail($sformatf("%0d accumulator releases for %0d tiles with pages", acc_release_tile, acc_tile));
+    end
+    if (vslot_pops != d128_pages || v_stream.size() != 0) begin
+      fail($sformatf("%0d V slots popped for %0d pages at D = 128", vslot_pops, d128_pages));
     end
     if (release_page != page_count || score_release_count != page_count) begin
       fail($sformatf("%0d slot and %0d score releases for %0d pages", release_page, score_release_count, page_count));
