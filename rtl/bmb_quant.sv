@@ -9,6 +9,8 @@
 // a beat is read only once an entry is free for it, so a slow client holds up the
 // reads and never the pipeline.
 // Query rows also get a 4-bit residual per element from four more bits of the product.
+// K and V rows of an FP8 append go through the same multiplier with FP8_RECIP and are
+// rounded to E4M3 over stages 5 and 6, so their beats reach the FIFO a cycle later.
 module bmb_quant
   import bmb_pkg::*;
   import bmb_tables_pkg::*;
@@ -73,6 +75,19 @@ module bmb_quant
   localparam logic [MAG_W-1:0] MAG_ZERO = '0;
   localparam logic [QRES_W-1:0] RES_MAX = 4'd7;
   localparam logic [QRES_W-1:0] RES_STEP = 4'd8;
+  localparam logic signed [SCALE_EXP_W-1:0] FP8_SCALE_BIAS = 10'sd9;
+  localparam int GAP_W = 5;
+  localparam logic [EF_W-1:0] FP8_ZERO_GAP = 8'd20;
+  localparam int STICKY_W = FINE_LSB;
+  localparam int E4M3_EXP_W = 4;
+  localparam int E4M3_FRAC_W = 3;
+  localparam int E4M3_N_W = E4M3_FRAC_W + 2;
+  localparam int TOP_W = 7;
+  localparam int TOP_LSB = FINE_W - TOP_W;
+  localparam int SUB_W = 3;
+  localparam logic [GAP_W-1:0] SUB_GAP_BASE = 5'd13;
+  localparam logic [GAP_W-1:0] LEAD_GAP_LIMIT = 5'd13;
+  localparam logic [GAP_W:0] LEAD_EXP_BASE = 6'd14;
 
   typedef struct packed {
     logic             pass2;
@@ -81,6 +96,7 @@ module bmb_quant
     logic             odd;
     logic             d128;
     logic             q_fold;
+    logic             fp8;
     logic [TAG_W-1:0] tag;
   } word_ctl_t;
 
@@ -90,6 +106,7 @@ module bmb_quant
     logic [FRAC_W-1:0] fraction;
     logic              d128;
     logic              q_fold;
+    logic              fp8;
   } row_info_t;
 
   function automatic logic [MAG_W-1:0] mag_max(input logic [MAG_W-1:0] a,
@@ -187,6 +204,7 @@ module bmb_quant
         rd_ctl_r.odd <= seq_word_r[0];
         rd_ctl_r.d128 <= seq_req_r.d128;
         rd_ctl_r.q_fold <= seq_req_r.q_fold;
+        rd_ctl_r.fp8 <= seq_req_r.fp8;
         rd_ctl_r.tag <= seq_tag_r;
         rd_release_r <= seq_req_r.release_slot;
         rd_slot_r <= seq_req_r.slot;
@@ -260,18 +278,20 @@ module bmb_quant
   end
 
   // Stage 3, second pass: exponent gap of each element and the row reciprocal.
-  // Subnormal elements and gaps of 16 or more enter the multiplier as a zero
-  // mantissa, which gives a zero INT8 value and residual.
+  // Subnormal elements and gaps of 16 or more (20 or more for E4M3) enter the
+  // multiplier as a zero mantissa, which gives a zero byte and residual.
   logic      [   EF_W-1:0] row_exponent;
   logic      [   EF_W-1:0] element_exponent[ELEMS];
   logic      [   EF_W-1:0] element_gap     [ELEMS];
+  logic      [  ELEMS-1:0] element_far;
 
   logic                    s4_valid_r;
   logic                    s4_odd_r;
   logic                    s4_last_r;
+  logic                    s4_fp8_r;
   logic      [  TAG_W-1:0] s4_tag_r;
   logic      [ MANT_W-1:0] s4_mant_r       [ELEMS];
-  logic      [SHIFT_W-1:0] s4_shift_r      [ELEMS];
+  logic      [  GAP_W-1:0] s4_gap_r        [ELEMS];
   logic      [  ELEMS-1:0] s4_sign_r;
   logic      [RECIP_W-1:0] recip_r;
   row_info_t               row_info_r;
@@ -282,6 +302,11 @@ module bmb_quant
     for (int i = 0; i < ELEMS; i++) begin
       element_exponent[i] = s3_data_r[i*BF16_W+FRAC_W+:EF_W];
       element_gap[i] = row_exponent - element_exponent[i];
+      if (s3_ctl_r.fp8) begin
+        element_far[i] = element_gap[i] >= FP8_ZERO_GAP;
+      end else begin
+        element_far[i] = element_gap[i][EF_W-1:SHIFT_W] != '0;
+      end
     end
   end
 
@@ -290,11 +315,13 @@ module bmb_quant
       s4_valid_r <= 1'b0;
       s4_odd_r   <= 1'b0;
       s4_last_r  <= 1'b0;
+      s4_fp8_r   <= 1'b0;
       s4_tag_r   <= '0;
     end else begin
       s4_valid_r <= s3_valid_r && s3_ctl_r.pass2;
       s4_odd_r   <= s3_ctl_r.odd;
       s4_last_r  <= s3_ctl_r.last;
+      s4_fp8_r   <= s3_ctl_r.fp8;
       s4_tag_r   <= s3_ctl_r.tag;
     end
   end
@@ -302,40 +329,51 @@ module bmb_quant
   always_ff @(posedge i_clk) begin
     if (s3_valid_r && s3_ctl_r.pass2) begin
       for (int i = 0; i < ELEMS; i++) begin
-        if (element_exponent[i] == '0 || element_gap[i][EF_W-1:SHIFT_W] != '0) begin
+        if (element_exponent[i] == '0 || element_far[i]) begin
           s4_mant_r[i] <= '0;
         end else begin
           s4_mant_r[i] <= {1'b1, s3_data_r[i*BF16_W+:FRAC_W]};
         end
-        s4_shift_r[i] <= element_gap[i][SHIFT_W-1:0];
-        s4_sign_r[i]  <= s3_data_r[i*BF16_W+BF16_W-1];
+        s4_gap_r[i]  <= element_gap[i][GAP_W-1:0];
+        s4_sign_r[i] <= s3_data_r[i*BF16_W+BF16_W-1];
       end
-      recip_r <= QUANT_RECIP[row_max_r[FRAC_W-1:0]];
+      if (s3_ctl_r.fp8) begin
+        recip_r <= FP8_RECIP[row_max_r[FRAC_W-1:0]];
+      end else begin
+        recip_r <= QUANT_RECIP[row_max_r[FRAC_W-1:0]];
+      end
       row_info_r.zero <= row_exponent == '0;
       row_info_r.exponent <= row_exponent;
       row_info_r.fraction <= row_max_r[FRAC_W-1:0];
       row_info_r.d128 <= s3_ctl_r.d128;
       row_info_r.q_fold <= s3_ctl_r.q_fold;
+      row_info_r.fp8 <= s3_ctl_r.fp8;
     end
   end
 
   // Stage 4: 8x21 multiply and the exponent gap shift. What is kept is the
-  // element in 1/32 units, truncated, from which both roundings follow.
-  logic [PROD_W-1:0] product     [ELEMS];
-  logic [FINE_W-1:0] fine        [ELEMS];
+  // element in 1/32 units, truncated, from which both roundings follow. An E4M3
+  // element keeps the product unshifted, with the bits below as one sticky bit.
+  logic [ PROD_W-1:0] product     [ELEMS];
+  logic [SHIFT_W-1:0] fine_shift  [ELEMS];
+  logic [ FINE_W-1:0] fine        [ELEMS];
 
-  logic              s5_valid_r;
-  logic              s5_odd_r;
-  logic              s5_last_r;
-  logic              s5_q_fold_r;
-  logic [ TAG_W-1:0] s5_tag_r;
-  logic [FINE_W-1:0] s5_fine_r   [ELEMS];
-  logic [ ELEMS-1:0] s5_sign_r;
+  logic               s5_valid_r;
+  logic               s5_odd_r;
+  logic               s5_last_r;
+  logic               s5_q_fold_r;
+  logic               s5_fp8_r;
+  logic [  TAG_W-1:0] s5_tag_r;
+  logic [ FINE_W-1:0] s5_fine_r   [ELEMS];
+  logic [  ELEMS-1:0] s5_sign_r;
+  logic [  ELEMS-1:0] s5_sticky_r;
+  logic [  GAP_W-1:0] s5_gap_r    [ELEMS];
 
   always_comb begin
     for (int i = 0; i < ELEMS; i++) begin
+      fine_shift[i] = s4_fp8_r ? '0 : s4_gap_r[i][SHIFT_W-1:0];
       product[i] = PROD_W'(s4_mant_r[i]) * PROD_W'(recip_r);
-      fine[i] = product[i][FINE_LSB+:FINE_W] >> s4_shift_r[i];
+      fine[i] = product[i][FINE_LSB+:FINE_W] >> fine_shift[i];
     end
   end
 
@@ -344,11 +382,13 @@ module bmb_quant
       s5_valid_r <= 1'b0;
       s5_odd_r   <= 1'b0;
       s5_last_r  <= 1'b0;
+      s5_fp8_r   <= 1'b0;
       s5_tag_r   <= '0;
     end else begin
       s5_valid_r <= s4_valid_r;
       s5_odd_r   <= s4_odd_r;
       s5_last_r  <= s4_last_r;
+      s5_fp8_r   <= s4_fp8_r;
       s5_tag_r   <= s4_tag_r;
     end
   end
@@ -359,11 +399,18 @@ module bmb_quant
       s5_sign_r   <= s4_sign_r;
       s5_q_fold_r <= row_info_r.q_fold;
     end
+    if (s4_valid_r && s4_fp8_r) begin
+      for (int i = 0; i < ELEMS; i++) begin
+        s5_sticky_r[i] <= product[i][STICKY_W-1:0] != '0;
+        s5_gap_r[i] <= s4_gap_r[i];
+      end
+    end
   end
 
   // Stage 4: row scale, BF16 for K and V or mantissa and exponent for Q. The BF16
   // scale and QM share one register, and QE of a real row fits 9 bits.
   logic signed [SCALE_EXP_W-1:0] scale_exponent;
+  logic        [     FRAC_W-1:0] scale_fraction;
   logic        [     BF16_W-1:0] kv_scale;
   // The low byte of the Q product only rounds
   /* verilator lint_off UNUSEDSIGNAL */
@@ -373,13 +420,20 @@ module bmb_quant
   logic        [     BF16_W-1:0] row_scale_r;
   logic signed [     QEXP_W-1:0] row_q_exp_r;
 
-  assign scale_exponent = $signed(
-      {2'b00, row_info_r.exponent}
-  ) + $signed(
-      {9'b0, SCALE_STEP[row_info_r.fraction]}
-  ) - SCALE_BIAS;
+  always_comb begin
+    if (row_info_r.fp8) begin
+      scale_exponent = $signed({2'b00, row_info_r.exponent}) +
+          $signed({9'b0, FP8_SCALE_STEP[row_info_r.fraction]}) - FP8_SCALE_BIAS;
+      scale_fraction = FP8_SCALE_FRAC[row_info_r.fraction];
+    end else begin
+      scale_exponent = $signed({2'b00, row_info_r.exponent}) +
+          $signed({9'b0, SCALE_STEP[row_info_r.fraction]}) - SCALE_BIAS;
+      scale_fraction = SCALE_FRAC[row_info_r.fraction];
+    end
+  end
+
   assign kv_scale = (row_info_r.zero || scale_exponent <= 0) ? '0 :
-      {1'b0, scale_exponent[EF_W-1:0], SCALE_FRAC[row_info_r.fraction]};
+      {1'b0, scale_exponent[EF_W-1:0], scale_fraction};
   assign q_constant = row_info_r.d128 ? QCONST_MANT_D128 : QCONST_MANT_D64;
   assign q_product = QPROD_W'({1'b1, row_info_r.fraction}) * QPROD_W'(q_constant) + QPROD_HALF;
 
@@ -428,22 +482,126 @@ module bmb_quant
     end
   end
 
+  // Stage 5, E4M3: leading one, shift and round decision. The leading one of a
+  // nonzero product sits at bit 10, 11 or 12 of the kept bits. A normal result
+  // keeps four bits from it, and a subnormal one is placed by the exponent gap.
+  logic [     TOP_W-1:0] fp8_top    [ELEMS];
+  logic [           1:0] lead_offset[ELEMS];
+  logic                  fp8_normal [ELEMS];
+  logic [     SUB_W-1:0] round_pos  [ELEMS];
+  logic [ E4M3_FRAC_W:0] kept       [ELEMS];
+  logic                  round_bit  [ELEMS];
+  logic                  sticky     [ELEMS];
+  logic [       GAP_W:0] normal_exp [ELEMS];
+
+  logic                  s6_valid_r;
+  logic                  s6_odd_r;
+  logic                  s6_last_r;
+  logic [ E4M3_FRAC_W:0] s6_kept_r  [ELEMS];
+  logic [     ELEMS-1:0] s6_round_r;
+  logic [E4M3_EXP_W-1:0] s6_exp_r   [ELEMS];
+  logic [     ELEMS-1:0] s6_sign_r;
+
+  always_comb begin
+    for (int i = 0; i < ELEMS; i++) begin
+      fp8_top[i] = s5_fine_r[i][TOP_LSB+:TOP_W];
+      if (s5_fine_r[i][FINE_W-1]) begin
+        lead_offset[i] = 2'd2;
+      end else if (s5_fine_r[i][FINE_W-2]) begin
+        lead_offset[i] = 2'd1;
+      end else begin
+        lead_offset[i] = 2'd0;
+      end
+      fp8_normal[i] = s5_gap_r[i] <= LEAD_GAP_LIMIT + GAP_W'(lead_offset[i]);
+      if (fp8_normal[i]) begin
+        round_pos[i] = SUB_W'(lead_offset[i]);
+      end else begin
+        round_pos[i] = SUB_W'(s5_gap_r[i] - SUB_GAP_BASE);
+      end
+
+      kept[i] = (E4M3_FRAC_W + 1)'(fp8_top[i] >> round_pos[i] >> 1);
+      round_bit[i] = fp8_top[i][round_pos[i]];
+      sticky[i] = s5_sticky_r[i] || s5_fine_r[i][TOP_LSB-1:0] != '0 ||
+          (fp8_top[i] & ((TOP_W'(1) << round_pos[i]) - 1'b1)) != '0;
+      normal_exp[i] = LEAD_EXP_BASE + (GAP_W + 1)'(lead_offset[i]) - (GAP_W + 1)'(s5_gap_r[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s6_valid_r <= 1'b0;
+      s6_odd_r   <= 1'b0;
+      s6_last_r  <= 1'b0;
+    end else begin
+      s6_valid_r <= s5_valid_r && s5_fp8_r;
+      s6_odd_r   <= s5_odd_r;
+      s6_last_r  <= s5_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s5_valid_r && s5_fp8_r) begin
+      for (int i = 0; i < ELEMS; i++) begin
+        s6_kept_r[i]  <= kept[i];
+        s6_round_r[i] <= round_bit[i] && (sticky[i] || kept[i][0]);
+        s6_exp_r[i]   <= fp8_normal[i] ? normal_exp[i][E4M3_EXP_W-1:0] : E4M3_EXP_W'(1);
+        s6_sign_r[i]  <= s5_sign_r[i];
+      end
+    end
+  end
+
+  // Stage 6, E4M3: round and encode. A carry out of the fraction moves up one
+  // binade, and a subnormal that rounds up to 8 is the smallest normal. The clamp
+  // at 448 is left out because FP8_RECIP never rounds an element above it.
+  logic [E4M3_N_W-1:0] fp8_n   [ELEMS];
+  logic [  INT8_W-1:0] fp8_byte[ELEMS];
+  logic [  HALF_W-1:0] fp8_half;
+
+  always_comb begin
+    for (int i = 0; i < ELEMS; i++) begin
+      fp8_n[i] = E4M3_N_W'(s6_kept_r[i]) + E4M3_N_W'(s6_round_r[i]);
+      if (fp8_n[i] == '0) begin
+        fp8_byte[i] = '0;
+      end else if (fp8_n[i][E4M3_N_W-1]) begin
+        fp8_byte[i] = {s6_sign_r[i], s6_exp_r[i] + 1'b1, E4M3_FRAC_W'(0)};
+      end else if (fp8_n[i][E4M3_FRAC_W]) begin
+        fp8_byte[i] = {s6_sign_r[i], s6_exp_r[i], fp8_n[i][E4M3_FRAC_W-1:0]};
+      end else begin
+        fp8_byte[i] = {s6_sign_r[i], E4M3_EXP_W'(0), fp8_n[i][E4M3_FRAC_W-1:0]};
+      end
+      fp8_half[i*INT8_W+:INT8_W] = fp8_byte[i];
+    end
+  end
+
+  // Words leaving the pipeline, E4M3 from stage 6 and the rest from stage 5. An
+  // E4M3 word never meets another word here, because the next row's second pass
+  // starts at least four cycles after the last word of this one.
+  logic              out_valid;
+  logic              out_odd;
+  logic              out_last;
+  logic [HALF_W-1:0] out_half;
+
+  assign out_valid = s6_valid_r || (s5_valid_r && !s5_fp8_r);
+  assign out_odd   = s6_valid_r ? s6_odd_r : s5_odd_r;
+  assign out_last  = s6_valid_r ? s6_last_r : s5_last_r;
+  assign out_half  = s6_valid_r ? fp8_half : half_out;
+
   // The even word waits here for the odd word that completes its beat
   logic [    HALF_W-1:0] even_data_r;
   logic [RES_HALF_W-1:0] even_res_r;
   logic                  beat_done;
 
-  assign beat_done = s5_valid_r && s5_odd_r;
+  assign beat_done = out_valid && out_odd;
 
   always_ff @(posedge i_clk) begin
-    if (s5_valid_r && !s5_odd_r) begin
-      even_data_r <= half_out;
+    if (out_valid && !out_odd) begin
+      even_data_r <= out_half;
       even_res_r  <= res_half_out;
     end
   end
 
   // Query beats
-  assign o_q_beat_valid = beat_done && s5_q_fold_r;
+  assign o_q_beat_valid = s5_valid_r && s5_odd_r && s5_q_fold_r;
   assign o_q_beat.data = {half_out, even_data_r};
   assign o_q_beat.residual = {res_half_out, even_res_r};
   assign o_q_beat.last = s5_last_r;
@@ -461,13 +619,13 @@ module bmb_quant
   logic [FIFO_COUNT_W-1:0] fifo_count_r;
   logic                    beat_push;
 
-  assign beat_push = beat_done && !s5_q_fold_r;
+  assign beat_push = beat_done && (s6_valid_r || !s5_q_fold_r);
   assign beat_pop  = o_app_beat_valid && i_app_beat_ready;
 
   always_ff @(posedge i_clk) begin
     if (beat_push) begin
-      fifo_data_r[fifo_tail_r]  <= {half_out, even_data_r};
-      fifo_last_r[fifo_tail_r]  <= s5_last_r;
+      fifo_data_r[fifo_tail_r]  <= {out_half, even_data_r};
+      fifo_last_r[fifo_tail_r]  <= out_last;
       fifo_scale_r[fifo_tail_r] <= row_scale_r;
     end
   end
@@ -521,15 +679,23 @@ module bmb_quant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_waiting_r <= 1'b0;
-    end else if (s5_valid_r) begin
-      half_waiting_r <= !s5_odd_r;
+    end else if (out_valid) begin
+      half_waiting_r <= !out_odd;
     end
   end
 
   a_beat_halves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s5_valid_r |-> s5_odd_r == half_waiting_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid |-> out_odd == half_waiting_r)
   else $error("bmb_quant: even and odd words of a beat out of turn");
+
+  a_fp8_word_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r && s5_valid_r |-> s5_fp8_r)
+  else $error("bmb_quant: E4M3 word met another row's word at the output");
+
+  a_query_not_fp8 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_fire |-> !(i_req.q_fold && i_req.fp8))
+  else $error("bmb_quant: query row requested as FP8");
 
   a_word_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -554,8 +720,23 @@ module bmb_quant
   for (genvar i = 0; i < ELEMS; i++) begin : g_check
     a_mag_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s5_valid_r |-> mag_sum[i][MAG_SUM_W-1:INT8_W] == '0)
+        s5_valid_r && !s5_fp8_r |-> mag_sum[i][MAG_SUM_W-1:INT8_W] == '0)
     else $error("bmb_quant: element %0d rounds above 127", i);
+
+    a_fp8_exp_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s5_valid_r && s5_fp8_r && fp8_normal[i] |-> normal_exp[i] inside {[1 : 15]})
+    else $error("bmb_quant: element %0d has E4M3 exponent %0d", i, normal_exp[i]);
+
+    a_fp8_no_carry_out :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s6_valid_r && fp8_n[i][E4M3_N_W-1] |-> s6_exp_r[i] != '1)
+    else $error("bmb_quant: element %0d rounds above the top binade", i);
+
+    a_fp8_byte_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s6_valid_r |-> !(fp8_byte[i] inside {8'h7F, 8'hFF, 8'h80}))
+    else $error("bmb_quant: element %0d encodes as E4M3 byte %02h", i, fp8_byte[i]);
   end
 
   a_release_once :

@@ -1,9 +1,18 @@
 #!/usr/bin/env python3
-"""Writes the row vectors of tb_bmb_quant, with expected values from the reference model."""
+"""Writes the row vectors of tb_bmb_quant, with expected values from the reference model
+and, for FP8 rows, from the E4M3 rule of Numerics written out here."""
 import argparse
+import math
 import pathlib
 import random
 import sys
+from fractions import Fraction
+
+try:
+    import ml_dtypes
+    import numpy as np
+except ImportError:
+    sys.exit("gen_vectors: numpy and ml_dtypes are needed for the FP8 cross-check")
 
 MODEL_DIR = pathlib.Path(__file__).resolve().parents[2] / "model"
 
@@ -20,6 +29,7 @@ RECORD_BITS = HEAD_LSB + 4
 HEAD_VALID = 0x8
 HEAD_D128 = 0x4
 HEAD_QFOLD = 0x2
+HEAD_FP8 = 0x1
 
 # Append chunks the testbench runs first: (tokens, D); the testbench picks the positions
 DIRECTED_CHUNKS = [(1, 64), (4, 64), (1, 128), (4, 128), (8, 64)]
@@ -123,6 +133,167 @@ def rows_for(rng, d, q_fold):
     return rows
 
 
+# FP8 rows, written from Numerics, Row quantizer. Subnormal BF16 inputs read as zero.
+def fields(bits):
+    sign, ef, frac = bits >> 15, (bits >> 7) & 0xFF, bits & 0x7F
+    return (sign, 0, 0) if ef == 0 else (sign, ef, frac)
+
+
+def bf16_value(bits):
+    sign, ef, frac = fields(bits)
+    value = Fraction(128 + frac) * Fraction(2) ** (ef - 134) if ef else Fraction(0)
+    return -value if sign else value
+
+
+def rne(value):
+    low = math.floor(value)
+    rest = value - low
+    return low + 1 if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and low % 2) else low
+
+
+def rf_entry(f):
+    return math.floor(Fraction(2**22 * 448, 128 + f) + Fraction(1, 2))
+
+
+def e4m3_rule(bits, peak):
+    """E4M3 byte of one element by the rule, and what it met: (byte, tie, subnormal, carry)."""
+    sign, ex, frac = fields(bits)
+    _, ea, fa = fields(peak)
+    if ex == 0:
+        return 0, False, False, False
+    k = ea - ex
+    y = (128 + frac) * rf_entry(fa)
+    xs = max(y.bit_length() - 1 - 22 - k, -6) - 3
+    exact = Fraction(y, 2 ** (22 + k + xs))
+    n = rne(exact)
+    tie = exact.denominator == 2
+    carry = n == 16
+    if carry:
+        n, xs = 8, xs + 1
+    e, m = (xs + 10, n - 8) if n >= 8 else (0, n)
+    if e == 15 and m == 7:
+        m = 6
+    if n == 0:
+        return 0, tie, True, False
+    return (sign << 7) | (e << 3) | m, tie, e == 0, carry
+
+
+def fp8_scale(peak):
+    """a / 448 rounded to nearest even in BF16, straight from the value."""
+    value = bf16_value(peak & 0x7FFF) / 448
+    if value == 0:
+        return 0
+    exponent = math.floor(math.log2(value))
+    while Fraction(2) ** exponent > value:
+        exponent -= 1
+    while Fraction(2) ** (exponent + 1) <= value:
+        exponent += 1
+    mant = rne(value / Fraction(2) ** exponent * 128)
+    if mant == 256:
+        mant, exponent = 128, exponent + 1
+    ef = exponent + 127
+    return 0 if ef <= 0 else (ef << 7) | (mant - 128)
+
+
+def fp8_scale_table(peak):
+    """The same scale through the table of Numerics, as a check of the one above."""
+    _, ea, fa = fields(peak)
+    value = Fraction(128 + fa, 112)
+    step = 1 if value >= 2 else 0
+    mant = rne(value / 2**step * 128)
+    if mant == 256:
+        mant, step = 128, step + 1
+    ef = ea - 9 + step
+    return 0 if ef <= 0 else (ef << 7) | (mant - 128)
+
+
+def exact_tie(value):
+    value = abs(value)
+    if value == 0:
+        return False
+    exponent = value.numerator.bit_length() - value.denominator.bit_length()
+    if Fraction(2) ** exponent > value:
+        exponent -= 1
+    steps = value / Fraction(2) ** (max(exponent, -6) - 3)
+    return steps.denominator == 2
+
+
+def quantize_fp8(row, d):
+    """(bytes, scale, events) of a K or V row, events counting what the rule met."""
+    keys = [fields(bits)[1] << 7 | fields(bits)[2] for bits in row[:d]]
+    top = max(keys)
+    events = {"tie": 0, "subnormal": 0, "carry": 0, "negative_zero": 0, "mismatch": 0}
+    if top == 0:
+        return [0] * d, 0, events
+    scale = fp8_scale(top)
+    if scale != fp8_scale_table(top):
+        raise SystemExit(f"gen_vectors: FP8 scale table disagrees for absmax {top:04x}")
+    peak_value = bf16_value(top)
+    exact = [bf16_value(bits) * 448 / peak_value for bits in row[:d]]
+    cast = np.array([float(v) for v in exact]).astype(ml_dtypes.float8_e4m3fn).view(np.uint8)
+    out = []
+    for i, bits in enumerate(row[:d]):
+        byte, tie, subnormal, carry = e4m3_rule(bits, top)
+        events["tie"] += tie
+        events["subnormal"] += subnormal and byte != 0
+        events["carry"] += carry
+        events["negative_zero"] += byte == 0 and exact[i] < 0
+        other = int(cast[i]) & (0x7F if int(cast[i]) & 0x7F == 0 else 0xFF)
+        if other != byte:
+            # RF is rounded, so an exact tie of x 448 / a can go the other way under the rule
+            if not exact_tie(exact[i]) or abs((byte & 0x7F) - (other & 0x7F)) != 1:
+                raise SystemExit(f"gen_vectors: element {bits:04x} of absmax {top:04x} gives"
+                                 f" {byte:02x} by the rule and {other:02x} from ml_dtypes")
+            events["mismatch"] += 1
+        out.append(byte)
+    return out, scale, events
+
+
+def tie_element(rng, peak, sign):
+    """Random element below the peak whose scaled value sits exactly on an E4M3 tie."""
+    _, ea, fa = fields(peak)
+    for _ in range(20000):
+        ex = ea - min(rng.randint(0, 18), ea - 1)
+        bits = bf16(sign, ex, rng.getrandbits(7))
+        if (bits & 0x7FFF) <= peak and e4m3_rule(bits, peak)[1]:
+            return bits
+    return None
+
+
+def fp8_rows(rng, d):
+    rows = rows_for(rng, d, False)
+
+    # Wide exponent spreads, so elements land in every binade and below
+    for _ in range(20):
+        exponent = rng.randint(20, MAX_EXPONENT)
+        fraction = rng.getrandbits(7)
+        rows.append(with_peak(rng, row_below(rng, d, exponent, fraction, rng.choice([16, 22, 40])),
+                              exponent, fraction))
+
+    # Ties: absmax fractions whose RF ends in zeros (1.0 and 1.75), filled with tie elements
+    for fraction in (0, 96, 0, 96, 64, 32):
+        exponent = rng.randint(25, MAX_EXPONENT)
+        peak = bf16(0, exponent, fraction)
+        row = row_below(rng, d, exponent, fraction, 12)
+        for spot in rng.sample(range(d), d // 2):
+            element = tie_element(rng, peak, rng.getrandbits(1))
+            if element is not None:
+                row[spot] = element
+        rows.append(with_peak(rng, row, exponent, fraction))
+
+    # Subnormal results and negative elements that round to zero: 13 to 22 binades down
+    for _ in range(8):
+        exponent = rng.randint(30, MAX_EXPONENT)
+        fraction = rng.getrandbits(7)
+        row = [bf16(rng.choice([1, 1, 0]), exponent - rng.randint(13, 22), rng.getrandbits(7))
+               for _ in range(d)]
+        rows.append(with_peak(rng, row, exponent, fraction))
+
+    rows.append([0x8000] * d)
+    rng.shuffle(rows)
+    return rows
+
+
 def residual_of(model, peak, bits):
     """dr of one element before the sign and the clamp, for choosing stimulus."""
     ea, fa = (peak >> 7) & 0xFF, peak & 0x7F
@@ -173,8 +344,14 @@ def residual_rows(rng, model, d):
     return rows
 
 
-def record(model, row, d, q_fold):
-    if q_fold:
+def record(model, row, d, q_fold, fp8=False, events=None):
+    if fp8:
+        q_list, scale, row_events = quantize_fp8(row, d)
+        r_list = []
+        if events is not None:
+            for name, count in row_events.items():
+                events[name] = events.get(name, 0) + count
+    elif q_fold:
         q_list, r_list, scale = model.quantize_query_row(row, d)
     else:
         q_list, scale = model.quantize_row(row, d, False)
@@ -193,6 +370,7 @@ def record(model, row, d, q_fold):
     else:
         value |= scale << SCALE_LSB
     head = HEAD_VALID | (HEAD_D128 if d == 128 else 0) | (HEAD_QFOLD if q_fold else 0)
+    head |= HEAD_FP8 if fp8 else 0
     value |= head << HEAD_LSB
     return f"{value:0{RECORD_BITS // 4}x}"
 
@@ -241,18 +419,41 @@ def main():
             if kv_rows[d]:
                 lines.append(record(model, kv_rows[d].pop(), d, False))
 
-    # Every absmax mantissa must reach each of the four row kinds
+    # FP8 K/V rows after the INT8 ones, in chunks of their own
+    fp8_rng = random.Random(args.seed + 2)
+    events = {}
+    fp8_list = {d: fp8_rows(fp8_rng, d) for d in (64, 128)}
+    for d in fp8_list:
+        if len(fp8_list[d]) % 2:
+            fp8_list[d].append(fp8_list[d][0])
+    while fp8_list[64] or fp8_list[128]:
+        d = fp8_rng.choice([size for size in (64, 128) if fp8_list[size]])
+        for _ in range(2 * fp8_rng.randint(1, 8)):
+            if fp8_list[d]:
+                lines.append(record(model, fp8_list[d].pop(), d, False, True, events))
+
+    # Every absmax mantissa must reach each of the four row kinds, and FP8 rows of each D
     seen = set()
+    fp8_seen = set()
     for line in lines:
         value = int(line, 16)
         head = value >> HEAD_LSB
         xs = [(value >> (X_LSB + 16 * i)) & 0x7FFF for i in range(MAX_D)]
         peak = max(x if x >> 7 else 0 for x in xs)
-        if peak:
+        if peak and head & HEAD_FP8:
+            fp8_seen.add((bool(head & HEAD_D128), peak & 0x7F))
+        elif peak:
             seen.add((bool(head & HEAD_D128), bool(head & HEAD_QFOLD), peak & 0x7F))
-    if len(seen) != 4 * 128:
-        print(f"gen_vectors: only {len(seen)} of 512 absmax mantissa cases present")
+    if len(seen) != 4 * 128 or len(fp8_seen) != 2 * 128:
+        print(f"gen_vectors: only {len(seen)} of 512 and {len(fp8_seen)} of 256 FP8 absmax"
+              " mantissa cases present")
         return 1
+
+    # The FP8 rows must meet ties, subnormal results, carries and negatives that round to zero
+    for name in ("tie", "subnormal", "carry", "negative_zero"):
+        if events.get(name, 0) < 20:
+            print(f"gen_vectors: only {events.get(name, 0)} FP8 elements of kind {name}")
+            return 1
 
     # Every residual value, and both clamps, must reach the Q rows of each D
     residuals = set()
@@ -275,7 +476,9 @@ def main():
         return 1
 
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
-    print(f"gen_vectors: {len(lines)} rows written")
+    print(f"gen_vectors: {len(lines)} rows written, FP8 elements with ties {events['tie']},"
+          f" subnormal results {events['subnormal']}, carries {events['carry']}, negatives"
+          f" rounded to zero {events['negative_zero']}, differing from ml_dtypes {events['mismatch']}")
     return 0
 
 

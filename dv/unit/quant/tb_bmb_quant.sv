@@ -59,6 +59,10 @@ module tb_bmb_quant;
     return records[n][HEAD_LSB+2];
   endfunction
 
+  function automatic bit rec_fp8(input int n);
+    return records[n][HEAD_LSB];
+  endfunction
+
   function automatic logic [15:0] rec_x(input int n, input int i);
     return records[n][X_LSB+16*i+:16];
   endfunction
@@ -431,6 +435,7 @@ module tb_bmb_quant;
   int     writes_checked = 0;
   int     ends_checked = 0;
   int     kv_rows_sent = 0;
+  int     fp8_rows_sent = 0;
   int     crossing_chunks = 0;
   bit     kv_done = 1'b0;
 
@@ -487,6 +492,7 @@ module tb_bmb_quant;
         automatic int tokens;
         automatic int slot = KV_SLOT_FIRST + slot_turn;
         automatic bit d128 = rec_d128(kv_list[next]);
+        automatic bit fp8 = rec_fp8(kv_list[next]);
         automatic int limit = d128 ? 4 : 8;
         automatic int low;
 
@@ -504,7 +510,9 @@ module tb_bmb_quant;
         tokens = 0;
         while (tokens < limit && next + 2 * tokens + 1 < kv_list.size() && rec_d128(
             kv_list[next+2*tokens]
-        ) == d128) begin
+        ) == d128 && rec_fp8(
+            kv_list[next+2*tokens]
+        ) == fp8) begin
           tokens++;
         end
         if (chunks_sent < DIRECTED && tokens != limit) begin
@@ -517,6 +525,7 @@ module tb_bmb_quant;
         cmd.tokens_m1 = 3'(tokens - 1);
         cmd.pos = {12'($urandom_range(4095)), 16'($urandom), 4'(low)} & 32'h0fff_ffff;
         cmd.d128 = d128;
+        cmd.fp8 = fp8;
         cmd.kv_base = {8'($urandom_range(127)), 20'($urandom), 12'h000};
         cmd.scale_base = {8'($urandom_range(127)), 26'($urandom), 6'h00};
         cmd.page0 = page_t'($urandom_range(1 << 20));
@@ -537,6 +546,7 @@ module tb_bmb_quant;
         end
         next += 2 * tokens;
         kv_rows_sent += 2 * tokens;
+        if (fp8) fp8_rows_sent += 2 * tokens;
         slot_ready[slot] = 1'b1;
         expected_releases++;
         slot_turn = (slot_turn + 1) % 4;
@@ -779,6 +789,7 @@ module tb_bmb_quant;
            ));
     end
     if (crossing_chunks < DIRECTED) fail("too few chunks cross a page");
+    if (fp8_rows_sent == 0) fail("no FP8 K/V rows were sent");
     if (zero_rows == 0 || power_rows == 0) begin
       fail($sformatf(
            "coverage hole: %0d zero Q rows, %0d with a power-of-two absmax", zero_rows, power_rows
@@ -795,9 +806,9 @@ module tb_bmb_quant;
     end
 
     $display(
-        "tb_bmb_quant: %0d rows, %0d Q tiles, %0d Q rows, %0d K/V rows in %0d chunks (%0d crossing a page), %0d writes, %0d done pulses",
-        total, qtiles_checked, q_rows_checked, kv_rows_sent, chunks_sent, crossing_chunks,
-        writes_checked, ends_checked);
+        "tb_bmb_quant: %0d rows, %0d Q tiles, %0d Q rows, %0d K/V rows (%0d FP8) in %0d chunks (%0d crossing a page), %0d writes, %0d done pulses",
+        total, qtiles_checked, q_rows_checked, kv_rows_sent, fp8_rows_sent, chunks_sent,
+        crossing_chunks, writes_checked, ends_checked);
     $display(
         "tb_bmb_quant: %0d cycles, %0d with both clients waiting, %0d append beat stalls, %0d Q buffer waits",
         cycle, contention_cycles, append_stall_cycles, qbuf_wait_cycles);
