@@ -10,7 +10,7 @@
 // reads and never the pipeline.
 // Query rows also get a 4-bit residual per element from four more bits of the product.
 // K and V rows of an FP8 append go through the same multiplier with FP8_RECIP and are
-// rounded to E4M3 over stages 5 and 6, so their beats reach the FIFO a cycle later.
+// rounded to E4M3 in stage 5 beside the INT8 rounding, so they reach the FIFO as INT8 rows do.
 module bmb_quant
   import bmb_pkg::*;
   import bmb_tables_pkg::*;
@@ -482,9 +482,12 @@ module bmb_quant
     end
   end
 
-  // Stage 5, E4M3: leading one, shift and round decision. The leading one of a
-  // nonzero product sits at bit 10, 11 or 12 of the kept bits. A normal result
-  // keeps four bits from it, and a subnormal one is placed by the exponent gap.
+  // Stage 5, E4M3: leading one, round to nearest even and encode. The leading one
+  // of a nonzero product sits at bit 10, 11 or 12 of the kept bits. A normal result
+  // keeps four bits from it, and a subnormal one is placed by the exponent gap. A
+  // carry out of the fraction moves up one binade, and a subnormal that rounds up
+  // to 8 is the smallest normal. The clamp at 448 is left out because FP8_RECIP
+  // never rounds an element above it.
   logic [     TOP_W-1:0] fp8_top    [ELEMS];
   logic [           1:0] lead_offset[ELEMS];
   logic                  fp8_normal [ELEMS];
@@ -492,15 +495,12 @@ module bmb_quant
   logic [ E4M3_FRAC_W:0] kept       [ELEMS];
   logic                  round_bit  [ELEMS];
   logic                  sticky     [ELEMS];
+  logic                  round_up   [ELEMS];
   logic [       GAP_W:0] normal_exp [ELEMS];
-
-  logic                  s6_valid_r;
-  logic                  s6_odd_r;
-  logic                  s6_last_r;
-  logic [ E4M3_FRAC_W:0] s6_kept_r  [ELEMS];
-  logic [     ELEMS-1:0] s6_round_r;
-  logic [E4M3_EXP_W-1:0] s6_exp_r   [ELEMS];
-  logic [     ELEMS-1:0] s6_sign_r;
+  logic [E4M3_EXP_W-1:0] fp8_exp    [ELEMS];
+  logic [  E4M3_N_W-1:0] fp8_n      [ELEMS];
+  logic [    INT8_W-1:0] fp8_byte   [ELEMS];
+  logic [    HALF_W-1:0] fp8_half;
 
   always_comb begin
     for (int i = 0; i < ELEMS; i++) begin
@@ -523,85 +523,45 @@ module bmb_quant
       round_bit[i] = fp8_top[i][round_pos[i]];
       sticky[i] = s5_sticky_r[i] || s5_fine_r[i][TOP_LSB-1:0] != '0 ||
           (fp8_top[i] & ((TOP_W'(1) << round_pos[i]) - 1'b1)) != '0;
+      round_up[i] = round_bit[i] && (sticky[i] || kept[i][0]);
       normal_exp[i] = LEAD_EXP_BASE + (GAP_W + 1)'(lead_offset[i]) - (GAP_W + 1)'(s5_gap_r[i]);
-    end
-  end
+      fp8_exp[i] = fp8_normal[i] ? normal_exp[i][E4M3_EXP_W-1:0] : E4M3_EXP_W'(1);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s6_valid_r <= 1'b0;
-      s6_odd_r   <= 1'b0;
-      s6_last_r  <= 1'b0;
-    end else begin
-      s6_valid_r <= s5_valid_r && s5_fp8_r;
-      s6_odd_r   <= s5_odd_r;
-      s6_last_r  <= s5_last_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s5_valid_r && s5_fp8_r) begin
-      for (int i = 0; i < ELEMS; i++) begin
-        s6_kept_r[i]  <= kept[i];
-        s6_round_r[i] <= round_bit[i] && (sticky[i] || kept[i][0]);
-        s6_exp_r[i]   <= fp8_normal[i] ? normal_exp[i][E4M3_EXP_W-1:0] : E4M3_EXP_W'(1);
-        s6_sign_r[i]  <= s5_sign_r[i];
-      end
-    end
-  end
-
-  // Stage 6, E4M3: round and encode. A carry out of the fraction moves up one
-  // binade, and a subnormal that rounds up to 8 is the smallest normal. The clamp
-  // at 448 is left out because FP8_RECIP never rounds an element above it.
-  logic [E4M3_N_W-1:0] fp8_n   [ELEMS];
-  logic [  INT8_W-1:0] fp8_byte[ELEMS];
-  logic [  HALF_W-1:0] fp8_half;
-
-  always_comb begin
-    for (int i = 0; i < ELEMS; i++) begin
-      fp8_n[i] = E4M3_N_W'(s6_kept_r[i]) + E4M3_N_W'(s6_round_r[i]);
+      fp8_n[i] = E4M3_N_W'(kept[i]) + E4M3_N_W'(round_up[i]);
       if (fp8_n[i] == '0) begin
         fp8_byte[i] = '0;
       end else if (fp8_n[i][E4M3_N_W-1]) begin
-        fp8_byte[i] = {s6_sign_r[i], s6_exp_r[i] + 1'b1, E4M3_FRAC_W'(0)};
+        fp8_byte[i] = {s5_sign_r[i], fp8_exp[i] + 1'b1, E4M3_FRAC_W'(0)};
       end else if (fp8_n[i][E4M3_FRAC_W]) begin
-        fp8_byte[i] = {s6_sign_r[i], s6_exp_r[i], fp8_n[i][E4M3_FRAC_W-1:0]};
+        fp8_byte[i] = {s5_sign_r[i], fp8_exp[i], fp8_n[i][E4M3_FRAC_W-1:0]};
       end else begin
-        fp8_byte[i] = {s6_sign_r[i], E4M3_EXP_W'(0), fp8_n[i][E4M3_FRAC_W-1:0]};
+        fp8_byte[i] = {s5_sign_r[i], E4M3_EXP_W'(0), fp8_n[i][E4M3_FRAC_W-1:0]};
       end
       fp8_half[i*INT8_W+:INT8_W] = fp8_byte[i];
     end
   end
 
-  // Words leaving the pipeline, E4M3 from stage 6 and the rest from stage 5. An
-  // E4M3 word never meets another word here, because the next row's second pass
-  // starts at least four cycles after the last word of this one.
-  logic              out_valid;
-  logic              out_odd;
-  logic              out_last;
+  // Word leaving stage 5
   logic [HALF_W-1:0] out_half;
 
-  assign out_valid = s6_valid_r || (s5_valid_r && !s5_fp8_r);
-  assign out_odd   = s6_valid_r ? s6_odd_r : s5_odd_r;
-  assign out_last  = s6_valid_r ? s6_last_r : s5_last_r;
-  assign out_half  = s6_valid_r ? fp8_half : half_out;
+  assign out_half = s5_fp8_r ? fp8_half : half_out;
 
   // The even word waits here for the odd word that completes its beat
   logic [    HALF_W-1:0] even_data_r;
   logic [RES_HALF_W-1:0] even_res_r;
   logic                  beat_done;
 
-  assign beat_done = out_valid && out_odd;
+  assign beat_done = s5_valid_r && s5_odd_r;
 
   always_ff @(posedge i_clk) begin
-    if (out_valid && !out_odd) begin
+    if (s5_valid_r && !s5_odd_r) begin
       even_data_r <= out_half;
       even_res_r  <= res_half_out;
     end
   end
 
   // Query beats
-  assign o_q_beat_valid = s5_valid_r && s5_odd_r && s5_q_fold_r;
+  assign o_q_beat_valid = beat_done && s5_q_fold_r;
   assign o_q_beat.data = {half_out, even_data_r};
   assign o_q_beat.residual = {res_half_out, even_res_r};
   assign o_q_beat.last = s5_last_r;
@@ -619,13 +579,13 @@ module bmb_quant
   logic [FIFO_COUNT_W-1:0] fifo_count_r;
   logic                    beat_push;
 
-  assign beat_push = beat_done && (s6_valid_r || !s5_q_fold_r);
+  assign beat_push = beat_done && !s5_q_fold_r;
   assign beat_pop  = o_app_beat_valid && i_app_beat_ready;
 
   always_ff @(posedge i_clk) begin
     if (beat_push) begin
       fifo_data_r[fifo_tail_r]  <= {out_half, even_data_r};
-      fifo_last_r[fifo_tail_r]  <= out_last;
+      fifo_last_r[fifo_tail_r]  <= s5_last_r;
       fifo_scale_r[fifo_tail_r] <= row_scale_r;
     end
   end
@@ -679,18 +639,19 @@ module bmb_quant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_waiting_r <= 1'b0;
-    end else if (out_valid) begin
-      half_waiting_r <= !out_odd;
+    end else if (s5_valid_r) begin
+      half_waiting_r <= !s5_odd_r;
     end
   end
 
   a_beat_halves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid |-> out_odd == half_waiting_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s5_valid_r |-> s5_odd_r == half_waiting_r)
   else $error("bmb_quant: even and odd words of a beat out of turn");
 
-  a_fp8_word_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r && s5_valid_r |-> s5_fp8_r)
-  else $error("bmb_quant: E4M3 word met another row's word at the output");
+  a_fp8_word_appended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s5_valid_r && s5_fp8_r |-> !s5_q_fold_r)
+  else $error("bmb_quant: E4M3 word left stage 5 as a query word");
 
   a_query_not_fp8 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -730,12 +691,12 @@ module bmb_quant
 
     a_fp8_no_carry_out :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s6_valid_r && fp8_n[i][E4M3_N_W-1] |-> s6_exp_r[i] != '1)
+        s5_valid_r && s5_fp8_r && fp8_n[i][E4M3_N_W-1] |-> fp8_exp[i] != '1)
     else $error("bmb_quant: element %0d rounds above the top binade", i);
 
     a_fp8_byte_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s6_valid_r |-> !(fp8_byte[i] inside {8'h7F, 8'hFF, 8'h80}))
+        s5_valid_r && s5_fp8_r |-> !(fp8_byte[i] inside {8'h7F, 8'hFF, 8'h80}))
     else $error("bmb_quant: element %0d encodes as E4M3 byte %02h", i, fp8_byte[i]);
   end
 
