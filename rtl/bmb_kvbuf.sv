@@ -3,7 +3,9 @@
 // turns READY when every expected burst is done, and goes back to FREE when its last
 // user releases it. A bank is written only before READY and read only while READY,
 // so the fill port and the two read ports never meet on a bank. A cancelled slot
-// expects only the bursts that were issued and reads as zero.
+// expects only the bursts that were issued and reads as zero. Every beat written also
+// raises the slot's token exponent for its pair of words, which the load and exponent
+// ports read for FP8 pages.
 module bmb_kvbuf
   import bmb_pkg::*;
 (
@@ -47,11 +49,11 @@ module bmb_kvbuf
     output kv_exp_t                     o_load_exp,
 
     // Token exponent port
-    input  logic                             i_exp_rd_valid,
-    input  slot_t                            i_exp_rd_slot,
-    input  logic                             i_exp_rd_d128,
-    input  logic                             i_exp_rd_v,
-    output kv_exp_t    [PAGE_TOKENS-1:0]     o_exp_rd_data,
+    input  logic                      i_exp_rd_valid,
+    input  slot_t                     i_exp_rd_slot,
+    input  logic                      i_exp_rd_d128,
+    input  logic                      i_exp_rd_v,
+    output kv_exp_t [PAGE_TOKENS-1:0] o_exp_rd_data,
 
     // Quantizer port
     input  logic                        i_quant_rd_valid,
@@ -84,10 +86,6 @@ module bmb_kvbuf
     input slot_t                     i_cancel_slot,
     input logic  [SLOT_BURSTS_W-1:0] i_cancel_bursts
 );
-
-  // FP8 placeholder until the exponent table is built
-  assign o_load_exp = '0;
-  assign o_exp_rd_data = '0;
 
   localparam int RELEASE_W = 2;
 
@@ -283,6 +281,121 @@ module bmb_kvbuf
     end
   end
 
+  // Token exponents
+  // Entry e of a slot holds the largest effective exponent of words 2e and 2e + 1. A beat
+  // is merged in the cycle it is written, together with its burst done, so the entries
+  // are complete when the slot turns READY. The entries have no reset, because a slot is
+  // cleared when it is allocated and read only after that.
+  localparam int ENTRY_W = $clog2(KV_EXP_ENTRIES);
+  localparam int PAIRS = KV_EXP_ENTRIES / 2;
+  localparam int PAIR_W = $clog2(PAIRS);
+
+  typedef kv_exp_t [KV_EXP_ENTRIES-1:0] slot_exp_t;
+
+  // Zero, subnormal and NaN bytes count as exponent 1
+  function automatic kv_exp_t byte_exp(logic [6:0] magnitude);
+    if (magnitude[6:3] == '0 || magnitude == 7'h7f) begin
+      return kv_exp_t'(1);
+    end
+    return magnitude[6:3];
+  endfunction
+
+  function automatic kv_exp_t larger(kv_exp_t a, kv_exp_t b);
+    return a > b ? a : b;
+  endfunction
+
+  slot_exp_t               exp_r          [   NUM_SLOTS];
+  slot_exp_t               exp_nxt        [   NUM_SLOTS];
+  kv_exp_t                 beat_tree      [2*BEAT_BYTES];
+  kv_exp_t                 beat_exp;
+  logic      [ENTRY_W-1:0] write_entry;
+  slot_exp_t               write_slot_exp;
+  kv_exp_t                 write_merged;
+
+  // Beat maximum
+  always_comb begin
+    beat_tree[0] = '0;
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      beat_tree[BEAT_BYTES+b] = byte_exp(i_slot_wr_data[8*b+:7]);
+    end
+    for (int n = BEAT_BYTES - 1; n > 0; n--) begin
+      beat_tree[n] = larger(beat_tree[2*n], beat_tree[2*n+1]);
+    end
+  end
+
+  assign beat_exp = beat_tree[1];
+
+  // Merge and clear
+  assign write_entry = i_slot_wr_word[WORD_ADDR_W-1:1];
+  assign write_slot_exp = exp_r[i_slot_wr_slot];
+  assign write_merged = larger(write_slot_exp[write_entry], beat_exp);
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      exp_nxt[s] = exp_r[s];
+      if (alloc_hit[s]) begin
+        exp_nxt[s] = '0;
+      end else if (write_hit[s]) begin
+        exp_nxt[s][write_entry] = write_merged;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    exp_r <= exp_nxt;
+  end
+
+  // Exponent reads
+  // Both ports pick their entries in the request cycle and hold them in a register, so a
+  // read made in the cycle of the slot's last release is not reached by its reallocation.
+  slot_exp_t                   load_slot_exp;
+  logic      [     PAIR_W-1:0] load_pair;
+  kv_exp_t                     load_low;
+  kv_exp_t                     load_high;
+  kv_exp_t                     load_exp_nxt;
+  kv_exp_t                     load_exp_r;
+  slot_exp_t                   read_slot_exp;
+  kv_exp_t   [PAGE_TOKENS-1:0] read_exp_nxt;
+  kv_exp_t   [PAGE_TOKENS-1:0] read_exp_r;
+
+  assign load_slot_exp = exp_r[i_load_slot];
+  assign load_pair = i_load_word[WORD_ADDR_W-1:2];
+  assign load_low = load_slot_exp[2*load_pair];
+  assign load_high = load_slot_exp[2*load_pair+1];
+
+  always_comb begin
+    if (i_load_d128) begin
+      load_exp_nxt = larger(load_low, load_high);
+    end else begin
+      load_exp_nxt = i_load_word[1] ? load_high : load_low;
+    end
+  end
+
+  // At D = 64 the 16 K tokens are entries 0 to 15 and the V tokens entries 16 to 31
+  assign read_slot_exp = exp_r[i_exp_rd_slot];
+
+  always_comb begin
+    for (int j = 0; j < PAGE_TOKENS; j++) begin
+      if (i_exp_rd_d128) begin
+        read_exp_nxt[j] = larger(read_slot_exp[2*j], read_slot_exp[2*j+1]);
+      end else begin
+        read_exp_nxt[j] = read_slot_exp[{i_exp_rd_v, TOKEN_W'(j)}];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_valid) begin
+      load_exp_r <= load_exp_nxt;
+    end
+    if (i_exp_rd_valid) begin
+      read_exp_r <= read_exp_nxt;
+    end
+  end
+
+  assign o_load_exp = load_exp_r;
+  assign o_exp_rd_data = read_exp_r;
+
   // Descriptor and scale macro
   // Descriptor word w of queue entry e sits at 2e + w and the scale line of slot s at
   // 32 + 2s and 33 + 2s. Both read grants are flops, so no path runs from a port of
@@ -404,8 +517,11 @@ module bmb_kvbuf
   assign desc_odd_word = {i_desc_rd_word[WORD_ADDR_W-1:1], 1'b1};
 
   a_read_select_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(load_select_r) && $onehot0(quant_select_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      load_select_r
+  ) && $onehot0(
+      quant_select_r
+  ))
   else $error("bmb_kvbuf: read port selects two banks");
 
   a_one_shared_write :
@@ -492,6 +608,20 @@ module bmb_kvbuf
   else
     $error("bmb_kvbuf: scale write to word %0d of READY slot %0d", i_scale_wr_word, scale_wr_owner);
 
+  // Previous beat, for the merge check
+  logic    [ENTRY_W-1:0] merge_entry_r;
+  kv_exp_t               merge_exp_r;
+
+  always_ff @(posedge i_clk) begin
+    merge_entry_r <= write_entry;
+    merge_exp_r   <= beat_exp;
+  end
+
+  a_exp_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_exp_rd_valid |-> 32'(i_exp_rd_slot) < NUM_SLOTS)
+  else $error("bmb_kvbuf: exponent read of slot %0d", i_exp_rd_slot);
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_check
     a_write_before_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -560,6 +690,28 @@ module bmb_kvbuf
     a_cancelled_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) cancelled_r[s] |-> !slot_free[s])
     else $error("bmb_kvbuf: free slot %0d still marked cancelled", s);
+
+    a_exp_read_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_exp_rd_valid && i_exp_rd_slot == SLOT_W'(s) |-> state_r[s] == SLOT_READY)
+    else $error("bmb_kvbuf: exponent read of slot %0d in state %s", s, state_r[s].name());
+
+    a_clear_beside_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(alloc_hit[s] && write_hit[s]))
+    else $error("bmb_kvbuf: slot %0d cleared and written in the same cycle", s);
+
+    // A beat's merge is in its entry by the next cycle, which is the earliest the slot
+    // can be READY after that beat
+    a_merge_before_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_hit[s] |=> exp_r[s][merge_entry_r] >= merge_exp_r)
+    else $error("bmb_kvbuf: beat of slot %0d not merged in the cycle after it", s);
+
+    // The entries of a slot released in the cycle of a load are cleared by a reallocation in
+    // the next cycle, while the load's exponent is still on its way out
+    c_realloc_after_load :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        load_hit[s] && state_r[s] == SLOT_READY && state_nxt[s] == SLOT_FREE ##1 alloc_hit[s]);
   end
 `endif
 

@@ -33,6 +33,11 @@ module bmb_kvbuf_formal
     // Consumer reads
     input logic       i_load_go,
     input slot_t      i_load_slot,
+    input logic       i_load_d128,
+    input logic       i_exp_go,
+    input slot_t      i_exp_slot,
+    input logic       i_exp_d128,
+    input logic       i_exp_v,
     input logic       i_quant_go,
     input slot_t      i_quant_slot,
     input logic       i_scale_rd_go,
@@ -54,6 +59,7 @@ module bmb_kvbuf_formal
   word_addr_t                     scale_word;
   logic                           done_valid;
   logic                           load_valid;
+  logic                           exp_valid;
   logic                           quant_valid;
   logic                           scale_rd_valid;
   word_addr_t                     scale_rd_word;
@@ -90,7 +96,14 @@ module bmb_kvbuf_formal
       .i_load_valid         (load_valid),
       .i_load_slot          (i_load_slot),
       .i_load_word          ('0),
+      .i_load_d128          (i_load_d128),
       .o_load_data          (),
+      .o_load_exp           (),
+      .i_exp_rd_valid       (exp_valid),
+      .i_exp_rd_slot        (i_exp_slot),
+      .i_exp_rd_d128        (i_exp_d128),
+      .i_exp_rd_v           (i_exp_v),
+      .o_exp_rd_data        (),
       .i_quant_rd_valid     (quant_valid),
       .i_quant_rd_slot      (i_quant_slot),
       .i_quant_rd_word      ('0),
@@ -170,6 +183,7 @@ module bmb_kvbuf_formal
   assign cancel_bursts = issued_r[i_cancel_slot];
   assign cancel_hit = cancel_valid ? NUM_SLOTS'(1) << i_cancel_slot : '0;
   assign load_valid = i_load_go && slot_ready[i_load_slot];
+  assign exp_valid = i_exp_go && slot_ready[i_exp_slot];
   // smax reads the scales of a slot only while it is READY, holds a read until its grant
   // and keeps the slot until then
   assign scale_rd_word = scale_held_r ? scale_held_word_r : WORD_ADDR_W'(i_scale_rd_word[SLOT_W:0]);
@@ -265,6 +279,20 @@ module bmb_kvbuf_formal
     end
   end
 
+  // Load in the cycle of the slot's last release, for the covers
+  logic [NUM_SLOTS-1:0] load_release_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_release_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        load_release_r[s] <= load_valid && i_load_slot == SLOT_W'(s) && release_count[s] != '0 &&
+            users_r[s] == SLOT_USERS_W'(release_count[s]);
+      end
+    end
+  end
+
   // Properties
 `ifdef FORMAL
   logic init_r = 1'b1;
@@ -286,6 +314,7 @@ module bmb_kvbuf_formal
       c_slot_cycle : cover (alloc_hit[1] && ready_seen_r[0] && credited_r[1] == 3'd0);
       c_cancel_reused : cover (alloc_hit[0] && cancel_flight_r[0]);
       c_cancel_none_issued : cover (cancel_valid && issued_r[i_cancel_slot] == '0);
+      c_realloc_after_load : cover (alloc_hit[3] && load_release_r[3]);
       c_zero_burst_ready :
       cover (owned_r[2] && expected_r[2] == '0 && slot_ready[2] && !cancelled_r[2]);
     end

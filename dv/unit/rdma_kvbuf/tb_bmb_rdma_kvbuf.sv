@@ -126,7 +126,14 @@ module tb_bmb_rdma_kvbuf;
   logic                           load_valid = 1'b0;
   slot_t                          load_slot = '0;
   word_addr_t                     load_word = '0;
+  logic                           load_d128 = 1'b0;
   logic       [   AXI_DATA_W-1:0] load_data;
+  kv_exp_t                        load_exp;
+  logic                           exp_rd_valid = 1'b0;
+  slot_t                          exp_rd_slot = '0;
+  logic                           exp_rd_d128 = 1'b0;
+  logic                           exp_rd_v = 1'b0;
+  kv_exp_t    [  PAGE_TOKENS-1:0] exp_rd_data;
   logic                           quant_rd_valid = 1'b0;
   slot_t                          quant_rd_slot = '0;
   word_addr_t                     quant_rd_word = '0;
@@ -230,7 +237,14 @@ module tb_bmb_rdma_kvbuf;
       .i_load_valid         (load_valid),
       .i_load_slot          (load_slot),
       .i_load_word          (load_word),
+      .i_load_d128          (load_d128),
       .o_load_data          (load_data),
+      .o_load_exp           (load_exp),
+      .i_exp_rd_valid       (exp_rd_valid),
+      .i_exp_rd_slot        (exp_rd_slot),
+      .i_exp_rd_d128        (exp_rd_d128),
+      .i_exp_rd_v           (exp_rd_v),
+      .o_exp_rd_data        (exp_rd_data),
       .i_quant_rd_valid     (quant_rd_valid),
       .i_quant_rd_slot      (quant_rd_slot),
       .i_quant_rd_word      (quant_rd_word),
@@ -310,13 +324,43 @@ module tb_bmb_rdma_kvbuf;
     return rand_below(100) < pct;
   endfunction
 
-  // Memory data depends only on the byte address and the run's salt
+  // Memory data depends only on the byte address and the run's salt. Taken as E4M3, most
+  // beats keep their exponent fields under a limit of their own, and some get a NaN byte,
+  // so that the largest exponent of a beat varies.
   function automatic logic [AXI_DATA_W-1:0] beat_data(addr_t addr);
     logic [AXI_DATA_W-1:0] data;
+    logic [63:0] shape = mix64(64'(addr) ^ salt ^ 64'h3c6e_f372_fe94_f82b);
+    int limit = int'(shape % 64'd18);
     for (int lane = 0; lane < AXI_DATA_W / 64; lane++) begin
       data[lane*64+:64] = mix64(64'(addr) ^ salt ^ (64'(lane) << 56));
     end
+    if (limit < 16) begin
+      for (int b = 0; b < BEAT_BYTES; b++) begin
+        data[8*b+3+:4] = 4'(int'(data[8*b+3+:4]) % (limit + 1));
+      end
+    end
+    if (shape[40+:2] == 2'd0) begin
+      data[8*int'(shape[48+:5])+:7] = 7'h7f;
+    end
     return data;
+  endfunction
+
+  // Token exponent of an E4M3 byte, with zero, subnormals and NaN counted as 1
+  function automatic int fp8_exponent(logic [7:0] value);
+    int field = int'(value >> 3) & 15;
+    bit nan = (value & 8'h7f) == 8'h7f;
+    return (field == 0 || nan) ? 1 : field;
+  endfunction
+
+  function automatic int beat_exponent(logic [AXI_DATA_W-1:0] data);
+    int largest = 0;
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      int value = fp8_exponent(data[8*b+:8]);
+      if (value > largest) begin
+        largest = value;
+      end
+    end
+    return largest;
   endfunction
 
   int error_per_mille;
@@ -346,6 +390,7 @@ module tb_bmb_rdma_kvbuf;
     bit word_expected[SLOT_WORDS];
     addr_t word_addr[SLOT_WORDS];
     int word_writes[SLOT_WORDS];
+    int token_exp[KV_EXP_ENTRIES];
     addr_t burst_addr[$];
     int burst_word[$];
     int burst_len[$];
@@ -432,6 +477,15 @@ module tb_bmb_rdma_kvbuf;
   addr_t consumer_pending_addr[CONSUMERS];
   int consumer_last_number[CONSUMERS];
 
+  // Token exponent reads, checked in the next cycle
+  bit load_exp_pending;
+  int load_exp_expected;
+  int load_exp_slot;
+  bit exp_rd_pending;
+  int exp_rd_expected[PAGE_TOKENS];
+  int exp_rd_checked_slot;
+  bit exp_rd_was_d128;
+
   // Coverage
   int max_allocated = 0;
   int run_max_allocated;
@@ -453,6 +507,11 @@ module tb_bmb_rdma_kvbuf;
   int desc_reads = 0;
   int desc_denials = 0;
   int writes_beside_reads = 0;
+  int load_exp_reads[2] = '{0, 0};
+  int exp_reads[2] = '{0, 0};
+  int exponents_seen[16];
+  int load_exp_reallocs = 0;
+  int exp_rd_reallocs = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -594,6 +653,9 @@ module tb_bmb_rdma_kvbuf;
     smax_release_valid = 1'b0;
     quant_release_valid = 1'b0;
     cancel_valid = 1'b0;
+    exp_rd_valid = 1'b0;
+    load_exp_pending = 1'b0;
+    exp_rd_pending = 1'b0;
   endfunction
 
   function automatic void start_run(profile_t next);
@@ -664,6 +726,7 @@ module tb_bmb_rdma_kvbuf;
     quant_rd_valid = 1'b0;
     scale_rd_valid = 1'b0;
     cancel_valid = 1'b0;
+    exp_rd_valid = 1'b0;
     rvalid = 1'b0;
     slave_pick = -1;
     if (in_reset) begin
@@ -806,6 +869,7 @@ module tb_bmb_rdma_kvbuf;
             load_valid = 1'b1;
             load_slot  = slot_t'(item.slot);
             load_word  = word;
+            load_d128  = chance(50);
           end
           QUANT: begin
             quant_rd_valid = 1'b1;
@@ -817,6 +881,11 @@ module tb_bmb_rdma_kvbuf;
             scale_rd_word  = word;
           end
         endcase
+      end
+      // mac may release a slot in the cycle of its last load
+      if (c == MAC && load_valid && consumer_words[c].size() == 1 && chance(30)) begin
+        mac_release_valid = 1'b1;
+        mac_release_slot  = slot_t'(item.slot);
       end
       if (consumer_releasing[c]) begin
         if (consumer_delay[c] != 0) begin
@@ -837,6 +906,29 @@ module tb_bmb_rdma_kvbuf;
             end
           endcase
         end
+      end
+    end
+
+    // Exponent reads of any READY slot, often one that is being released in this cycle
+    if (chance(40)) begin
+      int candidates[$];
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (slot_ready[s] && slot_item[s] != null) begin
+          candidates.push_back(s);
+        end
+      end
+      if (mac_release_valid && chance(50)) begin
+        candidates = '{int'(mac_release_slot)};
+      end else if (quant_release_valid && chance(50)) begin
+        candidates = '{int'(quant_release_slot)};
+      end else if (smax_release_valid && chance(50)) begin
+        candidates = '{int'(smax_release_slot)};
+      end
+      if (candidates.size() != 0) begin
+        exp_rd_valid = 1'b1;
+        exp_rd_slot  = slot_t'(candidates[rand_below(candidates.size())]);
+        exp_rd_d128  = chance(50);
+        exp_rd_v     = chance(50);
       end
     end
   endfunction
@@ -908,6 +1000,69 @@ module tb_bmb_rdma_kvbuf;
     end
   endfunction
 
+  // Exponent of token j of a page read, from the model's entries
+  function automatic int token_exponent(kv_item item, bit d128, int entry);
+    if (!d128) begin
+      return item.token_exp[entry];
+    end
+    return item.token_exp[2*entry] > item.token_exp[2*entry+1] ? item.token_exp[2*entry] :
+        item.token_exp[2*entry+1];
+  endfunction
+
+  // A read whose slot is allocated again in this cycle was made in the cycle of its release
+  function automatic bit reallocated_now(int slot);
+    return alloc_valid && alloc_ready && int'(alloc_slot) == slot;
+  endfunction
+
+  function automatic void check_exponents();
+    if (load_exp_pending) begin
+      load_exp_pending = 1'b0;
+      load_exp_reallocs += int'(reallocated_now(load_exp_slot));
+      if (int'(load_exp) != load_exp_expected) begin
+        fail($sformatf("load exponent %0d, expected %0d", load_exp, load_exp_expected));
+      end
+    end
+    if (exp_rd_pending) begin
+      exp_rd_pending = 1'b0;
+      exp_rd_reallocs += int'(reallocated_now(exp_rd_checked_slot));
+      for (int j = 0; j < PAGE_TOKENS; j++) begin
+        if (int'(exp_rd_data[j]) != exp_rd_expected[j]) begin
+          fail($sformatf(
+               "slot %0d token %0d exponent %0d, expected %0d (d128 %0b)",
+               exp_rd_checked_slot,
+               j,
+               exp_rd_data[j],
+               exp_rd_expected[j],
+               exp_rd_was_d128
+               ));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void take_exponent_reads();
+    if (load_valid) begin
+      kv_item item = slot_item[load_slot];
+      int word = int'(load_word);
+      load_exp_pending = 1'b1;
+      load_exp_slot = int'(load_slot);
+      load_exp_expected = load_d128 ? token_exponent(item, 1'b1, word / 4) :
+          token_exponent(item, 1'b0, word / 2);
+      load_exp_reads[load_d128]++;
+    end
+    if (exp_rd_valid) begin
+      kv_item item = slot_item[exp_rd_slot];
+      exp_rd_pending = 1'b1;
+      exp_rd_checked_slot = int'(exp_rd_slot);
+      exp_rd_was_d128 = exp_rd_d128;
+      for (int j = 0; j < PAGE_TOKENS; j++) begin
+        exp_rd_expected[j] = exp_rd_d128 ? token_exponent(item, 1'b1, j) :
+            token_exponent(item, 1'b0, int'(exp_rd_v) * PAGE_TOKENS + j);
+      end
+      exp_reads[exp_rd_d128]++;
+    end
+  endfunction
+
   function automatic void take_desc_read();
     if (scale_rd_grant !== model_scale_grant) begin
       fail($sformatf("scale read grant %0b, expected %0b", scale_rd_grant, model_scale_grant));
@@ -970,6 +1125,13 @@ module tb_bmb_rdma_kvbuf;
                "slot %0d word %0d data is not from %h", slot_wr_slot, word, item.word_addr[word]));
         end
         item.word_writes[word]++;
+        begin
+          int value = beat_exponent(beat_data(item.word_addr[word]));
+          exponents_seen[value]++;
+          if (value > item.token_exp[word/2]) begin
+            item.token_exp[word/2] = value;
+          end
+        end
       end
       beats_seen++;
     end
@@ -1353,6 +1515,7 @@ module tb_bmb_rdma_kvbuf;
       return;
     end
     check_consumer_data();
+    check_exponents();
     check_read_error();
     take_desc_read();
     take_fill();
@@ -1362,6 +1525,7 @@ module tb_bmb_rdma_kvbuf;
     check_state();
     take_axi();
     take_requests();
+    take_exponent_reads();
     take_alloc();
     take_consumers();
   endfunction
@@ -1457,12 +1621,28 @@ module tb_bmb_rdma_kvbuf;
     $display("coverage: %0d read error events, %0d descriptor read-backs, %0d denied",
              read_error_events, desc_reads, desc_denials);
     $display("coverage: %0d shared macro writes in a cycle with a read", writes_beside_reads);
+    $display("coverage: exponent loads %0d at D = 64 and %0d at D = 128, reads %0d and %0d",
+             load_exp_reads[0], load_exp_reads[1], exp_reads[0], exp_reads[1]);
+    $display("coverage: reallocated after a read in the release cycle, %0d loads, %0d reads",
+             load_exp_reallocs, exp_rd_reallocs);
+    $write("coverage: beat exponents");
+    for (int e = 0; e < 16; e++) begin
+      $write(" %0d", exponents_seen[e]);
+    end
+    $write("\n");
+    for (int e = 1; e < 16; e++) begin
+      if (exponents_seen[e] == 0) begin
+        fail($sformatf("no beat had largest exponent %0d", e));
+      end
+    end
     if (max_allocated != NUM_RD_IDS || pool_full_stalls == 0 || interleaves == 0 ||
         out_of_order == 0 || error_bursts_seen == 0 || scale_denials == 0 ||
         multi_releases == 0 || shared_releases == 0 || cancels == 0 || zero_cancels == 0 ||
         busy_cancels == 0 || full_pool_cancels == 0 || cancelled_reads == 0 ||
         read_error_events == 0 || desc_reads == 0 || desc_denials == 0 ||
-        writes_beside_reads == 0) begin
+        writes_beside_reads == 0 || load_exp_reads[0] == 0 || load_exp_reads[1] == 0 ||
+        exp_reads[0] == 0 || exp_reads[1] == 0 || load_exp_reallocs == 0 ||
+        exp_rd_reallocs == 0) begin
       fail("a coverage target was not reached");
     end
     if (errors != 0) begin
