@@ -1,4 +1,4 @@
-"""Bit-exact arithmetic of the Bamburgh-ATTN datapath (quantizer, score, softmax, accumulate, norm)."""
+"""Bit-exact arithmetic of the Bamburgh-ATTN datapath (quantizer, FP8 decode, score, softmax, accumulate, norm)."""
 import math
 import struct
 from dataclasses import dataclass
@@ -9,12 +9,22 @@ QCONST_MANT_D128 = 0x839B
 QCONST_EXP = -25
 
 RESIDUAL_BITS = 4
-DOT_BITS = 26
+DOT_BITS = 28
 SCORE_MAX = 2**23 - 1
 ROWSUM_BITS = 48
 ACC_MAX = 2**31 - 1
 BOUND = 2**30
 LSE_EMPTY = 0xFF800000
+
+FP8_MAX = 448
+FP8_RECIP_BITS = 22
+FP8_MIN_EXP = -6
+FP8_MAN_BITS = 3
+FP8_NAN = 0x7F
+K_EXP_BIAS = 15
+V_EXP_BIAS = 13
+K_DECODE_SHIFT = 5
+V_DECODE_SHIFT = 3
 
 
 # Integer helpers
@@ -40,6 +50,16 @@ def _round_half_even(value):
     return low
 
 
+def rne(value, shift):
+    """Nearest integer to value / 2^shift for value >= 0, shift >= 1, ties to even."""
+    low = value >> shift
+    rest = value - (low << shift)
+    half = 1 << (shift - 1)
+    if rest > half or (rest == half and low & 1):
+        low += 1
+    return low
+
+
 # Tables
 
 def build_quant_recip():
@@ -47,11 +67,16 @@ def build_quant_recip():
     return [_round_half_up(Fraction(127 * 2**24, 128 + f)) for f in range(128)]
 
 
-def build_scale_table():
-    """(SCM[f], SCE[f]) for the BF16 rounding of (128 + f) / 127."""
+def build_fp8_recip():
+    """RF[f] = round(2^22 * 448 / (128 + f)), f = 0..127."""
+    return [_round_half_up(Fraction(FP8_MAX << FP8_RECIP_BITS, 128 + f)) for f in range(128)]
+
+
+def build_scale_table(divisor=127):
+    """(SCM[f], SCE[f]) for the BF16 rounding of (128 + f) / divisor, brought into [1, 2)."""
     table = []
     for f in range(128):
-        value = Fraction(128 + f, 127)
+        value = Fraction(128 + f, divisor)
         expo = 1 if value >= 2 else 0
         mant = _round_half_even(value / 2**expo * 128)
         if mant == 256:
@@ -77,6 +102,8 @@ def build_log2_table():
 
 QUANT_RECIP = build_quant_recip()
 SCALE_TABLE = build_scale_table()
+FP8_RECIP = build_fp8_recip()
+FP8_SCALE_TABLE = build_scale_table(112)
 EXP2_TABLE = build_exp2_table()
 RECIP_SEED = build_recip_seed()
 LOG2_TABLE = build_log2_table()
@@ -175,6 +202,20 @@ def fp32_to_float(bits):
     return struct.unpack("<f", struct.pack("<I", bits))[0]
 
 
+def e4m3_is_nan(byte):
+    return byte & 0x7F == FP8_NAN
+
+
+def e4m3_value(byte):
+    """E4M3 byte -> exact Fraction, None for NaN."""
+    if e4m3_is_nan(byte):
+        return None
+    e = (byte >> 3) & 15
+    m = byte & 7
+    value = Fraction(m, 2**9) if e == 0 else Fraction(8 + m) * Fraction(2) ** (e - 10)
+    return -value if byte & 0x80 else value
+
+
 # Row quantizer
 
 def _quantize(bf16_bits, d, residual):
@@ -244,13 +285,102 @@ def quantize_row(bf16_bits, d, q_fold):
     return q_list, scale
 
 
+def _fp8_scale(ea, fa):
+    scm, sce = FP8_SCALE_TABLE[fa]
+    scale_ef = ea - 9 + sce
+    return 0x0000 if scale_ef <= 0 else (scale_ef << 7) | scm
+
+
+def fp8_encode(sign, mx, k, recip):
+    """One element with mantissa MX, k binades below the absmax, against RF[fa] -> E4M3 byte."""
+    if mx == 0:
+        return 0x00
+    y = mx * recip
+    xs = max(y.bit_length() - 1 - FP8_RECIP_BITS - k, FP8_MIN_EXP) - FP8_MAN_BITS
+    n = rne(y, FP8_RECIP_BITS + k + xs)
+    if n == 16:
+        n, xs = 8, xs + 1
+    if n == 0:
+        return 0x00
+    if n >= 8:
+        e, m = xs + 10, n - 8
+    else:
+        e, m = 0, n
+    if e == 15 and m == 7:
+        m = 6
+    return (sign << 7) | (e << 3) | m
+
+
+def quantize_fp8_row(bf16_bits, d):
+    """D BF16 bit patterns of an appended K or V row -> (E4M3 byte list, BF16 scale bits)."""
+    fields = [bf16_fields(bits) for bits in bf16_bits[:d]]
+    keys = [(ef << 7) | frac for _, ef, frac in fields]
+    top = max(range(d), key=lambda i: (keys[i], -i))
+    if keys[top] == 0:
+        return [0] * d, 0x0000
+
+    _, ea, fa = fields[top]
+    recip = FP8_RECIP[fa]
+    out = []
+    for sign, ef, frac in fields:
+        mx = 0 if ef == 0 else 128 + frac
+        out.append(fp8_encode(sign, mx, ea - ef, recip))
+    return out, _fp8_scale(ea, fa)
+
+
+# FP8 decode
+
+def fp8_eff(byte):
+    """Exponent a byte contributes to its token exponent Et: 1 for zero, subnormal and NaN."""
+    e = (byte >> 3) & 15
+    return 1 if e == 0 or e4m3_is_nan(byte) else e
+
+
+def token_exponent(row):
+    """Et of one K or V row of bytes."""
+    return max(fp8_eff(byte) for byte in row)
+
+
+def fp8_decode(byte, et, decode_shift):
+    """E4M3 byte -> signed integer against Et, decode_shift 5 for K and 3 for V (NaN gives 0)."""
+    if e4m3_is_nan(byte):
+        return 0
+    e = (byte >> 3) & 15
+    m = byte & 7
+    if e == 0:
+        mant, e = m, 1
+    else:
+        mant = 8 + m
+    sh = e - et + decode_shift
+    mag = mant << sh if sh >= 0 else rshr(mant, -sh)
+    return -mag if byte & 0x80 else mag
+
+
+def decode_k_row(row):
+    """K row bytes -> (decoded list, exponent add Et - 15)."""
+    et = token_exponent(row)
+    return [fp8_decode(byte, et, K_DECODE_SHIFT) for byte in row], et - K_EXP_BIAS
+
+
+def decode_v_row(row):
+    """V row bytes -> (decoded list, exponent add Et - 13)."""
+    et = token_exponent(row)
+    return [fp8_decode(byte, et, V_DECODE_SHIFT) for byte in row], et - V_EXP_BIAS
+
+
+def fp8_decode_table(decode_shift):
+    """table[et][byte] of fp8_decode for et 1..15 (row 0 unused)."""
+    return [[0] * 256] + [[fp8_decode(byte, et, decode_shift) for byte in range(256)] for et in range(1, 16)]
+
+
 # Score
 
-def score(dot, qm, qe, kscale_bits):
-    """Combined dot (26-bit), Q scale (QM 16-bit, QE int), K scale BF16 bits -> S (log2 units, 10 fraction bits)."""
+def score(dot, qm, qe, kscale_bits, k_add=0):
+    """Combined dot (28-bit), Q scale (QM 16-bit, QE int), K scale BF16 bits and the token's Et - 15
+    (0 for INT8) -> S (log2 units, 10 fraction bits)."""
     _, ef, frac = bf16_fields(kscale_bits)
     km = 0 if ef == 0 else 128 + frac
-    kexp = ef - 134
+    kexp = ef - 134 + k_add
     prod = abs(dot) * qm * km
     sh = qe + kexp + 10 - RESIDUAL_BITS
     mag = prod << sh if sh >= 0 else rshr(prod, -sh)
@@ -281,9 +411,12 @@ def _exp2_frac(fr):
     return EXP2_TABLE[i] - (((EXP2_TABLE[i] - EXP2_TABLE[i + 1]) * u + 16) >> 5)
 
 
-def smax_page(state, scores, masked, vscale_bits):
-    """16 scores S, 16 mask flags, 16 V scale BF16 bits, RowState -> (16 P values, control dict, RowState)."""
+def smax_page(state, scores, masked, vscale_bits, v_add=None):
+    """16 scores S, 16 mask flags, 16 V scale BF16 bits, RowState -> (16 P values, control dict, RowState).
+
+    v_add holds each token's Et - 13 for an FP8 page and is all 0 (or None) for INT8."""
     state = RowState(**vars(state))
+    v_add = v_add if v_add is not None else [0] * len(scores)
     idle = dict(clear=not state.started_a, old_shift=0, part_shift=0)
     live = [t for t in range(len(scores)) if not masked[t]]
     p_list = [0] * len(scores)
@@ -327,7 +460,7 @@ def smax_page(state, scores, masked, vscale_bits):
         if z == 0:
             continue
         z_val[t] = z
-        e_val[t] = (ef - 134) - shift_n[t]
+        e_val[t] = (ef - 134 + v_add[t]) - shift_n[t]
         lz[t] = z.bit_length() - 1 + e_val[t] - 15
     if not z_val:
         return p_list, idle, state

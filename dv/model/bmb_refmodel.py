@@ -35,6 +35,11 @@ RESP_DECERR = 3
 
 FLAG_D128 = 0x01
 FLAG_CAUSAL = 0x02
+FLAG_KV_FORMAT_SHIFT = 2
+FLAG_KV_FORMAT = 0x0C
+FLAG_RESERVED = 0xF0
+KV_INT8 = 0
+KV_FP8 = 1
 
 # name, byte offset, width in bytes
 DESC_FIELDS = [
@@ -143,8 +148,12 @@ def encode_descriptor(desc):
     return bytes(raw)
 
 
+def kv_format(desc):
+    return (desc["flags"] & FLAG_KV_FORMAT) >> FLAG_KV_FORMAT_SHIFT
+
+
 def is_malformed(desc):
-    if desc["flags"] & ~(FLAG_D128 | FLAG_CAUSAL):
+    if desc["flags"] & FLAG_RESERVED or kv_format(desc) not in (KV_INT8, KV_FP8):
         return True
     if desc["group"] == 0 or desc["group"] > MAX_GROUP:
         return True
@@ -185,6 +194,17 @@ def _rshr_array(values, shift):
     if shift >= 64:
         return np.zeros_like(values)
     return (values + (1 << (shift - 1))) >> shift
+
+
+FP8_K_DECODE = np.array(nm.fp8_decode_table(nm.K_DECODE_SHIFT), dtype=np.int64)
+FP8_V_DECODE = np.array(nm.fp8_decode_table(nm.V_DECODE_SHIFT), dtype=np.int64)
+FP8_EFF = np.array([nm.fp8_eff(byte) for byte in range(256)], dtype=np.int64)
+
+
+def decode_fp8_rows(rows, table, bias):
+    """16 x D bytes of an FP8 page half -> (decoded rows, per-token exponent adds Et - bias)."""
+    et = FP8_EFF[rows].max(axis=1)
+    return table[et[:, None], rows], et - bias
 
 
 def acc_update_row(old, part, control):
@@ -545,7 +565,7 @@ class Engine:
         self.result.descriptors.append(desc)
         if is_malformed(desc):
             return ST_MALFORMED
-        desc = dict(desc, d=128 if desc["flags"] & FLAG_D128 else 64)
+        desc = dict(desc, d=128 if desc["flags"] & FLAG_D128 else 64, fp8=kv_format(desc) == KV_FP8)
         self.append(desc)
         if not numerics:
             return ST_ABORTED
@@ -588,11 +608,21 @@ class Engine:
             page = self.translate(desc, pos >> 4)
             slot = pos & 15
             src = desc["app_ptr"] + i * 4 * d
-            k_q, k_scale = nm.quantize_row(self.mem.read_u16s(src, d), d, False)
-            v_q, v_scale = nm.quantize_row(self.mem.read_u16s(src + 2 * d, d), d, False)
+            k_src = self.mem.read_u16s(src, d)
+            v_src = self.mem.read_u16s(src + 2 * d, d)
+            if desc["fp8"]:
+                k_bytes, k_scale = nm.quantize_fp8_row(k_src, d)
+                v_bytes, v_scale = nm.quantize_fp8_row(v_src, d)
+                k_row = bytes(k_bytes)
+                v_row = bytes(v_bytes)
+            else:
+                k_q, k_scale = nm.quantize_row(k_src, d, False)
+                v_q, v_scale = nm.quantize_row(v_src, d, False)
+                k_row = np.array(k_q, dtype=np.int8).tobytes()
+                v_row = np.array(v_q, dtype=np.int8).tobytes()
             base = self.page_base(desc, page)
-            self.write(base + slot * d, bytes(np.array(k_q, dtype=np.int8).tobytes()))
-            self.write(base + 16 * d + slot * d, bytes(np.array(v_q, dtype=np.int8).tobytes()))
+            self.write(base + slot * d, k_row)
+            self.write(base + 16 * d + slot * d, v_row)
             scales = self.scale_base(desc, page)
             self.write(scales + 2 * slot, k_scale.to_bytes(2, "little"))
             self.write(scales + 32 + 2 * slot, v_scale.to_bytes(2, "little"))
@@ -627,18 +657,27 @@ class Engine:
             self.result.page_reads[(base, 32 * d)] += 1
             self.result.scale_reads[(scales, 64)] += 1
 
-            k_int = self.mem.read_i8s(base, 16 * d).reshape(16, d)
-            v_int = self.mem.read_i8s(base + 16 * d, 16 * d).reshape(16, d)
             k_scale = self.mem.read_u16s(scales, 16)
             v_scale = self.mem.read_u16s(scales + 32, 16)
+            if desc["fp8"]:
+                raw = np.frombuffer(self.mem.read(base, 32 * d), dtype=np.uint8).astype(np.int64).reshape(32, d)
+                k_int, k_add = decode_fp8_rows(raw[:16], FP8_K_DECODE, nm.K_EXP_BIAS)
+                v_int, v_add = decode_fp8_rows(raw[16:], FP8_V_DECODE, nm.V_EXP_BIAS)
+                k_add = k_add.tolist()
+                v_add = v_add.tolist()
+            else:
+                k_int = self.mem.read_i8s(base, 16 * d).reshape(16, d)
+                v_int = self.mem.read_i8s(base + 16 * d, 16 * d).reshape(16, d)
+                k_add = [0] * 16
+                v_add = [0] * 16
             dots = q_int @ k_int.T
             p_rows = np.zeros((rows, 16), dtype=np.int64)
             controls = []
             for r in range(rows):
                 qm, qe = q_scale[r]
-                scores = [nm.score(int(dots[r, t]), qm, qe, k_scale[t]) for t in range(16)]
+                scores = [nm.score(int(dots[r, t]), qm, qe, k_scale[t], k_add[t]) for t in range(16)]
                 masked = [key_masked(desc, logical * 16 + t, query_pos[r]) for t in range(16)]
-                p_list, control, states[r] = nm.smax_page(states[r], scores, masked, v_scale)
+                p_list, control, states[r] = nm.smax_page(states[r], scores, masked, v_scale, v_add)
                 p_rows[r] = p_list
                 controls.append(control)
                 if self.keep_trace:
