@@ -33,6 +33,9 @@ RESP_CODES = {"SLVERR": ref.RESP_SLVERR, "DECERR": ref.RESP_DECERR}
 RESET_EVENTS = ("fetch", "read", "write", "append", "abort", "apb")
 # Registers read back after a reset: none, the engine state, or every register
 RESET_CHECKS = ("none", "state", "all")
+KV_FORMATS = {"int8": ref.KV_INT8, "fp8": ref.KV_FP8}
+FP8_OPTIONS = ("fp8_bytes", "fp8_exp_sweep", "fp8_special")
+FP8_TOP = 448.0
 
 
 # BF16 and host-side quantization
@@ -65,6 +68,51 @@ def host_quantize(rows):
     return q, scale_bits, q.astype(np.float64) * scale[:, None]
 
 
+def e4m3_values():
+    """Float value of every E4M3 byte, NaN for 0x7F and 0xFF."""
+    codes = np.arange(256)
+    e = (codes >> 3) & 15
+    m = codes & 7
+    mag = np.where(e == 0, m * 2.0**-9, (8 + m) * 2.0 ** (e - 10))
+    values = np.where(codes & 0x80, -mag, mag)
+    values[(codes & 0x7F) == 0x7F] = np.nan
+    return values
+
+
+E4M3_VALUES = e4m3_values()
+
+
+def to_e4m3(values):
+    """Floats of magnitude at most 448 -> E4M3 bytes, nearest even, subnormals kept, no negative zero."""
+    mag = np.abs(values)
+    _, expo = np.frexp(mag)
+    step = np.ldexp(1.0, np.maximum(expo - 1, -6) - 3)
+    grid = np.minimum(np.rint(mag / step) * step, FP8_TOP)
+    codes = np.searchsorted(E4M3_VALUES[:0x7F], grid)
+    return np.where((values < 0) & (codes > 0), codes | 0x80, codes).astype(np.uint8)
+
+
+def fp8_dequantize(codes, scale_bits):
+    values = E4M3_VALUES[codes]
+    values[np.isnan(values)] = 0.0
+    return values * from_bf16(scale_bits)[:, None]
+
+
+def host_quantize_fp8(rows, top=None):
+    """Rows of floats -> (E4M3 rows, BF16 scale bits, dequantized rows) for prefilled tokens.
+
+    Each row's absmax goes to its value of top (448 unless given), which sets its largest exponent field."""
+    rows = from_bf16(to_bf16(rows))
+    top = np.full(len(rows), FP8_TOP) if top is None else np.asarray(top, dtype=np.float64)
+    absmax = np.abs(rows).max(axis=1)
+    scale_bits = to_bf16(absmax / top)
+    scale = from_bf16(scale_bits)
+    safe = np.where(scale > 0, scale, 1.0)
+    codes = to_e4m3(np.clip(rows / safe[:, None], -top[:, None], top[:, None]))
+    codes[scale == 0] = 0
+    return codes, scale_bits, fp8_dequantize(codes, scale_bits)
+
+
 # Address layout
 
 class Allocator:
@@ -92,6 +140,8 @@ class Sequence:
         self.pages = []
         self.k_float = None
         self.v_float = None
+        self.kv_format = None
+        self.fp8_options = {}
 
 
 class Pool:
@@ -112,6 +162,11 @@ def expand_random(spec, rng):
         d = int(rng.choice(params["d"]))
         lo, hi = params["ctx_len"]
         seqs.append(dict(seq=s + 1, d=d, ctx=int(rng.integers(lo, hi + 1))))
+        # fp8_share draws each sequence's format, and kv_format gives every sequence one
+        if "fp8_share" in params:
+            seqs[-1]["kv_format"] = "fp8" if rng.random() < params["fp8_share"] else "int8"
+        elif "kv_format" in params:
+            seqs[-1]["kv_format"] = params["kv_format"]
 
     heads = params.get("heads")
     descs = []
@@ -138,6 +193,10 @@ def expand_random(spec, rng):
                      causal=bool(rng.random() < params["causal"]))
         if params["spread"] is not None:
             entry["spread"] = float(rng.uniform(params["spread"][0], params["spread"][1]))
+        if "kv_format" in seq:
+            entry["kv_format"] = seq["kv_format"]
+            if seq["kv_format"] == "fp8":
+                entry.update({name: params[name] for name in FP8_OPTIONS if name in params})
         descs.append(entry)
         rows += group * q_count
     return descs
@@ -198,6 +257,20 @@ def expand_sweep(spec):
             records = len(descs)
             round_seqs = []
     return descs, actions
+
+
+def raw_format(desc):
+    """KV_FORMAT field of a descriptor: kv_format_raw if given, else from kv_format."""
+    if "kv_format_raw" in desc:
+        return int(desc["kv_format_raw"])
+    return KV_FORMATS[desc.get("kv_format", "int8")]
+
+
+def host_format(desc):
+    """Format the host writes the descriptor's sequence in."""
+    if "kv_format" in desc:
+        return desc["kv_format"]
+    return "fp8" if desc.get("kv_format_raw") == ref.KV_FP8 else "int8"
 
 
 def normalize(entry):
@@ -270,6 +343,34 @@ class CaseBuilder:
                 raise ValueError(f"sequence {desc['seq']} mixes head dimensions")
             ctx = desc["ctx_len"] if 1 <= desc["ctx_len"] <= ref.MAX_CONTEXT else 1
             seq.need_pages = max(seq.need_pages, -(-ctx // 16))
+            self.plan_format(seq, desc)
+
+    def plan_format(self, seq, desc):
+        """The sequence takes the format of its first descriptor that reads or appends in one."""
+        fmt = host_format(desc)
+        if fmt not in KV_FORMATS:
+            raise ValueError(f"sequence {desc['seq']}: unknown kv_format {fmt}")
+        if raw_format(desc) not in KV_FORMATS.values():
+            return
+        mixed = self.case.get("allow_mixed_format") or desc.get("allow_mixed_format")
+        if seq.kv_format is None:
+            seq.kv_format = fmt
+        elif seq.kv_format != fmt and not mixed:
+            raise ValueError(f"sequence {desc['seq']} mixes KV formats without allow_mixed_format")
+        options = seq.fp8_options
+        for name in FP8_OPTIONS:
+            if name not in desc:
+                continue
+            if seq.kv_format != "fp8":
+                raise ValueError(f"sequence {desc['seq']}: {name} on a sequence the host writes in INT8")
+            if name == "fp8_special":
+                options.setdefault(name, []).extend(int(byte) for byte in desc[name])
+            else:
+                options[name] = desc[name]
+        if options.get("fp8_bytes") not in (None, "uniform"):
+            raise ValueError(f"sequence {desc['seq']}: fp8_bytes must be uniform")
+        if options.get("fp8_bytes") and options.get("fp8_exp_sweep"):
+            raise ValueError(f"sequence {desc['seq']}: fp8_bytes and fp8_exp_sweep do not combine")
 
     def place_pools(self):
         shared = self.case.get("shared_pool", False)
@@ -318,14 +419,52 @@ class CaseBuilder:
             for pos in zero_v[seq.seq_id]:
                 if pos < tokens:
                     v_rows[pos] = 0.0
-            k_q, k_s, seq.k_float = host_quantize(k_rows)
-            v_q, v_s, seq.v_float = host_quantize(v_rows)
+            if seq.kv_format == "fp8":
+                k_q, k_s, v_q, v_s = self.fp8_pages(seq, k_rows, v_rows)
+            else:
+                k_q, k_s, seq.k_float = host_quantize(k_rows)
+                v_q, v_s, seq.v_float = host_quantize(v_rows)
             for logical, page in enumerate(seq.pages):
                 span = slice(16 * logical, 16 * logical + 16)
                 base = seq.pool.kv_base + page * 32 * d
                 self.mem.write(base, k_q[span].tobytes() + v_q[span].tobytes())
                 scales = seq.pool.scale_base + 64 * page
                 self.mem.write(scales, k_s[span].astype("<u2").tobytes() + v_s[span].astype("<u2").tobytes())
+
+    def fp8_pages(self, seq, k_rows, v_rows):
+        """E4M3 bytes and scales of a sequence's prefilled tokens, from the Gaussian rows or uniform bytes."""
+        tokens, d = k_rows.shape
+        if seq.fp8_options.get("fp8_bytes") == "uniform":
+            halves = []
+            for rows in (k_rows, v_rows):
+                codes = self.rng.integers(0, 256, size=(tokens, d)).astype(np.uint8)
+                scale_bits = to_bf16(np.exp(self.rng.normal(0.0, 0.5, size=tokens)) / FP8_TOP)
+                zero = ~rows.any(axis=1)
+                codes[zero] = 0
+                scale_bits[zero] = 0
+                halves += [codes, scale_bits]
+            k_q, k_s, v_q, v_s = halves
+        else:
+            top = None
+            if seq.fp8_options.get("fp8_exp_sweep"):
+                # token t of a page has the largest exponent field t mod 15 + 1
+                top = FP8_TOP * 2.0 ** (np.arange(tokens) % 16 % 15 + 1 - 15)
+            k_q, k_s, _ = host_quantize_fp8(k_rows, top)
+            v_q, v_s, _ = host_quantize_fp8(v_rows, top)
+
+        # one K and one V byte per page for each special value, never in an all-zero row
+        for byte in seq.fp8_options.get("fp8_special", []):
+            for codes, scale_bits in ((k_q, k_s), (v_q, v_s)):
+                for first in range(0, tokens, 16):
+                    live = [t for t in range(first, first + 16) if scale_bits[t] and codes[t].any()]
+                    if not live:
+                        continue
+                    token = live[int(self.rng.integers(0, len(live)))]
+                    codes[token, int(self.rng.integers(0, d))] = byte
+
+        seq.k_float = fp8_dequantize(k_q, k_s)
+        seq.v_float = fp8_dequantize(v_q, v_s)
+        return k_q, k_s, v_q, v_s
 
     def place_ring(self):
         count = len(self.descs)
@@ -350,7 +489,8 @@ class CaseBuilder:
                 raise ValueError(f"descriptor {index}: out_room must be a multiple of 8 rows")
             fields = dict(
                 seq_id=desc["seq"],
-                flags=(ref.FLAG_D128 if d == 128 else 0) | (ref.FLAG_CAUSAL if desc["causal"] else 0),
+                flags=((ref.FLAG_D128 if d == 128 else 0) | (ref.FLAG_CAUSAL if desc["causal"] else 0)
+                       | raw_format(desc) << ref.FLAG_KV_FORMAT_SHIFT),
                 group=desc["group"], q_count=desc["q_count"], app_count=desc["app_count"],
                 q_pos=desc["q_pos"], ctx_len=desc["ctx_len"], window=desc["window"],
                 pool_pages=seq.pool.pool_pages,
