@@ -1,28 +1,190 @@
 #!/usr/bin/env python3
-"""Runs a case through the reference model alone and measures its accuracy, as if the model were the engine."""
+"""Checks the FP8 arithmetic of the model against ml_dtypes and, given a case, runs it through the model alone."""
 import argparse
+import math
 import pathlib
 import shutil
 import sys
+from fractions import Fraction
+
+import ml_dtypes
+import numpy as np
 
 import accuracy
+import bmb_numerics as nm
 import gen_case
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("case")
-    parser.add_argument("outdir")
-    args = parser.parse_args()
-    outdir = pathlib.Path(args.outdir)
+def e4m3_float(byte):
+    return float(np.array([byte], dtype=np.uint8).view(ml_dtypes.float8_e4m3fn)[0])
 
-    gen_case.generate(args.case, outdir)
+
+def check_values():
+    bad = 0
+    for byte in range(256):
+        ours = nm.e4m3_value(byte)
+        theirs = e4m3_float(byte)
+        if ours is None:
+            bad += not math.isnan(theirs)
+        else:
+            bad += float(ours) != theirs
+    return bad == 0, f"E4M3 values: {bad} of 256 bytes differ from ml_dtypes"
+
+
+def is_tie(value):
+    """True when an exact positive value lies halfway between two E4M3 grid points."""
+    if value == 0:
+        return False
+    binade = max(math.floor(math.log2(value)), nm.FP8_MIN_EXP)
+    if Fraction(2) ** binade > value:
+        binade -= 1
+    binade = max(binade, nm.FP8_MIN_EXP)
+    steps = value / Fraction(2) ** (binade - nm.FP8_MAN_BITS)
+    return steps.denominator == 2
+
+
+def check_quantizer():
+    """Every absmax mantissa, element mantissa and binade distance against ml_dtypes of x * 448 / a.
+
+    The table route rounds 448 / a before the E4M3 rounding, so an exact tie can land on the odd
+    side. Those are counted, and any other difference fails."""
+    ties = []
+    other = []
+    total = 0
+    for ma in range(128, 256):
+        recip = nm.FP8_RECIP[ma - 128]
+        exact_recip = Fraction(nm.FP8_MAX << nm.FP8_RECIP_BITS, ma) == recip
+        for mx in range(128, 256):
+            for k in range(0 if mx <= ma else 1, 26):
+                total += 1
+                ours = nm.fp8_encode(0, mx, k, recip)
+                value = Fraction(mx * nm.FP8_MAX, ma) / 2**k
+                theirs = int(np.array([float(value)]).astype(ml_dtypes.float8_e4m3fn).view(np.uint8)[0])
+                if ours == theirs:
+                    continue
+                if is_tie(value) and not exact_recip:
+                    ties.append((ma, mx, k, ours, theirs))
+                else:
+                    other.append((ma, mx, k, ours, theirs))
+    lines = [f"FP8 quantizer: of {total:,} elements, {len(ties)} exact ties that the RF table rounds to odd, "
+             f"{len(other)} other differences from ml_dtypes"]
+    for ma, mx, k, ours, theirs in (ties[:4] + other[:8]):
+        lines.append(f"  MA {ma} MX {mx} k {k}: spec 0x{ours:02X}, ml_dtypes 0x{theirs:02X}")
+    return not other, "\n".join(lines)
+
+
+def check_signs_and_rows(rng):
+    """Random rows: sign symmetry, the absmax element at 448, no NaN or negative zero."""
+    problems = 0
+    for _ in range(400):
+        d = int(rng.choice([64, 128]))
+        spread = rng.uniform(0, 30)
+        rows = rng.normal(size=d) * np.exp2(rng.uniform(-spread, 0, size=d)) * np.exp2(rng.uniform(-100, 100))
+        bits = [int(b) for b in gen_case.to_bf16(rows)]
+        codes, scale = nm.quantize_fp8_row(bits, d)
+        flipped, scale_flipped = nm.quantize_fp8_row([b ^ 0x8000 for b in bits], d)
+        keys = [b & 0x7FFF if b & 0x7F80 else 0 for b in bits]
+        top = keys.index(max(keys))
+        problems += scale != scale_flipped
+        problems += any(c != (f ^ 0x80 if f else 0) for c, f in zip(codes, flipped))
+        problems += any(nm.e4m3_is_nan(c) or c == 0x80 for c in codes)
+        problems += max(keys) > 0 and codes[top] & 0x7F != 0x7E
+    return problems == 0, f"FP8 rows: {problems} problems in 400 random rows"
+
+
+def check_scales():
+    bad = []
+    for ea in range(1, 255):
+        for fa in range(128):
+            bits = nm.quantize_fp8_row([(ea << 7) | fa], 1)[1]
+            value = Fraction(128 + fa, 128) * Fraction(2) ** (ea - 127) / nm.FP8_MAX
+            theirs = int(np.array([float(value)]).astype(ml_dtypes.bfloat16).view(np.uint16)[0])
+            if theirs & 0x7F80 == 0:
+                theirs = 0
+            if bits != theirs:
+                bad.append((ea, fa, bits, theirs))
+    examples = nm.quantize_fp8_row([0x3F80], 1)[1], nm.quantize_fp8_row([0x43E0], 1)[1]
+    good = not bad and examples == (0x3B12, 0x3F80)
+    return good, f"FP8 scales: {len(bad)} of 32,512 differ from ml_dtypes, 1.0 gives 0x{examples[0]:04X}, 448 gives 0x{examples[1]:04X}"
+
+
+def check_decode():
+    """Decoded values against ml_dtypes: exact when no bit is shifted out, else within half a unit."""
+    bad = 0
+    for et in range(1, 16):
+        for byte in range(256):
+            if nm.fp8_eff(byte) > et:
+                continue
+            theirs = e4m3_float(byte)
+            if math.isnan(theirs):
+                bad += nm.fp8_decode(byte, et, nm.K_DECODE_SHIFT) != 0 or nm.fp8_decode(byte, et, nm.V_DECODE_SHIFT) != 0
+                continue
+            for shift, bias, limit in ((nm.K_DECODE_SHIFT, nm.K_EXP_BIAS, 480), (nm.V_DECODE_SHIFT, nm.V_EXP_BIAS, 120)):
+                decoded = nm.fp8_decode(byte, et, shift)
+                unit = 2.0 ** (et - bias)
+                error = abs(decoded * unit - theirs)
+                exact = max((byte >> 3) & 15, 1) - et + shift >= 0
+                bad += abs(decoded) > limit
+                bad += error != 0 if exact else error > unit / 2
+    return bad == 0, f"FP8 decode: {bad} problems over Et 1 to 15"
+
+
+def check_scores(rng):
+    """Scores of FP8 K rows against float64 q . k log2(e) / sqrt(D), which catches a wrong Et add."""
+    worst = 0.0
+    for _ in range(300):
+        d = int(rng.choice([64, 128]))
+        q_bits = [int(b) for b in gen_case.to_bf16(rng.normal(size=d))]
+        top = int(rng.integers(1, 16))
+        k_codes = [int(s) << 7 | int(e) << 3 | int(m) for s, e, m in
+                   zip(rng.integers(0, 2, d), rng.integers(0, top + 1, d), rng.integers(0, 8, d))]
+        k_codes = [c - 1 if nm.e4m3_is_nan(c) else c for c in k_codes]
+        k_scale = int(gen_case.to_bf16([np.exp2(rng.uniform(-12, 0))])[0])
+        fine, (qm, qe) = nm.quantize_row(q_bits, d, True)
+        k_dec, k_add = nm.decode_k_row(k_codes)
+        s = nm.score(sum(a * b for a, b in zip(fine, k_dec)), qm, qe, k_scale, k_add)
+        if abs(s) == nm.SCORE_MAX:
+            continue
+        query = gen_case.from_bf16(np.array(q_bits, dtype=np.uint16))
+        keys = np.array([float(nm.e4m3_value(c)) for c in k_codes]) * gen_case.from_bf16(np.array([k_scale], dtype=np.uint16))[0]
+        expected = float(query @ keys) * math.log2(math.e) / math.sqrt(d)
+        span = np.abs(query).sum() * np.abs(keys).max() * math.log2(math.e) / math.sqrt(d)
+        # one score unit of 2^-10 is allowed on top of the query rounding
+        worst = max(worst, max(abs(s / 1024 - expected) - 2**-10, 0.0) / max(span, 1e-30))
+    return worst < 0.01, f"FP8 scores: worst error {100 * worst:.3f} % of the score span (beyond 2^-10)"
+
+
+def run_case(case, outdir):
+    outdir = pathlib.Path(outdir)
+    gen_case.generate(case, outdir)
 
     # The model's own writes stand in for the testbench's written.hex
     shutil.copyfile(outdir / "expect.hex", outdir / "written.hex")
     tally = accuracy.Tally()
     accuracy.check_case(outdir, tally)
-    return 0 if accuracy.report(tally) else 1
+    return accuracy.report(tally)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", nargs="?")
+    parser.add_argument("outdir", nargs="?")
+    parser.add_argument("--skip-numerics", action="store_true", help="run only the case")
+    args = parser.parse_args()
+    if (args.case is None) != (args.outdir is None):
+        parser.error("a case needs an output folder")
+
+    passed = True
+    if not args.skip_numerics:
+        rng = np.random.default_rng(7)
+        for check in (check_values, check_quantizer, lambda: check_signs_and_rows(rng), check_scales,
+                      check_decode, lambda: check_scores(rng)):
+            good, text = check()
+            print(("ok    " if good else "FAIL  ") + text)
+            passed &= good
+    if args.case:
+        passed &= run_case(args.case, args.outdir)
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
