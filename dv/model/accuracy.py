@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Float64 attention check of the outputs a run wrote (written.hex) against the case's own data."""
+"""Float64 attention check of the outputs a run wrote (written.hex) against the case's own INT8 or FP8 data."""
 import argparse
 import math
 import pathlib
@@ -55,7 +55,16 @@ def bf16_array(raw):
     return out
 
 
+def e4m3_array(raw):
+    out = np.frombuffer(raw, dtype=np.uint8).view(ml_dtypes.float8_e4m3fn).astype(np.float64)
+
+    # A NaN byte is read as 0
+    out[np.isnan(out)] = 0.0
+    return out
+
+
 def dequantized_kv(memory, desc, d, tokens):
+    fp8 = ref.kv_format(desc) == ref.KV_FP8
     pages = -(-tokens // 16)
     keys = np.zeros((16 * pages, d))
     values = np.zeros((16 * pages, d))
@@ -63,8 +72,12 @@ def dequantized_kv(memory, desc, d, tokens):
         page = memory.read_u32(desc["bt_ptr"] + 4 * logical)
         base = desc["kv_base"] + page * 32 * d
         scales = bf16_array(memory.read(desc["scale_base"] + 64 * page, 64))
-        k_int = memory.read_i8s(base, 16 * d).reshape(16, d)
-        v_int = memory.read_i8s(base + 16 * d, 16 * d).reshape(16, d)
+        if fp8:
+            k_int = e4m3_array(memory.read(base, 16 * d)).reshape(16, d)
+            v_int = e4m3_array(memory.read(base + 16 * d, 16 * d)).reshape(16, d)
+        else:
+            k_int = memory.read_i8s(base, 16 * d).reshape(16, d)
+            v_int = memory.read_i8s(base + 16 * d, 16 * d).reshape(16, d)
         span = slice(16 * logical, 16 * logical + 16)
         keys[span] = k_int * scales[:16, None]
         values[span] = v_int * scales[16:, None]
@@ -74,6 +87,7 @@ def dequantized_kv(memory, desc, d, tokens):
 class Tally:
     def __init__(self):
         self.heads = 0
+        self.fp8_heads = 0
         self.elements = 0
         self.share_sum = 0.0
         self.worst = 0.0
@@ -84,13 +98,14 @@ class Tally:
         self.over = 0
         self.lse_rows = 0
 
-    def add_row(self, where, out, expected, v_max):
+    def add_row(self, where, out, expected, v_max, fp8=False):
         error = np.abs(out - expected)
         if v_max > 0:
             share = error / v_max
         else:
             share = np.where(error > 0, np.inf, 0.0)
         self.heads += 1
+        self.fp8_heads += fp8
         self.elements += len(share)
         self.share_sum += float(share.sum())
         if share.max() > WORST_TARGET / 100:
@@ -141,10 +156,11 @@ def check_case(casedir, tally, quantized_q=None):
             weights = np.exp(scores - top)
             expected = weights @ values[visible] / weights.sum()
             v_max = np.abs(values[visible]).max()
-            tally.add_row(where, out, expected, v_max)
+            fp8 = ref.kv_format(desc) == ref.KV_FP8
+            tally.add_row(where, out, expected, v_max, fp8)
 
             if quantized_q is not None:
-                quantized_q.add_row(where, out, int8_query_reference(memory, desc, d, row, keys, values, visible), v_max)
+                quantized_q.add_row(where, out, int8_query_reference(memory, desc, d, row, keys, values, visible), v_max, fp8)
 
             lse_nats = np.frombuffer(lse.to_bytes(4, "little"), dtype="<f4")[0] * math.log(2)
             lse_error = abs(lse_nats - (top + math.log(weights.sum())))
@@ -166,7 +182,8 @@ def int8_query_reference(memory, desc, d, row, keys, values, visible):
 def report(tally):
     worst = 100.0 * tally.worst
     mean = 100.0 * tally.share_sum / max(tally.elements, 1)
-    print(f"accuracy: worst {worst:.3f}% mean {mean:.4f}% over {tally.heads} heads "
+    formats = f" ({tally.fp8_heads} FP8)" if tally.fp8_heads else ""
+    print(f"accuracy: worst {worst:.3f}% mean {mean:.4f}% over {tally.heads} heads{formats} "
           f"(targets {WORST_TARGET}% and {MEAN_TARGET}%)")
     lse = f"worst LSE error {tally.lse_worst:.4f} nats; " if tally.lse_rows else ""
     print(f"  worst at {tally.worst_where or '-'}; {lse}"
