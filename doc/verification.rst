@@ -6,7 +6,9 @@ Interface and Numerics sections. The model (``dv/model/bmb_refmodel.py`` on top 
 ``dv/model/bmb_numerics.py``) processes descriptors in ring order and gives every output
 byte, log-sum-exp value, appended byte and completion record bit for bit. The testbench
 compares the engine's writes with it, so a test passes only if every byte the engine
-writes is expected and every expected byte is written.
+writes is expected and every expected byte is written. The model takes each descriptor's
+KV_FORMAT for every page it appends to or reads, with the E4M3 quantizer, the FP8 decode
+against the token exponent and the exponent adds of Numerics.
 
 When a case injects errors or the host aborts a sequence, the model also decides every
 completion status from the rules of Errors and abort. Where the rules leave the outcome to
@@ -27,6 +29,14 @@ on and random initial state. A Python host model (``dv/model/gen_case.py``) buil
 case from a JSON file in ``dv/tests/cases``: the descriptor ring, block tables with random
 page placement, KV pages and scale lines, queries and append rows. It runs the reference
 model and writes the initial memory, the expected bytes and the expected page reads.
+A descriptor's ``kv_format`` is ``int8`` (the default) or ``fp8``, and ``kv_format_raw``
+writes the field as given, 2 and 3 included. The host writes a sequence's pages in the
+format of its descriptors, as Gaussian rows it quantizes with a scale per token, and a
+case that mixes formats on one sequence needs ``allow_mixed_format``. For FP8 pages
+``fp8_bytes: uniform`` draws every byte code with equal chance under random scales,
+``fp8_exp_sweep`` gives token t of each page the largest exponent field t mod 15 + 1, and
+``fp8_special`` plants each listed byte once in the K half and once in the V half of every
+page.
 A case can set block-table entries after the random placement, out of range with
 ``bad_entries`` or to a chosen page with ``forced_entries``, which takes a page number
 (``page``) or the page of another logical page of the sequence (``like``). A case can
@@ -471,7 +481,15 @@ settings. Each runs one case.
 The accuracy tests also run ``dv/model/accuracy.py`` on the written output, which decodes
 the BF16 queries, scales and outputs with the ml_dtypes package (an exponent field of 0
 read as zero, as in the engine) and computes the reference attention in NumPy float64.
-The bit-exact model keeps its own integer decode and does not import ml_dtypes.
+FP8 bytes are decoded with ml_dtypes too, a NaN byte as 0. accuracy_ci_fp8 (200 heads) and
+accuracy_full_fp8 (2,000 heads, under ``make accuracy``) repeat the INT8 sets on FP8
+sequences. The bit-exact model keeps its own integer decode and does not import ml_dtypes.
+``dv/model/selfcheck.py`` checks the model's E4M3 values, quantizer, FP8 scales and decode
+against ml_dtypes over every absmax and element mantissa and binade distance. They agree
+except where x x 448 / a is an exact tie of the E4M3 grid and RF[fa] is not exact. The
+table's own rounding then picks the side, as Numerics defines it, in 690 of the 417,856
+cases. For example an absmax of 1.015625 and an element of 0.76171875 give 336, which
+ties-to-even takes to 320 and the quantizer to 352 (0x7B).
 
 The tests of RV-17 that came before the fix (empty_tiles_qbuf, empty_tiles_window,
 empty_tiles_run_ahead, empty_tiles_random_1 and empty_tiles_random_2) pass without it. The
