@@ -40,6 +40,8 @@ class bmb_axi_mem;
   int unsigned b_delay_max = 0;
   int unsigned w_hold_max = 0;
   int unsigned w_hold_pct = 1;
+  // added to the latency of reads in the V half of a D = 128 page
+  int unsigned v_lat = 0;
   // AR, AW and W ready stay high through reset, so a valid there or in the first cycle after is taken
   bit ready_in_reset = 0;
   bit fault_hold = 0;
@@ -84,6 +86,7 @@ class bmb_axi_mem;
     void'($value$plusargs("bdelay=%d", b_delay_max));
     void'($value$plusargs("whold=%d", w_hold_max));
     void'($value$plusargs("whold_pct=%d", w_hold_pct));
+    void'($value$plusargs("vlat=%d", v_lat));
     ready_in_reset = $test$plusargs("ready_in_reset");
     fault_hold = $test$plusargs("fault_hold");
     void'($value$plusargs("rd_err_base=%h", rd_err_base));
@@ -134,6 +137,11 @@ class bmb_axi_mem;
       foreach (responses[i]) if (responses[i].held && responses[i].release_at == 0 && responses[i].due <= now) return responses[i];
     end
     return null;
+  endfunction
+
+  function bit v_half(axi_addr_t addr);
+    axi_addr_t page;
+    return tc.page_of(addr, page) && tc.page_bytes[page] == 4096 && addr - page >= 2048;
   endfunction
 
   function bit write_failed(axi_addr_t addr);
@@ -199,6 +207,7 @@ class bmb_axi_mem;
     if (vif.arvalid && vif.arready) begin
       bmb_axi_burst burst = new(vif.arid, vif.araddr, int'(vif.arlen));
       burst.due = now + $urandom_range(lat_max, lat_min);
+      if (v_lat != 0 && v_half(burst.addr)) burst.due += v_lat;
       if (fault_hold) burst.held = read_burst_faulty(burst);
       reads.push_back(burst);
     end

@@ -141,6 +141,20 @@ class bmb_axi_monitor;
   int unsigned page_issued[axi_addr_t];
   bit app_source_error[int unsigned];
   bit slot_written[int unsigned];
+  // FP8 rows part way in: the largest eff so far and the beats landed, by row address
+  kv_exp_t row_exp[axi_addr_t];
+  int unsigned row_beats[axi_addr_t];
+  // D = 128 FP8 page halves: beats requested and landed, the AR cycle of the read under way, and
+  // per sequence the latest AR cycle of a K half that has landed whole
+  int unsigned half_issued[axi_addr_t];
+  int unsigned half_landed[axi_addr_t];
+  longint unsigned half_ar[axi_addr_t];
+  longint unsigned k_landed_ar[int unsigned];
+  // append source beats of FP8 descriptors, and the beats in of each K or V row
+  data_t source_data[beat_t];
+  int unsigned source_count[axi_addr_t];
+  int unsigned fp8_source_rows;
+  int unsigned fp8_tie_rows;
 
   function new(virtual bmb_axi_if vif, virtual bmb_apb_if apb, bmb_case tc, bmb_scoreboard sb);
     this.vif = vif;
@@ -167,6 +181,14 @@ class bmb_axi_monitor;
     page_issued.delete();
     app_source_error.delete();
     slot_written.delete();
+    row_exp.delete();
+    row_beats.delete();
+    half_issued.delete();
+    half_landed.delete();
+    half_ar.delete();
+    k_landed_ar.delete();
+    source_data.delete();
+    source_count.delete();
     rd_open.delete();
     rd_pending.delete();
     kv_seen.delete();
@@ -396,6 +418,7 @@ class bmb_axi_monitor;
       // KV pool: every listed beat at most as often as the tiles of its descriptors need, nothing else
       if (tc.kv_max.exists(b)) begin
         kv = 1;
+        fp8_half_requested(a, now);
         kv_seen[b] = (kv_seen.exists(b) ? kv_seen[b] : 0) + 1;
         if (kv_seen[b] > tc.kv_max[b])
           bmb_report::fail($sformatf("KV-pool beat %010h read %0d times, at most %0d allowed (AR %010h)", a, kv_seen[b], tc.kv_max[b], start));
@@ -443,6 +466,7 @@ class bmb_axi_monitor;
     a = burst.beat_addr(burst.beat);
     b = a[AXI_ADDR_W-1:5];
     if (vif.rresp != AXI_RESP_OKAY) cover_read_error(a, index);
+    else if (tc.app_source_desc(a) >= 0) cover_fp8_append(a, vif.rdata);
     if (in_desc_ring(a)) begin
       int unsigned entry = int'((a - ring_base_now) >> 6);
       // A fetch error discards entries that never get a record, so the count stops until the rings restart
@@ -459,6 +483,7 @@ class bmb_axi_monitor;
     if (tc.kv_max.exists(b)) begin
       window_last = now;
       window_beats_through = r_beats;
+      cover_fp8_beat(a, vif.rdata, vif.rresp == AXI_RESP_OKAY);
     end
     if (vif.rresp != AXI_RESP_OKAY) burst.failed = 1;
     burst.beat++;
@@ -1033,6 +1058,111 @@ class bmb_axi_monitor;
     end
   endfunction
 
+  // FP8 page reads
+
+  // The read of a D = 128 page half starts with the first of its 64 beats
+  function void fp8_half_requested(axi_addr_t addr, longint unsigned now);
+    axi_addr_t page;
+    int unsigned dim;
+    axi_addr_t half = addr & ~axi_addr_t'(2047);
+    if (!tc.fp8_page_of(addr, page, dim) || dim != 128) return;
+    if (!half_issued.exists(half)) half_issued[half] = 0;
+    if (half_issued[half] % 64 == 0) half_ar[half] = now;
+    half_issued[half]++;
+  endfunction
+
+  // NaN and subnormal bytes, the token exponent of each row once all its beats are in, and a V
+  // half at D = 128 that lands after the K half of a later page of its sequence
+  function void cover_fp8_beat(axi_addr_t addr, data_t data, bit okay);
+    axi_addr_t page;
+    axi_addr_t row;
+    int unsigned dim;
+    kv_exp_t most = 1;
+    if (!tc.fp8_page_of(addr, page, dim)) return;
+
+    if (dim == 128) begin
+      axi_addr_t half = addr & ~axi_addr_t'(2047);
+      int unsigned seq = tc.page_owner[page];
+      half_landed[half] = (half_landed.exists(half) ? half_landed[half] : 0) + 1;
+      if (half_landed[half] % 64 == 0 && half_ar.exists(page)) begin
+        if (half == page && (!k_landed_ar.exists(seq) || half_ar[page] > k_landed_ar[seq])) k_landed_ar[seq] = half_ar[page];
+        if (half != page && k_landed_ar.exists(seq) && k_landed_ar[seq] > half_ar[page]) events.fp8_v_after_next_k = 1;
+      end
+    end
+    if (!okay) return;
+
+    for (int i = 0; i < BEAT_BYTES; i++) begin
+      logic [7:0] value = data[8*i+:8];
+      if (value[6:0] == 7'h7f) events.fp8_nan_byte = 1;
+      else if (value[6:3] == 0 && value[2:0] != 0) events.fp8_subnormal_byte = 1;
+      else if (value[6:3] > most) most = value[6:3];
+    end
+    row = addr & ~axi_addr_t'(dim - 1);
+    if (row_exp.exists(row) && row_exp[row] > most) most = row_exp[row];
+    row_exp[row] = most;
+    row_beats[row] = (row_beats.exists(row) ? row_beats[row] : 0) + 1;
+    if (row_beats[row] == dim / BEAT_BYTES) begin
+      if (row - page < axi_addr_t'(16 * dim)) events.fp8_k_exp[most] = 1;
+      else events.fp8_v_exp[most] = 1;
+      row_exp.delete(row);
+      row_beats.delete(row);
+    end
+  endfunction
+
+  // An FP8 append whose source row has an element exactly halfway between two E4M3 values
+  function void cover_fp8_append(axi_addr_t addr, data_t data);
+    foreach (tc.app_sources[i]) begin
+      int unsigned k = tc.app_sources[i].seq;
+      int unsigned row_bytes;
+      axi_addr_t row;
+      if (addr < tc.app_sources[i].base || addr >= tc.app_sources[i].limit) continue;
+      if (!tc.desc_fp8[k]) return;
+      row_bytes = 2 * tc.desc_dim[k];
+      row = tc.app_sources[i].base + (addr - tc.app_sources[i].base) / axi_addr_t'(row_bytes) * axi_addr_t'(row_bytes);
+      source_data[addr[AXI_ADDR_W-1:5]] = data;
+      source_count[row] = (source_count.exists(row) ? source_count[row] : 0) + 1;
+      if (source_count[row] == row_bytes / BEAT_BYTES) begin
+        fp8_source_rows++;
+        if (fp8_row_has_tie(row, tc.desc_dim[k])) begin
+          events.fp8_append_tie = 1;
+          fp8_tie_rows++;
+        end
+        source_count.delete(row);
+      end
+      return;
+    end
+  endfunction
+
+  // The quantizer scales x by 448 / absmax as MX x RF[fa] and rounds away s bits, so a tie
+  // leaves exactly the top one of those bits set
+  function bit fp8_row_has_tie(axi_addr_t row, int unsigned dim);
+    logic [15:0] values[$];
+    logic [15:0] top = '0;
+    longint unsigned scale;
+    for (int unsigned j = 0; j < dim; j++) begin
+      axi_addr_t a = row + axi_addr_t'(2 * j);
+      logic [15:0] value = source_data[a[AXI_ADDR_W-1:5]][8*a[4:0]+:16];
+      values.push_back(value);
+      if (value[14:0] > top[14:0]) top = value;
+    end
+    if (top[14:7] == 0) return 0;
+
+    scale = (longint'(448) * 2 ** 23 + 128 + top[6:0]) / (2 * (128 + longint'(top[6:0])));
+    foreach (values[j]) begin
+      int k = int'(top[14:7]) - int'(values[j][14:7]);
+      longint unsigned y = (128 + longint'(values[j][6:0])) * scale;
+      int lead = 0;
+      int step;
+      int shift;
+      if (values[j][14:7] == 0) continue;
+      for (int n = 0; n < 64; n++) if (y[n]) lead = n;
+      step = (lead - 22 - k > -6 ? lead - 22 - k : -6) - 3;
+      shift = 22 + k + step;
+      if (shift >= 1 && shift < 64 && (y & ((64'd1 << shift) - 1)) == 64'd1 << (shift - 1)) return 1;
+    end
+    return 0;
+  endfunction
+
   function void final_check();
     longint unsigned differ = 0;
     string first = "";
@@ -1058,6 +1188,7 @@ class bmb_axi_monitor;
     end
     sb.final_check();
     check_walks();
+    if (fp8_source_rows != 0) bmb_report::note($sformatf("FP8 append rows read: %0d, %0d of them with a rounding tie", fp8_source_rows, fp8_tie_rows));
     bmb_report::note(queue_summary());
     if (queue_check && most_landed < DESC_QUEUE_DEPTH)
       bmb_report::fail($sformatf("the engine never held %0d descriptors, %s", DESC_QUEUE_DEPTH, queue_summary()));

@@ -108,6 +108,10 @@ class bmb_case;
   int read_sole[beat_t];
   int write_sole[beat_t];
   int unsigned desc_dim[int unsigned];
+  bit desc_fp8[int unsigned];
+  // KV beats that FP8 descriptors read, and those that INT8 descriptors read
+  bit fp8_read[beat_t];
+  bit int8_read[beat_t];
 
   // cover point lookups, also only for ST_OK descriptors
   range_t lse_ranges[$];
@@ -464,6 +468,7 @@ class bmb_case;
       desc_seq[k] = int'(d.seq_id);
       desc_malformed[k] = status_set[k] == (1 << CPL_MALFORMED);
       desc_dim[k] = dim;
+      desc_fp8[k] = d.flags[DESC_FLAG_KV_FORMAT+:KV_FORMAT_W] == KV_FORMAT_FP8;
       desc_regions[k] = regions;
       if (desc_malformed[k]) continue;
 
@@ -556,8 +561,13 @@ class bmb_case;
 
   // Pages, scale lines and block tables belong to a sequence, Q rows and append sources to one descriptor
   function void find_read_owners();
-    foreach (kv_ranges[i])
-      for (axi_addr_t a = kv_ranges[i].base; a < kv_ranges[i].limit; a += BEAT_BYTES) add_read_owner(a, kv_ranges[i].desc, 0);
+    foreach (kv_ranges[i]) begin
+      for (axi_addr_t a = kv_ranges[i].base; a < kv_ranges[i].limit; a += BEAT_BYTES) begin
+        add_read_owner(a, kv_ranges[i].desc, 0);
+        if (desc_fp8[kv_ranges[i].desc]) fp8_read[a[AXI_ADDR_W-1:5]] = 1;
+        else int8_read[a[AXI_ADDR_W-1:5]] = 1;
+      end
+    end
     foreach (walks[i])
       for (axi_addr_t a = walks[i].base; a < walks[i].limit; a += BEAT_BYTES) add_read_owner(a, walks[i].desc, 0);
     foreach (app_sources[i])
@@ -585,6 +595,15 @@ class bmb_case;
     if (page_bytes.exists(base) && page_bytes[base] == 4096) return 1;
     base = addr & ~axi_addr_t'(2047);
     return page_bytes.exists(base) && page_bytes[base] == 2048;
+  endfunction
+
+  // Page that only FP8 descriptors read, with its head dimension
+  function bit fp8_page_of(axi_addr_t addr, output axi_addr_t base, output int unsigned dim);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    dim = 0;
+    if (!fp8_read.exists(b) || int8_read.exists(b) || !page_of(addr, base)) return 0;
+    dim = page_bytes[base] / 32;
+    return 1;
   endfunction
 
   function int page_seq(axi_addr_t addr);

@@ -29,6 +29,12 @@ package bmb_tb_pkg;
     bit cancelled_slot;
     bit withdrawn_append;
     bit desc_queue_full;
+    bit fp8_nan_byte;
+    bit fp8_subnormal_byte;
+    bit [15:1] fp8_k_exp;
+    bit [15:1] fp8_v_exp;
+    bit fp8_v_after_next_k;
+    bit fp8_append_tie;
   } cover_events_t;
 
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;

@@ -55,4 +55,40 @@ module tb_top;
   withdrawn_append : cover property (@(posedge clk) events_r.withdrawn_append);
   desc_queue_full : cover property (@(posedge clk) events_r.desc_queue_full);
 
+  // FP8 page reads
+  fp8_nan_byte : cover property (@(posedge clk) events_r.fp8_nan_byte);
+  fp8_subnormal_byte : cover property (@(posedge clk) events_r.fp8_subnormal_byte);
+  fp8_v_after_next_k : cover property (@(posedge clk) events_r.fp8_v_after_next_k);
+  fp8_append_tie : cover property (@(posedge clk) events_r.fp8_append_tie);
+  fp8_k_exp_1 : cover property (@(posedge clk) events_r.fp8_k_exp[1]);
+  fp8_k_exp_2 : cover property (@(posedge clk) events_r.fp8_k_exp[2]);
+  fp8_k_exp_3 : cover property (@(posedge clk) events_r.fp8_k_exp[3]);
+  fp8_k_exp_4 : cover property (@(posedge clk) events_r.fp8_k_exp[4]);
+  fp8_k_exp_5 : cover property (@(posedge clk) events_r.fp8_k_exp[5]);
+  fp8_k_exp_6 : cover property (@(posedge clk) events_r.fp8_k_exp[6]);
+  fp8_k_exp_7 : cover property (@(posedge clk) events_r.fp8_k_exp[7]);
+  fp8_k_exp_8 : cover property (@(posedge clk) events_r.fp8_k_exp[8]);
+  fp8_k_exp_9 : cover property (@(posedge clk) events_r.fp8_k_exp[9]);
+  fp8_k_exp_10 : cover property (@(posedge clk) events_r.fp8_k_exp[10]);
+  fp8_k_exp_11 : cover property (@(posedge clk) events_r.fp8_k_exp[11]);
+  fp8_k_exp_12 : cover property (@(posedge clk) events_r.fp8_k_exp[12]);
+  fp8_k_exp_13 : cover property (@(posedge clk) events_r.fp8_k_exp[13]);
+  fp8_k_exp_14 : cover property (@(posedge clk) events_r.fp8_k_exp[14]);
+  fp8_k_exp_15 : cover property (@(posedge clk) events_r.fp8_k_exp[15]);
+  fp8_v_exp_1 : cover property (@(posedge clk) events_r.fp8_v_exp[1]);
+  fp8_v_exp_2 : cover property (@(posedge clk) events_r.fp8_v_exp[2]);
+  fp8_v_exp_3 : cover property (@(posedge clk) events_r.fp8_v_exp[3]);
+  fp8_v_exp_4 : cover property (@(posedge clk) events_r.fp8_v_exp[4]);
+  fp8_v_exp_5 : cover property (@(posedge clk) events_r.fp8_v_exp[5]);
+  fp8_v_exp_6 : cover property (@(posedge clk) events_r.fp8_v_exp[6]);
+  fp8_v_exp_7 : cover property (@(posedge clk) events_r.fp8_v_exp[7]);
+  fp8_v_exp_8 : cover property (@(posedge clk) events_r.fp8_v_exp[8]);
+  fp8_v_exp_9 : cover property (@(posedge clk) events_r.fp8_v_exp[9]);
+  fp8_v_exp_10 : cover property (@(posedge clk) events_r.fp8_v_exp[10]);
+  fp8_v_exp_11 : cover property (@(posedge clk) events_r.fp8_v_exp[11]);
+  fp8_v_exp_12 : cover property (@(posedge clk) events_r.fp8_v_exp[12]);
+  fp8_v_exp_13 : cover property (@(posedge clk) events_r.fp8_v_exp[13]);
+  fp8_v_exp_14 : cover property (@(posedge clk) events_r.fp8_v_exp[14]);
+  fp8_v_exp_15 : cover property (@(posedge clk) events_r.fp8_v_exp[15]);
+
 endmodule
