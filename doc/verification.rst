@@ -405,6 +405,8 @@ settings. Each runs one case.
        with a window of 4,096, and a short decode of a third sequence behind them
    * - throughput_decode
      - The read-port target case, which must reach 90 %
+   * - throughput_decode_fp8
+     - The same case with FP8 pages, which must also reach 90 %
    * - decode_g16_d64, decode_g16_d128
      - Decode with 16 rows per tile, four sequences of 4,096 tokens, for the read-port use
    * - short_decode_mix
@@ -419,6 +421,53 @@ settings. Each runs one case.
    * - accuracy_ci, accuracy_full
      - 200 random heads against float64 attention. accuracy_full takes all 2,000 and runs
        only under ``make accuracy``
+   * - fp8_decode_d64, fp8_decode_d64_bp, fp8_decode_d128, fp8_decode_d128_bp
+     - Three decode steps of four FP8 sequences at D = 64 and four at D = 128, with G of 1,
+       3, 8 and 16 and contexts of 37 to 517 tokens. The _bp runs add RVALID gaps, AR and W
+       backpressure and B delays, and the D = 64 one a read latency of 1 to 8 cycles
+   * - fp8_prefill_causal, fp8_prefill_causal_fast
+     - Causal FP8 prefill chunks at D = 64 and D = 128 whose appended tokens are read by
+       their own tiles and by the later chunks and decodes of their sequence. The second run
+       has read latency of 1 to 4 cycles, heavy W backpressure and B delays of up to 5 cycles
+   * - fp8_mixed_formats, fp8_mixed_formats_bp, fp8_mixed_formats_fast
+     - Three INT8 and three FP8 sequences at D = 64 and D = 128, interleaved in the ring
+       for three steps each. The second run has backpressure and B delays of up to 100
+       cycles, the third read latency of 1 to 8 cycles
+   * - fp8_special_bytes, fp8_special_bytes_bp
+     - Every page holds K and V bytes of zero, negative zero, the smallest and largest
+       subnormals of both signs, the smallest normal, 448 and -448, and the NaNs 0x7F and
+       0xFF. All-zero K and V tokens include a whole page and two appended tokens, and two
+       sequences have pages of uniformly random bytes, NaNs among them. NaN bytes read as 0
+       and every descriptor completes OK
+   * - fp8_exp_sweep, fp8_exp_sweep_fast
+     - FP8 pages at D = 64 and D = 128 whose tokens take every token exponent from 1 to 15,
+       in K and in V
+   * - fp8_append_ties, fp8_append_ties_fast
+     - Causal FP8 prefill chunks that append 64, 48 and 16 tokens, and decodes that read
+       them back. Appended elements that fall exactly halfway between two E4M3 values must
+       round to even. The case generator draws the rows at random, and such ties occur
+       only in rows whose absmax has the fraction 0 or 96, where 448 / absmax is exact in
+       binary. On the suite's seed five rows, in K and in V, have them
+   * - fp8_malformed
+     - KV_FORMAT 2 and 3, with and without appends, and reserved flag bit 4 on an FP8
+       descriptor, among good INT8 and FP8 descriptors of the same sequences. They complete
+       MALFORMED and abort nothing
+   * - fp8_v_late, fp8_v_late_fast
+     - D = 128 FP8 decodes with G of 4, 8 and 16, two of the sequences with every token
+       exponent. The memory adds 400 cycles to every read in the V half of a D = 128 page
+       (``+vlat``), or 80 cycles over a read latency of 1 to 8. The V half of a page then
+       lands after the K half of the next page, so the softmax must wait for the V slot
+       before it takes the V token exponents
+   * - fp8_slot_reuse
+     - Long FP8 contexts at D = 64 and D = 128 with G of 1, 2 and 16 and read latency of 1
+       or 2 cycles. The slots are full, so each one is allocated again as soon as it is
+       released, and the exponents of its last tokens must still reach their loads
+   * - fp8_one_page_b2b, fp8_one_page_b2b_fast
+     - one_page_b2b with FP8 pages and two more one-page sequences with every token
+       exponent, the second run with read latency of 1 to 4 cycles
+   * - fp8_err_page_beat, fp8_err_page_beat_bp, fp8_err_range, fp8_abort_clear,
+       fp8_abort_clear_fast
+     - Read errors, out-of-range entries and a host abort on FP8 pages (below)
    * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
      - Read errors on a page beat, a scale line, a Q row, an append source row and a
        block-table beat (below)
@@ -529,7 +578,7 @@ Unit testbenches cover the hardest units in more detail. They are listed in
 Cover points
 ------------
 
-The testbench counts these at the ports, and ``make coverage`` reports any that stayed
+The testbench counts these at the ports, and ``make coverage`` fails on any that stayed
 at zero: all 24 read IDs outstanding, a read returned out of order, interleaved R beats,
 an R beat taken with every ID busy, an empty-row log-sum-exp write, an append that opens
 a page, a page read right after its append's B, back-to-back one-page descriptors, a
@@ -538,6 +587,20 @@ in flight, an abort while a page of the sequence has only part of its bursts iss
 cancelled slot), a completion after an append source read failed with none of its
 appended rows written (a withdrawn append), and 16 descriptors whose fetch has landed
 waiting for the B of their record (a full descriptor queue).
+
+For FP8 pages it also counts an R beat with a NaN byte, one with a subnormal byte, each
+token exponent from 1 to 15 among the K rows and among the V rows read, a V half of a
+D = 128 page that lands after the whole K half of a later page of its sequence, and an
+append source row of an FP8 descriptor with an element exactly halfway between two E4M3
+values. A beat counts for FP8 when only FP8 descriptors read it, and the token exponent
+of a row is taken from the R data once all its beats are in. The tie is found from the
+BF16 source row as the quantizer scales it (``MX x RF[fa]``): a tie leaves exactly the
+top one of the bits that the rounding drops set.
+
+The report lists the RTL's own cover properties beside these and fails when one of them
+stayed at zero. fp8_fold_waits_v_slot of bmb_smax (the softmax waits for a D = 128 V slot
+to be READY before it reads the V token exponents) must be among them, so the report
+also fails when it is missing.
 
 Formal and mutants
 ------------------
@@ -695,6 +758,13 @@ every cycle out of reset, the first one included.
      - Every register read back after three resets
    * - reset_first_cycle
      - RREADY and BREADY checked in the first cycle out of reset
+   * - fp8_reset_decode, fp8_reset_mixed_late, fp8_reset_prefill, fp8_reset_v_late
+     - One reset in FP8 traffic: fp8_decode_d128 at cycle 1,500, fp8_mixed_formats at cycle
+       9,000 with W backpressure, fp8_prefill_causal at cycle 4,000 with RVALID gaps and W
+       backpressure, and fp8_v_late at cycle 3,000 with its V halves held back
+   * - fp8_reset_in_append
+     - Three resets while appended FP8 rows wait for their B, two of them part way through
+       their W beats
 
 Error tests
 -----------
@@ -919,6 +989,18 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
        the later position's token left in every shared slot, or PAGE_ALIAS, and the next
        step of each sequence OK or ABORTED. count_limit holds B responses for up to 3,000
        cycles, count_limit_fast has read latency of 1 to 8 cycles and immediate B responses
+   * - fp8_err_page_beat, fp8_err_page_beat_bp
+     - SLVERR on beat 37 of a D = 128 FP8 page (K half) and on beat 40 of a D = 64 FP8 page
+       (V half) of two sequences, while two other FP8 sequences run. The first descriptor
+       that reads each page completes READ_ERROR, the later ones of its sequence READ_ERROR
+       or ABORTED, the rest OK
+   * - fp8_err_range
+     - err_range_read and err_range_append on FP8 sequences: an entry equal to pool_pages
+       on a page read and on an append that opens a new page
+   * - fp8_abort_clear, fp8_abort_clear_fast
+     - abort_clear with FP8 pages: a host ABORT of a D = 128 sequence in mid-traffic, CLEAR
+       once its records are in, then steps of it that must run OK and bit-exact. The second
+       run has read latency of 1 to 8 cycles and backpressure
 
 A sweep case (``abort_sweep`` in its JSON file) gives the delays, the victim and
 background descriptors, and how often a victim has a second descriptor behind it. The
