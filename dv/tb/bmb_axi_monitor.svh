@@ -1128,6 +1128,7 @@ class bmb_axi_monitor;
           fp8_tie_rows++;
         end
         source_count.delete(row);
+        for (axi_addr_t a = row; a < row + axi_addr_t'(row_bytes); a += BEAT_BYTES) source_data.delete(a[AXI_ADDR_W-1:5]);
       end
       return;
     end
