@@ -56,8 +56,9 @@ request.
      - Row quantizer shared with kvapp, two Q buffers with their row scales, and the
        residual store
      - sched, kvbuf, kvapp, mac, smax
-   * - bmb_mac (mac_ctrl, mac_array, mac_score, mac_acc)
-     - Phase controller, 16 x 32 array, two partial-score banks, accumulator file
+   * - bmb_mac (mac_ctrl, kvdec, mac_array, mac_score, mac_acc)
+     - Phase controller, FP8 load decoder, 16 x 32 array, two partial-score banks,
+       accumulator file
      - sched, kvbuf, qload, smax, norm
    * - bmb_smax (smax_ctrl, smax_score, smax_row, smax_exp, smax_pquant)
      - Score scaling, masks, running maximum, four exp lanes, P quantization,
@@ -109,7 +110,7 @@ map to ASAP7 fake macros in the synthesis build.
      - 16 x fakeregfile_64x64
    * - Partial scores
      - mac
-     - Two 1R1W banks of 16 x 416 bits (16 tokens of 26 bits)
+     - Two 1R1W banks of 16 x 448 bits (16 tokens of 28 bits)
      - 20 x fakeregfile_32x46
    * - P buffers
      - smax
@@ -161,7 +162,7 @@ first half of an output beat waits in its own register, and the lanes hold only 
 half and a finished beat both wait. The lane stall then comes from flops, not from the
 write ready of wdma, and a beat still leaves every two cycles while wdma takes it.
 
-bmb_mac is wiring only as well, and goes to layout as bmb_mac_ctrl, bmb_mac_array,
+bmb_mac is wiring only as well, and goes to layout as bmb_mac_ctrl, bmb_kvdec, bmb_mac_array,
 bmb_mac_score and bmb_mac_acc. The select of the broadcast row (the Q row, the residual
 row sign-extended to bytes, or the P row twice over) is placed in bmb_mac_array just
 ahead of its broadcast register, so it is timed in the array's own layout between the
@@ -218,9 +219,10 @@ in the same period.
      - Reads the page (D = 64) or its K half (D = 128) and its scale line, or parks
        that segment, pushes QK(n) to mac and page n to smax
    * - V (page n - 1)
-     - At D = 128 a slot, and room in the park queue if the page has appends owed
+     - At D = 128 a slot and room in the V slot FIFO, and room in the park queue if the
+       page has appends owed
      - Pushes PV(n - 1) to mac, and at D = 128 reads or parks the V half into the new
-       slot
+       slot and pushes that slot to smax
    * - End
      - Room in the norm and kvapp FIFOs
      - Pushes a desc_end command to norm and to kvapp
@@ -1046,6 +1048,184 @@ errors, describes. cmdq also keeps ERR_STATUS and ERR_INDEX and raises SEQ_ABORT
 each record whose status is an abort status. bmb_csr holds the registers and passes ABORT
 and CLEAR writes to cmdq. csr gives the PSLVERR of a refused ABORT in the same access,
 from cmdq's PRESENT and FULL, which come from flops set up in the setup cycle.
+
+FP8 KV format
+-------------
+
+A descriptor with KV_FORMAT 1 appends and reads its pages as FP8 E4M3 bytes. The pages,
+block tables and scale lines are laid out as for INT8, and the format travels as one bit
+in every kvapp, mac and smax command of the descriptor. The array still multiplies
+integers. Each FP8 byte is turned into an integer against the largest exponent of its
+token (Numerics, FP8 decode) on its way from the slot to the array, and the token's
+scale exponent takes the difference. So FP8 costs no read bandwidth and no array cycles,
+and no data is stored twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - FP8 work
+   * - bmb_sched
+     - KV_FORMAT check (2 and 3 are malformed), the fp8 bit in every command, and at
+       D = 128 the V slot of each page to smax
+   * - bmb_quant
+     - E4M3 encode of appended K and V rows with their a / 448 scale
+   * - bmb_kvbuf
+     - Token exponents, gathered as beats land and returned with load beats and to
+       smax
+   * - bmb_kvdec
+     - FP8 K to 10-bit and V to 8-bit signed integers, INT8 passed through
+   * - bmb_mac_array
+     - 10-bit stationary operand, 9 x 10 multipliers, 22-bit QK lane sums
+   * - bmb_mac_score
+     - 28-bit partial scores in the same 20 macros
+   * - bmb_smax
+     - Et - 15 added to each K scale exponent and Et - 13 to each V scale exponent
+
+Token exponents
+~~~~~~~~~~~~~~~
+
+Each slot keeps 32 token exponents of 4 bits in flops, 1,024 flops for the pool. Entry i
+covers slot words 2i and 2i + 1. The entries of a slot are cleared in the cycle it is
+allocated, and every beat written into the slot raises entry word / 2 to the largest
+effective exponent of its 32 bytes (the exponent field, or 1 for a zero, subnormal or NaN
+byte). rdma reports a burst's done in the same cycle as its last beat, and the merge
+happens in that cycle, so the entries are complete when the slot turns READY and READY
+comes no later than for INT8. Beats of INT8 pages, Q rows and append rows are merged as
+well and never read.
+
+Both read ports take the entries in the request cycle and return them from a register
+in the next cycle. A slot can be allocated again, and its entries cleared, in the cycle
+after its last release, and a read made in the release cycle still returns the old
+entries (FP8-2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 42
+
+   * - Port
+     - Request
+     - Returned in the next cycle
+   * - Load (``o_load_exp``, with ``o_load_data``)
+     - ``i_load_valid``, ``i_load_slot``, ``i_load_word``, ``i_load_d128``
+     - D = 64: entry word / 2. D = 128: the larger of entries 2 (word / 4) and
+       2 (word / 4) + 1, the token's four words
+   * - Exponent (``o_exp_rd_data``, token j at [j])
+     - ``i_exp_rd_valid``, ``i_exp_rd_slot``, ``i_exp_rd_d128``, ``i_exp_rd_v``
+     - D = 64: entries 0 to 15 (v = 0, K tokens) or 16 to 31 (v = 1, V tokens).
+       D = 128: token j is the larger of entries 2j and 2j + 1, and v is ignored
+
+For example, if words 6 and 7 of a D = 64 page (K token 3) have largest exponent fields
+9 and 12, entry 3 holds 12. A load of either word returns 12, and an exponent read with
+v = 0 returns 12 for token 3.
+
+A slot that sched allocates with no bursts for an aborted tile turns READY at once with
+its entries still 0 and stale words in its bank. Nothing computed from it is written, and
+the decoder's check that a byte's exponent is within its token's leaves such slots out,
+as it does cancelled slots, which read as zero bytes.
+
+Load decoder
+~~~~~~~~~~~~
+
+Loads go through bmb_kvdec between the slot and the array. mac_ctrl tells the decoder
+whether a beat belongs to an FP8 page and whether it is K or V, and kvbuf sends the
+token exponent with the beat. Each FP8 byte becomes the signed integer of Numerics,
+FP8 decode, of at most 480 for K and 120 for V, and a NaN byte becomes 0. INT8 bytes pass
+through sign-extended, so an INT8 page loads exactly what it loaded before. For example,
+the K byte 0x3B (e = 7, M = 11) in a token with Et = 13 has sh = -1 and decodes to
+rshr(11, 1) = 6.
+
+The decoder has one register stage. We align and shift each byte as the beat arrives and
+hold it at twice its value, so the rounding and the negation of a negative byte share one
+increment after the register. The array load therefore comes two cycles after the slot
+read. To keep jobs back to back, mac_ctrl reads each broadcast row one cycle after its
+compute cycle and swaps the stationary register in cycle 2 of a job. A job's last beat
+still lands in the shadow register the cycle before the swap, and the next job's first
+beat in the cycle of the swap. Throughput does not change, and a job that starts on an
+idle load stage finishes one cycle later.
+
+The stationary registers hold 10-bit signed values, and each multiplier takes the 9-bit
+broadcast times a 10-bit operand. A QK product of an FP8 page is at most 128 x 480, and a
+lane's QK sum over a slice stays below 2^21, so the lane sum is 22 bits. Decoded V stays
+within 8 bits, so the PV halves keep their 20 bits. The score banks hold 28-bit dots, 448
+bits a row, which still fit the ten 46-bit tiles of each bank, so no macro is added and
+no score is rounded (FP8-3).
+
+Scale exponents in smax
+~~~~~~~~~~~~~~~~~~~~~~~
+
+bmb_smax_ctrl keeps Et for the 16 tokens of each score bank, for K and for V, and passes
+Et - 15 and Et - 13 to bmb_smax_score and bmb_smax_exp as 5-bit signed adds beside the
+scale words. The score lanes add the K value to the scale exponent at their port, and the
+exp lanes add the V value when they form the fold exponent. An INT8 page stores 15 and
+13, so its adds are 0. The K exponents are read through kvbuf's exponent port in the
+cycle of the K scale read. At D = 64 the V exponents come from the same slot with v = 1
+in the cycle of the V scale read. Both reads come before smax releases the K slot, and
+INT8 pages do not use the port.
+
+The 28-bit dot makes ``|dot| x QM x KM`` two bits wider. To keep the multiply stage as it
+was, we multiply the low 25 bits of ``|dot|`` as before, multiply the top two bits beside
+them, and add the two products in a stage of their own, so the score lanes take six
+cycles.
+
+V slot wait
+~~~~~~~~~~~
+
+At D = 128 the V exponents are in the page's V slot, which sched allocates in the V step
+after the next page's K step, so it may still be filling when the page's scores are
+ready (FP8-1). The V step pushes the slot it allocates into a four-entry FIFO in
+bmb_sched, and smax pops one entry for every page command with d128 set and no_pages
+clear, INT8 and FP8 pages alike. The last V step of a tile closed by an abort allocates
+its slot with no bursts and pushes it like any other, so no page is skipped. Each D = 128
+page puts a request into a four-entry queue in smax when it starts, and smax's V stage
+pops the stream in that order. An INT8 page only drops its entry. For an FP8 page the V
+stage waits for ``i_slot_ready`` of the popped slot, registered for a cycle, and then
+reads the V exponents in the next cycle the command stage leaves the port free. The
+page's first row does not issue until that read is in.
+
+smax holds back the whole page, not only its weight fold. The fold takes each row's
+weights as they leave the exp lanes, so letting the exponentials run ahead would need a
+store of up to R x 16 weights. When the V read is the late one, such a page's P rows come
+about one page time of smax (some 40 cycles) after the slot turns READY. In the steady
+state the read port runs pages ahead of the array, so the V slot is READY long before
+smax wants it, and the read-port figure of the target case with FP8 pages is in the
+README.
+
+The wait cannot deadlock. It begins after the page's K slot is released. smax's command
+stage goes on with the next command, reads its scales, releases its K slot and holds only
+at the hand-over to the row issuer. The V slot of page n is allocated by the V step after
+the K step of page n + 1, and that step needs a free slot and room in smax's command FIFO
+and the V slot FIFO. While it waits for a slot, only K(n) and K(n + 1) are held by work
+that waits on smax. mac can still run QK(n + 1), and PV(n - 1) frees V(n - 1), because
+smax already had page n - 1's V slot. Q slots and append slots do not depend on smax.
+READY of the V slot depends only on its own bursts, and mac releases it after the last PV
+load of page n, which needs P(n), so smax always reads the exponents before the release.
+Every entry of the V slot FIFO comes from a V step that has fired, so smax can finish that
+page without a further step, and the entry it needs is always the oldest. smax pops an
+entry before it sends that page's P rows, so each entry still holds its V slot, and each
+entry behind the oldest also holds a K slot that smax has not started on. Five entries
+would need nine slots, so a depth of four never holds back a V step that the pool would
+allow.
+
+E4M3 encode
+~~~~~~~~~~~
+
+An append of an FP8 descriptor sets fp8 in its quantizer requests, and its K and V rows
+take the same two passes and the same 8 x 21 multiplier as INT8 rows. Stage 3 selects
+FP8_RECIP in place of QUANT_RECIP. Like QUANT_RECIP it is cut to a multiple of 8, and
+``gen_tables.py`` checks with exact arithmetic that the cut changes no byte for any
+mantissa at any exponent gap, and that no element reaches the saturation at 448, so the
+RTL leaves the clamp out and an assertion watches for it. For an FP8 row stage 4 keeps
+the product unshifted and folds the bits below the kept ones into a sticky bit. The E4M3
+rounding shares stage 5 with the INT8 rounding. It finds the leading one, which is always
+at bit 10, 11 or 12 of the kept bits, uses the exponent gap to decide between a normal
+and a subnormal result, adds the round-to-nearest-even increment, moves a carry into the
+next binade and forms the byte, all in one cycle. For example, an element with
+x x 448 / a of 15.9 rounds to 16 and is written as 0x60. An FP8 beat therefore reaches the
+FIFO toward kvapp in the same cycle an INT8 beat would. Elements 20 or more binades below
+the absmax enter the multiplier as zero. The row scale comes from FP8_SCALE_FRAC and
+FP8_SCALE_STEP with the exponent field EA - 9 + step. Query rows are never FP8.
 
 Throughput
 ----------
