@@ -7,7 +7,9 @@ changes to the architecture (sequence abort, run-ahead reads with per-descriptor
 pending-append entries, tile overlap and the residual query row) were reviewed the same
 way before their RTL, by a reviewer who had only the requirements and the changed
 specification, which added RV-1 to RV-16. A code review of the RTL found RV-18 to RV-20,
-and a design review of the changes that answer them found RV-17 and RV-21 to RV-28. Each row
+and a design review of the changes that answer them found RV-17 and RV-21 to RV-28. The
+plan of the FP8 KV format was reviewed in the same way before its RTL, which added FP8-1 to
+FP8-3. Each row
 gives the failing case as it held for the reviewed text, how the design answers it, and
 the test or run that covers it.
 
@@ -345,3 +347,35 @@ the test or run that covers it.
      - Design says the testbench checks the sum per table, and only a lower bound once
        a descriptor on it was aborted.
      - The block-table beat check
+   * - FP8-1
+     - D = 128, G = 8 decode of FP8 pages. V(0) is allocated after K(1), and with random
+       latency its beats can land long after K(0)'s. smax folds page 0's V scales during
+       QK(1) and reads V token exponents that are still the zeros written at allocation,
+       so every weight of the page comes out too small, with status OK.
+     - High
+     - At D = 128 sched sends smax the V slot of every page, and smax holds an FP8 page
+       until that slot is READY and its V exponents are read. The slot-pool argument is
+       redone in Design, V slot wait.
+     - fp8_v_late, fp8_v_late_fast and fp8_reset_v_late with the V halves of D = 128
+       pages held back, throughput_decode_fp8, the cover point fp8_fold_waits_v_slot, and
+       the FP8 case of tb_bmb_smax
+   * - FP8-2
+     - D = 64 FP8. mac reads the last V word of a slot and releases it, and in the next
+       cycle a waiting K step gets the slot and its exponents are cleared. A decoder that
+       looked the exponent up a cycle after the bank read would see 0 and decode the
+       token wrongly in every row.
+     - High
+     - Both exponent ports of kvbuf sample the entries in the cycle of the read and
+       return them from a register. kvbuf asserts that no slot is read unless it is
+       READY.
+     - fp8_slot_reuse, fp8_one_page_b2b and fp8_one_page_b2b_fast, tb_bmb_rdma_kvbuf with
+       reads in the release cycle, and the kvbuf cover of a reallocation right after a
+       load
+   * - FP8-3
+     - The storage table gave partial-score banks of 352 bits and 36.9 KB of macros in
+       all, which suggests that 28-bit FP8 scores overflow the banks and need rounding,
+       and that a macro can be added.
+     - Low
+     - The banks are 460 bits wide and hold 448, so no score is rounded, and the
+       exponents stay in flops because the macros already total 40,848 bytes.
+     - make synth: the macro count and byte total
