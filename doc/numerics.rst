@@ -54,7 +54,8 @@ whose exponent field would be 0 or less is written as 0x0000. For example an abs
 An append of an FP8 descriptor writes E4M3 bytes instead, through the same table
 multiply with a second table. Each element ``x`` is scaled by ``448 / a`` and rounded to
 nearest even on the E4M3 grid, with ``rne(v, s)`` the integer nearest to ``v / 2^s``,
-ties to even:
+ties to even. The rounding is taken on the table product ``y``, so an element whose
+``x x 448 / a`` is an exact tie may round either way, as the table entry falls:
 
 .. code-block:: text
 
@@ -69,15 +70,16 @@ ties to even:
    if e = 15 and m = 7:    m = 6                       saturate at 448
    byte  = n = 0 ? 0x00 : {s, e, m}
 
-The shift ``22 + k + xs`` is always 13 or more. The absmax element itself becomes 0x7E
-or 0xFE (448), and the quantizer never writes NaN or a negative zero. An all-zero row
-writes zero bytes and a zero scale.
+A zero element (``MX = 0``) writes 0x00. The shift ``22 + k + xs`` is always 13 or
+more. The absmax element itself becomes 0x7E or 0xFE (448), and the quantizer never
+writes NaN or a negative zero. An all-zero row writes zero bytes and a zero scale.
 
 The scale of an FP8 row is ``a / 448`` rounded to nearest even in BF16. For each fraction
 ``f`` a table gives the rounded value of ``(128 + f) / 112``, brought into [1, 2), as a
 7-bit fraction and a step of 0 or 1, and the scale's exponent field is ``EA - 9 + step``.
-A scale whose exponent field would be 0 or less is written as 0x0000. An absmax of 1.0
-gives 0x3B12 (0.0022278), and an absmax of 448.0 gives 0x3F80 (1.0).
+A scale whose exponent field would be 0 or less is written as 0x0000, and the row's
+bytes are written as computed, as for INT8. An absmax of 1.0 gives 0x3B12 (0.0022278),
+and an absmax of 448.0 gives 0x3F80 (1.0).
 
 A query row's scale also carries ``log2(e) / sqrt(D)``, so that scores come out in
 base-2 units. The constant ``log2(e) / sqrt(D) / 127`` is ``KD x 2^-25`` with
