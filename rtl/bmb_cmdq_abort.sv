@@ -369,9 +369,10 @@ module bmb_cmdq_abort
   assign o_retire_abort = record_abort_r[i_head_qid];
 
   // First-error record
-  // First-error record
-  // Each source reports one entry per cycle, so we take the earliest of at most three in
-  // queue order, and the status order for one entry.
+  // Entry errors and CPL_ERROR arrive one cycle after their event and a fetch error two, so a
+  // fetch error beside another one came first at the ports. The head's CPL_ERROR is ahead of
+  // every queued entry in ring order. Each source reports one entry per cycle, so among the
+  // entries we take the earliest of at most three in queue order, and the status order for one.
   assign read_new = i_rd_error_valid && !aborted_r[i_rd_error_qid];
   assign write_new = (write_hit & ~aborted_r) != '0;
   assign page_new = i_status_valid && (i_status == ST_PAGE_RANGE || i_status == ST_PAGE_ALIAS) &&
@@ -427,21 +428,21 @@ module bmb_cmdq_abort
         err_index_r <= '0;
       end
       if (!err_valid_r || i_err_clear) begin
-        if (entry_error) begin
+        if (i_fetch_error) begin
           err_valid_r <= 1'b1;
-          err_code_r  <= error_code;
-          err_seq_r   <= seq_r[error_qid];
-          err_index_r <= error_index;
+          err_code_r  <= ERR_FETCH;
+          err_seq_r   <= '0;
+          err_index_r <= i_fetch_error_index;
         end else if (i_cpl_error) begin
           err_valid_r <= 1'b1;
           err_code_r  <= ERR_CPL;
           err_seq_r   <= seq_r[i_head_qid];
           err_index_r <= i_head_ring;
-        end else if (i_fetch_error) begin
+        end else if (entry_error) begin
           err_valid_r <= 1'b1;
-          err_code_r  <= ERR_FETCH;
-          err_seq_r   <= '0;
-          err_index_r <= i_fetch_error_index;
+          err_code_r  <= error_code;
+          err_seq_r   <= seq_r[error_qid];
+          err_index_r <= error_index;
         end
       end
     end

@@ -232,36 +232,6 @@ module bmb_rdma
   assign o_arsize = AXI_SIZE_32B;
   assign o_arburst = AXI_BURST_INCR;
 
-  // R input register. RREADY follows the reset pin, so it is high from the first
-  // cycle out of reset.
-  logic                  beat_valid_r;
-  logic [  AXI_ID_W-1:0] beat_id_r;
-  logic [AXI_DATA_W-1:0] beat_data_r;
-  logic                  beat_error_r;
-  logic                  beat_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_valid_r <= 1'b0;
-      beat_id_r    <= '0;
-      beat_error_r <= 1'b0;
-      beat_last_r  <= 1'b0;
-    end else begin
-      beat_valid_r <= i_rvalid;
-      beat_id_r    <= i_rid;
-      beat_error_r <= i_rresp != AXI_RESP_OKAY;
-      beat_last_r  <= i_rlast;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rvalid) begin
-      beat_data_r <= i_rdata;
-    end
-  end
-
-  assign o_rready = i_rst_n;
-
   // ID table
   id_entry_t                   id_entry_r [NUM_RD_IDS];
   logic      [BURST_LEN_W-1:0] id_count_r [NUM_RD_IDS];
@@ -279,6 +249,53 @@ module bmb_rdma
     end
   end
 
+  // Error flags at the R port
+  // A burst's error is gathered as its beats are taken, so the read error event leaves
+  // in the cycle after RLAST, together with the B response events of bmb_wdma.
+  id_entry_t port_entry;
+  logic      port_error;
+
+  assign port_entry = id_entry_r[i_rid];
+  assign port_error = i_rresp != AXI_RESP_OKAY || id_error_r[i_rid];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_error_r <= '0;
+    end else if (i_rvalid) begin
+      id_error_r[i_rid] <= !i_rlast && port_error;
+    end
+  end
+
+  // R input register. RREADY follows the reset pin, so it is high from the first
+  // cycle out of reset.
+  logic                  beat_valid_r;
+  logic [  AXI_ID_W-1:0] beat_id_r;
+  logic [AXI_DATA_W-1:0] beat_data_r;
+  logic                  beat_error_r;
+  logic                  beat_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+      beat_id_r    <= '0;
+      beat_error_r <= 1'b0;
+      beat_last_r  <= 1'b0;
+    end else begin
+      beat_valid_r <= i_rvalid;
+      beat_id_r    <= i_rid;
+      beat_error_r <= port_error;
+      beat_last_r  <= i_rlast;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rvalid) begin
+      beat_data_r <= i_rdata;
+    end
+  end
+
+  assign o_rready = i_rst_n;
+
   // Beat lookup
   id_entry_t                    beat_entry;
   logic       [BURST_LEN_W-1:0] beat_count;
@@ -290,7 +307,7 @@ module bmb_rdma
   assign beat_entry  = id_entry_r[beat_id_r];
   assign beat_count  = id_count_r[beat_id_r];
   assign beat_word   = beat_entry.dest_word + WORD_ADDR_W'(beat_count);
-  assign burst_error = id_error_r[beat_id_r] || beat_error_r;
+  assign burst_error = beat_error_r;
   assign burst_last  = beat_count == beat_entry.len;
   assign burst_done  = beat_valid_r && burst_last;
 
@@ -300,10 +317,8 @@ module bmb_rdma
       for (int id = 0; id < NUM_RD_IDS; id++) begin
         id_count_r[id] <= '0;
       end
-      id_error_r <= '0;
     end else if (beat_valid_r) begin
       id_count_r[beat_id_r] <= burst_last ? '0 : beat_count + BURST_LEN_W'(1);
-      id_error_r[beat_id_r] <= burst_last ? 1'b0 : burst_error;
     end
   end
 
@@ -363,7 +378,7 @@ module bmb_rdma
       walk_done_r <= burst_done && beat_entry.dest == DEST_WALK;
 
       // A failed descriptor fetch is a ring error and goes out with desc_done instead
-      rd_error_r  <= burst_done && burst_error && beat_entry.dest != DEST_DESC;
+      rd_error_r  <= i_rvalid && i_rlast && port_error && port_entry.dest != DEST_DESC;
       if (beat_valid_r) begin
         out_index_r <= beat_entry.dest_index;
         out_word_r  <= beat_word;
@@ -376,8 +391,8 @@ module bmb_rdma
     if (beat_valid_r) begin
       out_data_r <= beat_data_r;
     end
-    if (burst_done) begin
-      rd_error_qid_r <= beat_entry.qid;
+    if (i_rvalid && i_rlast) begin
+      rd_error_qid_r <= port_entry.qid;
     end
   end
 
@@ -563,10 +578,24 @@ module bmb_rdma
         beat_entry.len
     );
 
-  a_error_with_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_error_valid |-> (o_burst_done_valid || o_walk_done_valid) && out_error_r)
+  logic failed_done;
+
+  assign failed_done = (o_burst_done_valid || o_walk_done_valid) && out_error_r;
+
+  a_error_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_error_valid |=> failed_done)
   else $error("bmb_rdma: read error event without a failed slot, scale or walker burst");
+
+  a_done_after_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_done |-> $past(o_rd_error_valid))
+  else $error("bmb_rdma: failed slot, scale or walker burst without its read error event");
+
+  // The entry is busy until the cycle after the event, so cmdq cannot retire it first
+  a_error_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_error_valid |-> o_rd_busy[o_rd_error_qid])
+  else
+    $error("bmb_rdma: read error event for qid %0d that has no read outstanding", o_rd_error_qid);
 
   for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_busy_check
     a_busy_no_underflow :

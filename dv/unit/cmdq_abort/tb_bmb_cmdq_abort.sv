@@ -410,24 +410,26 @@ module tb_bmb_cmdq_abort;
 
     // Error record
     if (err_clear) m_err_valid = 1'b0;
+    // A fetch error reaches the record a cycle later than the rest, so in one cycle it came
+    // first, and the head's CPL_ERROR is ahead of every entry in ring order
     if (!m_err_valid) begin
-      if (record_error) begin
+      if (fetch_error) begin
+        m_err_valid = 1'b1;
+        m_err_code = int'(ERR_FETCH);
+        m_err_seq = '0;
+        m_err_index = int'(fetch_error_index);
+      end else if (cpl_error && retire_valid) begin
+        m_err_valid = 1'b1;
+        m_err_code = int'(ERR_CPL);
+        m_err_seq = m_seq[hq];
+        m_err_index = ring_of_head & RING_MASK;
+      end else if (record_error) begin
         m_err_valid = 1'b1;
         m_err_code = rec_code;
         m_err_seq = m_seq[rec_qid];
         m_err_index = (ring_of_head + rec_offset) & RING_MASK;
         errors_recorded++;
         alias_errors += int'(rec_code == PAGE_ALIAS);
-      end else if (cpl_error && retire_valid) begin
-        m_err_valid = 1'b1;
-        m_err_code = int'(ERR_CPL);
-        m_err_seq = m_seq[hq];
-        m_err_index = ring_of_head & RING_MASK;
-      end else if (fetch_error) begin
-        m_err_valid = 1'b1;
-        m_err_code = int'(ERR_FETCH);
-        m_err_seq = '0;
-        m_err_index = int'(fetch_error_index);
       end
     end
 

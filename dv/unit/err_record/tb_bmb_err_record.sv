@@ -1,5 +1,6 @@
 // Directed cases of the first-error record of bmb_cmdq_abort: an ERR_STATUS clear against
-// errors in the cycles around it, and errors of several entries in one cycle
+// errors in the cycles around it, errors of several entries in one cycle, and pairs of
+// errors taken at the ports up to two cycles apart
 module tb_bmb_err_record;
   import bmb_pkg::*;
 
@@ -17,6 +18,19 @@ module tb_bmb_err_record;
   localparam int WRITE_ERROR = int'(ST_WRITE_ERROR);
   localparam int ABORTED = int'(ST_ABORTED);
   localparam int PAGE_ALIAS = int'(ST_PAGE_ALIAS);
+  localparam int FETCH_ERROR = int'(ERR_FETCH);
+  localparam int CPL_ERROR = int'(ERR_CPL);
+
+  // Cycles from an error taken at the ports to its event at the record: RLAST to the read
+  // error of bmb_rdma, B to the write response of bmb_wdma or the record's cpl_error in
+  // bmb_cmdq, and RLAST of a fetch to bmb_cmdq's fetch_error. A page error counts from the
+  // step of bmb_sched that finds it.
+  localparam int READ_LATENCY = 1;
+  localparam int WRITE_LATENCY = 1;
+  localparam int CPL_LATENCY = 1;
+  localparam int FETCH_LATENCY = 2;
+  localparam int PAGE_LATENCY = 1;
+  localparam int PORT_START = 3;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -47,6 +61,9 @@ module tb_bmb_err_record;
   qid_t                              rd_error_qid;
   logic                              wr_resp_valid;
   wr_resp_t                          wr_resp;
+  logic                              fetch_error;
+  logic [COUNT_W-1:0]                fetch_error_index;
+  logic                              cpl_error;
   logic                              status_valid;
   qid_t                              status_qid;
   status_e                           status;
@@ -86,9 +103,9 @@ module tb_bmb_err_record;
       .o_retire_abort     (retire_abort),
       .i_head_ring        (head_ring),
       .i_ring_mask        (COUNT_W'(RING_MASK)),
-      .i_fetch_error      (1'b0),
-      .i_fetch_error_index('0),
-      .i_cpl_error        (1'b0),
+      .i_fetch_error      (fetch_error),
+      .i_fetch_error_index(fetch_error_index),
+      .i_cpl_error        (cpl_error),
       .i_rd_error_valid   (rd_error_valid),
       .i_rd_error_qid     (rd_error_qid),
       .i_wr_resp_valid    (wr_resp_valid),
@@ -135,6 +152,11 @@ module tb_bmb_err_record;
   int clear_dropped = 0;
   int ring_order_picks = 0;
   int status_order_picks = 0;
+  int port_pairs = 0;
+  int port_ties = 0;
+
+  // Port cases check the record against the port order only, at the end of each case
+  bit port_mode = 1'b0;
 
   function automatic void fail(string message);
     errors++;
@@ -167,6 +189,9 @@ module tb_bmb_err_record;
     rd_error_qid = '0;
     wr_resp_valid = 1'b0;
     wr_resp = '0;
+    fetch_error = 1'b0;
+    fetch_error_index = '0;
+    cpl_error = 1'b0;
     status_valid = 1'b0;
     status_qid = '0;
     status = ST_OK;
@@ -216,11 +241,11 @@ module tb_bmb_err_record;
 
   // One clock: the inputs set by the caller, the expected step, the edge and the check
   task automatic tick();
-    expect_step();
+    if (!port_mode) expect_step();
     @(posedge clk);
     #1;
     cycle++;
-    compare();
+    if (!port_mode) compare();
     idle_inputs();
   endtask
 
@@ -399,6 +424,105 @@ module tb_bmb_err_record;
     status_order_picks += int'(want != NONE && (code_b != NONE || host_abort));
   endtask
 
+  function automatic int port_latency(int code);
+    case (code)
+      READ_ERROR: return READ_LATENCY;
+      WRITE_ERROR: return WRITE_LATENCY;
+      CPL_ERROR: return CPL_LATENCY;
+      FETCH_ERROR: return FETCH_LATENCY;
+      default: return PAGE_LATENCY;
+    endcase
+  endfunction
+
+  // Order of errors taken in one cycle: the head's failed record, the queued entries in ring
+  // order and by status on one entry, then a fetch, whose descriptor has not landed
+  function automatic int tie_rank(int code, int o);
+    if (code == CPL_ERROR) return -1;
+    if (code == FETCH_ERROR) return 4 * QUEUE_DEPTH;
+    return 4 * o + (code == READ_ERROR ? 0 : code == WRITE_ERROR ? 1 : 2);
+  endfunction
+
+  // Error a taken at the ports in cycle PORT_START and error b skew cycles later. Each
+  // reaches the record after the latency of its path, and the first at the ports must be
+  // recorded in the cycle after it arrives. Entries sit at ring offsets 1 to 3, a CPL_ERROR
+  // is the head's record at offset 0 and a fetch error is the entry after the last landed.
+  task automatic port_pair(int code_a, int offset_a, int code_b, int offset_b, int skew);
+    int code[2] = '{code_a, code_b};
+    int where[2] = '{offset_a, offset_b};
+    int port[2];
+    int first;
+    int arrival;
+    int want_code;
+    logic [SEQ_W-1:0] want_seq;
+    int want_index;
+    int fetch_index;
+    int head_entry;
+    start($sformatf("port pair %0d at +%0d, %0d at +%0d, skew %0d", code_a, offset_a, code_b, offset_b, skew), 2, 4);
+    port_mode = 1'b1;
+    port[0] = PORT_START;
+    port[1] = PORT_START + skew;
+    head_entry = head;
+    fetch_index = (RING_START + retired + 4) & RING_MASK;
+
+    first = 0;
+    if (port[1] < port[0] || port[1] == port[0] && tie_rank(code[1], where[1]) < tie_rank(code[0], where[0])) first = 1;
+    arrival = port[first] + port_latency(code[first]);
+    want_code = code[first];
+    case (want_code)
+      CPL_ERROR: begin
+        want_seq = entry_seq[head_entry];
+        want_index = ring_of(head_entry);
+      end
+      FETCH_ERROR: begin
+        want_seq = '0;
+        want_index = fetch_index;
+      end
+      default: begin
+        want_seq = entry_seq[(head_entry + where[first]) % QUEUE_DEPTH];
+        want_index = ring_of((head_entry + where[first]) % QUEUE_DEPTH);
+      end
+    endcase
+
+    // A failed record write follows the issue of that record
+    if (code_a == CPL_ERROR || code_b == CPL_ERROR) begin
+      record_valid = 1'b1;
+      issue_qid = qid_t'(head);
+    end
+    tick();
+
+    for (int c = 0; c <= PORT_START + 2 + FETCH_LATENCY + 1; c++) begin
+      bit retire_now = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (port[k] + port_latency(code[k]) != c) continue;
+        if (code[k] == CPL_ERROR) begin
+          retire_valid = 1'b1;
+          head_qid = qid_t'(head);
+          cpl_error = 1'b1;
+          retire_now = 1'b1;
+        end else if (code[k] == FETCH_ERROR) begin
+          fetch_error = 1'b1;
+          fetch_error_index = COUNT_W'(fetch_index);
+        end else begin
+          put_error(code[k], (head_entry + where[k] - head + QUEUE_DEPTH) % QUEUE_DEPTH);
+        end
+      end
+      tick();
+      if (retire_now) begin
+        landed[head] = 1'b0;
+        head = (head + 1) % QUEUE_DEPTH;
+        retired++;
+      end
+      if (err_valid != (c >= arrival))
+        fail($sformatf("record valid %0b after cycle %0d, the first error arrives in cycle %0d", err_valid, c, arrival));
+    end
+    if (!err_valid || int'(err_code) != want_code || err_seq != want_seq || int'(err_index) != want_index)
+      fail($sformatf("record valid %0b code %0d seq %h index %0d, expected %0d %h %0d", err_valid, err_code, err_seq,
+                     err_index, want_code, want_seq, want_index));
+    port_mode = 1'b0;
+    port_pairs++;
+    port_ties += int'(skew == 0);
+  endtask
+
   initial begin
     automatic int codes[4] = '{READ_ERROR, WRITE_ERROR, PAGE_RANGE, PAGE_ALIAS};
     idle_inputs();
@@ -431,10 +555,25 @@ module tb_bmb_err_record;
     same_entry(PAGE_ALIAS, NONE, NONE, 1, PAGE_ALIAS);
     same_entry(NONE, NONE, NONE, 1, NONE);
 
+    // Pairs of errors taken at the ports up to two cycles apart, each way
+    for (int skew = -2; skew <= 2; skew++) begin
+      port_pair(READ_ERROR, 1, WRITE_ERROR, 1, skew);
+      port_pair(READ_ERROR, 2, WRITE_ERROR, 1, skew);
+      port_pair(READ_ERROR, 1, WRITE_ERROR, 2, skew);
+      port_pair(PAGE_RANGE, 1, READ_ERROR, 1, skew);
+      port_pair(PAGE_ALIAS, 2, WRITE_ERROR, 3, skew);
+      port_pair(READ_ERROR, 3, FETCH_ERROR, 0, skew);
+      port_pair(WRITE_ERROR, 1, FETCH_ERROR, 0, skew);
+      port_pair(READ_ERROR, 1, CPL_ERROR, 0, skew);
+      port_pair(WRITE_ERROR, 2, CPL_ERROR, 0, skew);
+      port_pair(FETCH_ERROR, 0, CPL_ERROR, 0, skew);
+    end
+
     $display("coverage: %0d errors recorded in the clear cycle, %0d cleared before it", clear_cycle_records,
              clear_dropped);
     $display("coverage: %0d ring-order picks, %0d status-order picks in %0d cycles", ring_order_picks,
              status_order_picks, cycle);
+    $display("coverage: %0d pairs of errors at the ports, %0d of them in one cycle", port_pairs, port_ties);
     if (errors != 0) $fatal(1, "FAIL tb_bmb_err_record: %0d errors", errors);
     $display("PASS tb_bmb_err_record");
     $finish;

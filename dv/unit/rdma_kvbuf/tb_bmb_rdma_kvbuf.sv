@@ -933,7 +933,11 @@ module tb_bmb_rdma_kvbuf;
     end
   endfunction
 
-  // Every failed slot, scale or walker burst raises one read error for its queue entry
+  // Every failed slot, scale or walker burst raises one read error for its queue entry, in
+  // the cycle before its done event
+  logic read_error_last = 1'b0;
+  qid_t read_error_last_qid;
+
   function automatic void check_read_error();
     bit expected = 1'b0;
     int qid = -1;
@@ -945,12 +949,14 @@ module tb_bmb_rdma_kvbuf;
       expected = 1'b1;
       qid = walk_req_qid[walk_done_line];
     end
-    if (rd_error_valid != expected) begin
-      fail($sformatf("read error event %0b, expected %0b", rd_error_valid, expected));
-    end else if (expected && int'(rd_error_qid) != qid) begin
-      fail($sformatf("read error event for qid %0d, expected %0d", rd_error_qid, qid));
+    if (read_error_last != expected) begin
+      fail($sformatf("read error event %0b, expected %0b", read_error_last, expected));
+    end else if (expected && int'(read_error_last_qid) != qid) begin
+      fail($sformatf("read error event for qid %0d, expected %0d", read_error_last_qid, qid));
     end
     read_error_events += int'(rd_error_valid);
+    read_error_last = rd_error_valid;
+    read_error_last_qid = rd_error_qid;
   endfunction
 
   function automatic void take_fill();
@@ -1350,6 +1356,7 @@ module tb_bmb_rdma_kvbuf;
 
   function automatic void sample ();
     if (in_reset) begin
+      read_error_last = 1'b0;
       return;
     end
     check_consumer_data();
