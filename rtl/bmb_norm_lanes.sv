@@ -58,8 +58,8 @@ module bmb_norm_lanes
   end
 
   for (genvar lane = 0; lane < NORM_LANES; lane++) begin : g_lane
-    logic [ACC_W-1:0] acc_r;
-    logic negative_r[1:STAGES-2];
+    logic [ ACC_W-1:0] acc_r;
+    logic [STAGES-2:1] negative_r;
 
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
