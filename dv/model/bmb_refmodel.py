@@ -234,12 +234,18 @@ class Faults:
     writes: dict = field(default_factory=dict)
     fetch_index: int = -1
     cpl_index: int = -1
+    # cycle at the ports of the error response of a fault whose release the host plans
+    taken: dict = field(default_factory=dict)
 
     def read_hit(self, beats):
         return any(b in self.reads for b in beats)
 
     def write_hit(self, beats):
         return any(b in self.writes for b in beats)
+
+    def taken_at(self, beats, table):
+        cycles = [self.taken[b] for b in beats if b in table and b in self.taken]
+        return min(cycles) if cycles else None
 
 
 @dataclass
@@ -436,6 +442,14 @@ def decide(footprints, faults, plan):
             events.append((ST_READ_ERROR, False))
         if faults.write_hit(fp.writes):
             events.append((ST_WRITE_ERROR, True))
+
+        # A read and a write error taken in planned cycles: the first one stops the
+        # descriptor, and the read in the same cycle
+        read_at = faults.taken_at(fp.reads_sure, faults.reads)
+        write_at = faults.taken_at(fp.writes, faults.writes)
+        if read_at is not None and write_at is not None:
+            later = ST_WRITE_ERROR if read_at <= write_at else ST_READ_ERROR
+            events = [event for event in events if event[0] != later]
 
         reach = REACH_NONE
         seq_clears = clears.get(fp.seq, [])

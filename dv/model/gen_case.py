@@ -498,6 +498,8 @@ class CaseBuilder:
         resp = RESP_CODES[fault.get("resp", "SLVERR")]
         ring = fault.get("read") == "desc" or fault.get("write") == "cpl"
         count = fault.get("count", 1 if ring else 0)
+        if "at" in fault:
+            self.faults.taken[addr] = int(fault["at"])
         if fault.get("read"):
             self.faults.reads[addr] = (resp, count)
             if fault["read"] == "desc":
@@ -558,6 +560,26 @@ class CaseBuilder:
                                  "abort": int(self.rng.choice(sorted(self.seqs)))})
         self.actions.sort(key=lambda a: a.get("cycle", 0))
 
+    def check_pair_sweep(self, half):
+        """The sweep releases a read and a write fault of descriptor k with the B taken k - half cycles after the RLAST."""
+        timed = {}
+        for fault in self.case.get("faults", []):
+            if "at" in fault:
+                kind = "read" if fault.get("read") else "write"
+                if (fault["desc"], kind) in timed:
+                    raise ValueError(f"descriptor {fault['desc']} has two timed {kind} faults")
+                timed[(fault["desc"], kind)] = int(fault["at"])
+        for k in range(2 * half + 1):
+            if (k, "read") not in timed or (k, "write") not in timed:
+                raise ValueError(f"pair sweep needs a timed read and write fault on descriptor {k}")
+            if timed[(k, "write")] - timed[(k, "read")] != k - half:
+                raise ValueError(f"pair sweep takes the B of descriptor {k} {k - half} cycles after its RLAST")
+        if len(timed) != 2 * (2 * half + 1):
+            raise ValueError("timed faults outside the pair sweep")
+        for k in range(2 * half + 1):
+            if sum(1 for desc in self.descs if desc["seq"] == self.descs[k]["seq"]) != 1:
+                raise ValueError(f"descriptor {k} of the pair sweep shares its sequence")
+
     def host_plan(self):
         """Records known in and RING_TAIL in force at each host action, in list order.
 
@@ -581,7 +603,8 @@ class CaseBuilder:
             if trigger == "idle":
                 records = max(records, tail)
             kind = next(key for key in ("tail", "abort", "clear", "both", "check_set", "records_in", "reset", "grow", "registers",
-                                    "err_record", "err_clear", "pause", "busy", "clear_sweep", "order_sweep") if key in item)
+                                    "err_record", "err_clear", "pause", "busy", "clear_sweep", "order_sweep", "pair_sweep")
+                        if key in item)
             arg = int(item[kind])
             grow_addr = None
             if kind == "grow":
@@ -599,6 +622,8 @@ class CaseBuilder:
                 late = [k for k in range(tail) if self.descs[k]["seq"] == arg and k >= records]
                 if late:
                     raise ValueError(f"CLEAR of sequence {arg} before the record of descriptor {late[0]}")
+            if kind == "pair_sweep":
+                self.check_pair_sweep(arg)
             action = ref.HostAction(kind, arg, records, tail, bool(item.get("refused")), bool(item.get("once")),
                                     trigger == "fault_ar")
             plan.actions.append(action)

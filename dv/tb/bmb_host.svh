@@ -330,6 +330,7 @@ class bmb_host;
       end
       "clear_sweep": clear_sweep(int'(action.arg));
       "order_sweep": order_sweep(int'(action.arg));
+      "pair_sweep": pair_sweep(int'(action.arg));
       "records_in":
         if (received != action.arg)
           bmb_report::fail($sformatf("%0d records in at cycle %0d, the case expects %0d here", received, bmb_report::cycle, action.arg));
@@ -1001,6 +1002,50 @@ class bmb_host;
     if (wrong != "") bmb_report::fail($sformatf("first error not recorded%s", wrong));
     for (int skew = -half; skew <= half; skew++)
       if (!reached.exists(skew)) bmb_report::fail($sformatf("order sweep never reached a skew of %0d", skew));
+  endtask
+
+  // A read error and a write error of descriptor k, with the B taken k - half cycles after the
+  // RLAST. The model gives the one error that ERR_STATUS and the record of each may show.
+  task pair_sweep(int half);
+    bit seen[int unsigned];
+    string text = "";
+    for (int planned = -half; planned <= half; planned++) begin
+      bmb_axi_burst read_burst;
+      bmb_axi_burst write_burst;
+      logic [APB_DATA_W-1:0] err;
+      logic [APB_DATA_W-1:0] err_index;
+      int unsigned k = epoch_start + int'(planned + half);
+      int unsigned want[$];
+      int skew;
+      wait_held(1, read_burst, write_burst);
+      empty_record();
+      if (apb.aborted) return;
+      // pages belong to the sequence, and every descriptor of the sweep has a sequence of its own
+      if (mon.read_seq_of(read_burst.addr) != int'(tc.desc_seq[k]) || mon.burst_owner(1, write_burst) != k)
+        bmb_report::fail($sformatf("pair sweep step %0d holds a read of sequence %0d and a write of descriptor %0d", k,
+                                   mon.read_seq_of(read_burst.addr), mon.burst_owner(1, write_burst)));
+      foreach (tc.errors[i]) if (tc.errors[i].index == k) want.push_back(tc.errors[i].code);
+      if (want.size() != 1) bmb_report::fail($sformatf("the model allows %0d errors for descriptor %0d", want.size(), k));
+
+      read_burst.release_at = bmb_report::cycle + SWEEP_LEAD;
+      write_burst.release_at = read_burst.release_at + read_burst.len + longint'(planned);
+      settle();
+      read(REG_ERR_STATUS, err);
+      read(REG_ERR_INDEX, err_index);
+      if (apb.aborted || want.size() != 1) return;
+
+      skew = int'(longint'(mon.last_write_error) - longint'(mon.last_read_error));
+      if (mon.last_read_error < read_burst.release_at || mon.last_write_error < write_burst.release_at)
+        bmb_report::fail("a released burst gave no error response");
+      if (skew != planned) bmb_report::fail($sformatf("B taken %0d cycles after RLAST, the case plans %0d", skew, planned));
+      text = {text, $sformatf(" %0d:%0d", skew, err[27:24])};
+      if (!err[ERR_VALID] || err[27:24] != want[0] || err_index + epoch_start != k)
+        bmb_report::fail($sformatf("B %0d cycles after RLAST on descriptor %0d: ERR_STATUS %08h ERR_INDEX %0d, expected code %0d",
+                                   skew, k, err, err_index, want[0]));
+      else check_step_error(err, err_index, want[0], seen, "after a read and a write error of one descriptor");
+      seen[err[15:0]] = 1;
+    end
+    bmb_report::note($sformatf("pair sweep, skew:code%s", text));
   endtask
 
   // The error record stays until the host clears it
