@@ -521,7 +521,9 @@ destination, its index and first word, the queue entry, a running beat count and
 error flag.
 
 R beats pass an input register and a steering register, so a beat reaches its
-destination two cycles after the R handshake. Each beat is written at the destination's
+destination two cycles after the R handshake. The error flag is kept at the R port, from
+RRESP and the flag of the beat's ID, so the read error event for cmdq leaves the input
+register in the cycle after RLAST, a cycle ahead of the done event. Each beat is written at the destination's
 first word plus its beat count, so IDs may return in any order and interleave their
 beats. On the last beat the ID is freed and the destination's done event pulses.
 ``o_rready`` is high whenever the block is out of reset, because every destination is
@@ -1024,14 +1026,31 @@ way.
      - 1
      - 2
    * - Error response on a read, at RLAST
+     - 2 and 3
      - 3 and 4
-     - 4 and 5
    * - Error response on a write, at the B response
      - 2 and 3
      - 3 and 4
    * - PAGE_RANGE or PAGE_ALIAS, at the step that finds it
      - 2 and 3
      - 3 and 4
+
+Read errors, write errors and page faults all reach cmdq one cycle after their event.
+rdma registers the read error event with RLAST, from the error flag it keeps at the R
+port, and wdma registers the B response. So the error record sees the errors in the
+order the ports took them, and errors taken in one cycle arrive together and are
+resolved by ring order and the status order. For example, a read error whose RLAST is
+taken in cycle 100 and a write error of an earlier descriptor whose B is taken in cycle
+101 reach cmdq in cycles 101 and 102, and READ_ERROR is recorded. A fetch error reaches
+cmdq with the fetch done, two cycles after its RLAST, and a completion-record error one
+cycle after its B. In one cycle the record therefore takes a fetch error first, then a
+completion-record error, whose descriptor is the head, then the queued entries.
+
+An error event comes while its entry is still busy. rdma counts a burst until the cycle
+after its RLAST and wdma until the cycle after its B, so in the cycle of the event the
+busy flag is still up. From the next cycle the hold on the record (``o_issue_hold``,
+which takes the event in its own cycle and then the pending set insertion) keeps the
+entry from retiring, so no record is issued with a status that misses its own error.
 
 Reads and writes issued before the flag rose complete normally. The entry retires only
 when norm and kvapp have reported desc_end and four per-entry busy flags are clear:

@@ -634,10 +634,14 @@ Error record and interrupts
 
 ERR_STATUS and ERR_INDEX keep the first error after ERR_STATUS.VALID was cleared. Later
 errors do not change them until the host writes 1 to ERR_STATUS bit 31. An error that
-comes in the cycle of that write is recorded. Of several errors in one cycle the one of
-the earliest descriptor in ring order is recorded, and for one descriptor the status
-order above decides. An error response on a descriptor that is already aborted is not
-recorded.
+comes in the cycle of that write is recorded. An error comes in the cycle of its event as
+Abort latency defines it, and a FETCH_ERROR or CPL_ERROR in the cycle in which its RLAST
+or B response is taken. Of several errors in one cycle the one of the earliest descriptor
+in ring order is recorded, and for one descriptor the status order above decides. For
+example, when the RLAST of a failing read and the failing B response of a write of the
+same descriptor are taken in one cycle, ERR_STATUS records READ_ERROR and the descriptor
+completes with READ_ERROR. An error response on a descriptor that is already aborted is
+not recorded.
 
 .. list-table::
    :header-rows: 1

@@ -496,7 +496,8 @@ Unit testbenches cover the hardest units in more detail. They are listed in
    * - tb_bmb_rdma_kvbuf
      - The read master with the slot pool: random return order, all 24 IDs busy, reset
        with reads outstanding, cancel, and both shared-bank read grants checked every
-       cycle against a model of the grant rule
+       cycle against a model of the grant rule. Each read error event must come in the
+       cycle before the done event of its failed burst
    * - tb_bmb_sched
      - The sequencer with the walker, with the protocol models' cases as directed tests
    * - tb_bmb_mac
@@ -518,7 +519,10 @@ Unit testbenches cover the hardest units in more detail. They are listed in
        to 3 cycles after an ERR_STATUS clear, with the record empty and with it holding an
        earlier error, errors on the three event ports in every order across entries, also
        with the queue head at entry 14 so that ring order wraps, and on one entry together
-       with a host ABORT
+       with a host ABORT. Pairs of errors taken at the ports from 2 cycles apart one way to
+       2 the other (a read and a write on one entry and on two, a page error, a fetch error
+       and a completion-record error) are applied after the latency of each path to the
+       record, and the first at the ports must be recorded in the cycle after it arrives
    * - tb_bmb_wdma
      - The write master with three random sources against a random write slave that also
        answers SLVERR and DECERR
@@ -912,6 +916,13 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
        cycles before the RLAST to 3 after it. ERR_STATUS must hold the error that came
        first, and the earlier descriptor's when both come in one cycle. A read error of
        the earlier descriptor against a B of the later one is not covered
+   * - err_pair_sweep, err_pair_sweep_d128
+     - Five decodes on sequences of their own, each with a held SLVERR on a K page read (a
+       scale line at D = 128) and a held error B on a write of its appended token. The host
+       releases them with the B of descriptor k taken k - 2 cycles after its RLAST, which
+       the fault's ``at`` field gives the model. The model decides the status of each from
+       those cycles, WRITE_ERROR for the B first and READ_ERROR for the RLAST first or both
+       in one cycle, and ERR_STATUS after each step and the completion record must show it
    * - count_limit, count_limit_fast
      - A causal D = 64 prefill that appends 48 tokens over logical pages 0 to 2 and a D = 128
        prefill that appends positions 8 to 47, each with page 2 mapped to the physical page

@@ -24,9 +24,7 @@ bmb_top and runs bit-exact to the reference model in the top-level tests, errors
 abort included.
 
 The release passes CI, `make synth`, `make pnr` for each of the 21 units and sub-modules
-it is laid out as, `make gls` and `make gls-x`. One test, err_order_sweep, fails and is
-kept in the suite as a listed known failure: it finds that the error record can name the
-later of two errors that come one cycle apart. The measured results below are those of
+it is laid out as, `make gls` and `make gls-x`. The measured results below are those of
 the release, each with the commit it was measured on, and Known issues lists what the
 release does not do or has not been shown to do. None of the known issues is a data
 corruption or a hang.
@@ -249,12 +247,6 @@ are in Verification, Place and route.
   long_random 68.3 % (`make test`).
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
-- err_order_sweep fails and is kept in the suite. A read error reaches the error record a
-  cycle later than a write error, so when the RLAST of a failing read comes one cycle
-  before the error B response of an earlier descriptor, ERR_STATUS records the write error
-  instead of the read error. By the same skew, a read and a write error of one descriptor
-  in the same cycle would complete as WRITE_ERROR, not READ_ERROR. That case was found by
-  reasoning and has no test.
 - An error in the cycle of the ERR_STATUS clear is checked to the cycle only in the unit
   testbench of the error record (tb_bmb_err_record), because the top level cannot see the
   cycle in which an error reaches the record. err_clear_sweep checks the rule at the ports
