@@ -118,7 +118,7 @@ corruption or a hang.
 | SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 2a73e2d | `make synth` |
 | Logic area outside macros over MAC array area | at most 2.0 | 1.98: 72,438 um2 of logic, 36,541 um2 of it in the array, at commit 2a73e2d (1.99 with the broadcast select counted outside the array, see Area by unit) | `make synth` |
 | Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +924.8 ps, no failing endpoint, at commit 2a73e2d | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 166 passed (157 top-level, 9 unit), and err_order_sweep failed as a listed known failure (see Known issues) | `make test` (`make coverage` in CI) |
+| Unit and top-level tests | all pass | 166 passed (157 top-level, 9 unit) and err_order_sweep failed as a listed known failure, at b91b6e0. err_order_sweep passes since, and the suite now holds 169 tests (160 top-level, 9 unit) | `make test` (`make coverage` in CI) |
 | Mutants | every row killed, at most 2 waived | 31 killed, none waived | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover | `make formal` |
