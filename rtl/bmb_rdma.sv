@@ -252,10 +252,12 @@ module bmb_rdma
   // Error flags at the R port
   // A burst's error is gathered as its beats are taken, so the read error event leaves
   // in the cycle after RLAST, together with the B response events of bmb_wdma.
-  id_entry_t port_entry;
-  logic      port_error;
+  rd_dest_e port_dest;
+  qid_t     port_qid;
+  logic     port_error;
 
-  assign port_entry = id_entry_r[i_rid];
+  assign port_dest  = id_entry_r[i_rid].dest;
+  assign port_qid   = id_entry_r[i_rid].qid;
   assign port_error = i_rresp != AXI_RESP_OKAY || id_error_r[i_rid];
 
   always_ff @(posedge i_clk) begin
@@ -378,7 +380,7 @@ module bmb_rdma
       walk_done_r <= burst_done && beat_entry.dest == DEST_WALK;
 
       // A failed descriptor fetch is a ring error and goes out with desc_done instead
-      rd_error_r  <= i_rvalid && i_rlast && port_error && port_entry.dest != DEST_DESC;
+      rd_error_r  <= i_rvalid && i_rlast && port_error && port_dest != DEST_DESC;
       if (beat_valid_r) begin
         out_index_r <= beat_entry.dest_index;
         out_word_r  <= beat_word;
@@ -392,7 +394,7 @@ module bmb_rdma
       out_data_r <= beat_data_r;
     end
     if (i_rvalid && i_rlast) begin
-      rd_error_qid_r <= port_entry.qid;
+      rd_error_qid_r <= port_qid;
     end
   end
 
