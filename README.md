@@ -24,9 +24,7 @@ bmb_top and runs bit-exact to the reference model in the top-level tests, errors
 abort included.
 
 The release passes CI, `make synth`, `make pnr` for each of the 21 units and sub-modules
-it is laid out as, `make gls` and `make gls-x`. One test, err_order_sweep, fails and is
-kept in the suite as a listed known failure: it finds that the error record can name the
-later of two errors that come one cycle apart. The measured results below are those of
+it is laid out as, `make gls` and `make gls-x`. The measured results below are those of
 the release, each with the commit it was measured on, and Known issues lists what the
 release does not do or has not been shown to do. None of the known issues is a data
 corruption or a hang.
@@ -120,7 +118,7 @@ corruption or a hang.
 | SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 2a73e2d | `make synth` |
 | Logic area outside macros over MAC array area | at most 2.0 | 1.98: 72,438 um2 of logic, 36,541 um2 of it in the array, at commit 2a73e2d (1.99 with the broadcast select counted outside the array, see Area by unit) | `make synth` |
 | Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +924.8 ps, no failing endpoint, at commit 2a73e2d | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 166 passed (157 top-level, 9 unit), and err_order_sweep failed as a listed known failure (see Known issues) | `make test` (`make coverage` in CI) |
+| Unit and top-level tests | all pass | 166 passed (157 top-level, 9 unit) and err_order_sweep failed as a listed known failure, at b91b6e0. err_order_sweep passes since, and the suite now holds 169 tests (160 top-level, 9 unit) | `make test` (`make coverage` in CI) |
 | Mutants | every row killed, at most 2 waived | 31 killed, none waived | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover | `make formal` |
@@ -249,12 +247,6 @@ are in Verification, Place and route.
   long_random 68.3 % (`make test`).
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
-- err_order_sweep fails and is kept in the suite. A read error reaches the error record a
-  cycle later than a write error, so when the RLAST of a failing read comes one cycle
-  before the error B response of an earlier descriptor, ERR_STATUS records the write error
-  instead of the read error. By the same skew, a read and a write error of one descriptor
-  in the same cycle would complete as WRITE_ERROR, not READ_ERROR. That case was found by
-  reasoning and has no test.
 - An error in the cycle of the ERR_STATUS clear is checked to the cycle only in the unit
   testbench of the error record (tb_bmb_err_record), because the top level cannot see the
   cycle in which an error reaches the record. err_clear_sweep checks the rule at the ports
