@@ -298,6 +298,13 @@ def case_zero_scales(rng):
     for page in tile.pages:
         page.vscale = [0x0000] * TOKENS
     tiles.append(tile)
+    # Zero K scales under the largest query exponent that a BF16 row can give, where a
+    # zero scale read as a small one would still make a score
+    qscale = [(rng.randrange(1 << 15, 1 << 16), 103) for _ in range(8)]
+    pages = [random_page(rng, 16 * page, 8, 64, 18) for page in range(2)]
+    for page in pages:
+        page.kscale = [0x0000] * TOKENS
+    tiles.append(Tile(8, 2, 40, 32, 0, 1, 0, qscale, pages))
     return tiles, False
 
 
