@@ -470,8 +470,9 @@ settings. Each runs one case.
        before it takes the V token exponents
    * - fp8_slot_reuse
      - Long FP8 contexts at D = 64 and D = 128 with G of 1, 2 and 16 and read latency of 1
-       or 2 cycles. The slots are full, so each one is allocated again as soon as it is
-       released, and the exponents of its last tokens must still reach their loads
+       or 2 cycles, so slots are released and allocated again at the highest rate the
+       array and the read port allow, and the exponents of each slot's last tokens must
+       still reach their loads
    * - fp8_one_page_b2b, fp8_one_page_b2b_fast
      - one_page_b2b with FP8 pages and two more one-page sequences with every token
        exponent, the second run with read latency of 1 to 4 cycles
@@ -618,7 +619,12 @@ top one of the bits that the rounding drops set.
 The report lists the RTL's own cover properties beside these and fails when one of them
 stayed at zero. fp8_fold_waits_v_slot of bmb_smax (the softmax waits for a D = 128 V slot
 to be READY before it reads the V token exponents) must be among them, so the report
-also fails when it is missing.
+also fails when it is missing. Every FP8 test with D = 128 pages of more than one page
+per tile reaches it, fp8_v_late and throughput_decode_fp8 most often. The cover of
+bmb_kvbuf for a slot allocated in the cycle after a load from it (c_realloc_after_load)
+is reached only by tb_bmb_rdma_kvbuf. No top-level test reaches it, fp8_slot_reuse and
+fp8_one_page_b2b_fast included, and neither did FP8 decodes and random mixes at D = 64
+and D = 128 with G of 1 to 16 and read latencies of 1 to 300 cycles that we ran for it.
 
 Formal and mutants
 ------------------
