@@ -368,9 +368,10 @@ the test or run that covers it.
      - Both exponent ports of kvbuf sample the entries in the cycle of the read and
        return them from a register. kvbuf asserts that no slot is read unless it is
        READY.
-     - fp8_slot_reuse, fp8_one_page_b2b and fp8_one_page_b2b_fast, tb_bmb_rdma_kvbuf with
-       reads in the release cycle, and the kvbuf cover of a reallocation right after a
-       load
+     - tb_bmb_rdma_kvbuf with reads in the release cycle, which also reaches the kvbuf
+       cover of a reallocation right after a load. The top-level tests fp8_slot_reuse,
+       fp8_one_page_b2b and fp8_one_page_b2b_fast reuse slots quickly and pass bit-exact,
+       but none of them reaches that exact cycle
    * - FP8-3
      - The storage table gave partial-score banks of 352 bits and 36.9 KB of macros in
        all, which suggests that 28-bit FP8 scores overflow the banks and need rounding,
