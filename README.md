@@ -2,7 +2,8 @@
 
 Bamburgh-ATTN is a paged-KV-cache attention engine for LLM decode and chunked prefill,
 written in SystemVerilog. A host queues descriptors in a memory ring. For each one the
-engine appends new K and V tokens to an INT8 paged cache, computes attention for up to 16
+engine appends new K and V tokens to a paged cache of INT8 or FP8 E4M3 bytes, computes
+attention for up to 16
 query rows per tile against every visible page, and writes BF16 outputs, per-row
 log-sum-exp values and a completion record. Everything runs on one clock with one
 synchronous reset. Memory is reached through one 256-bit AXI4 read master and one AXI4
@@ -82,6 +83,10 @@ corruption or a hang.
   masks, and empty rows written as zeros with an empty log-sum-exp mark
 - INT8 K and V with one BF16 scale per token, appended tokens quantized by absmax and
   written into the page the block table names
+- FP8 E4M3 K and V, chosen per descriptor, with the same pages and scales: appended tokens
+  are rounded to E4M3 against absmax / 448, and pages are decoded on their way into the
+  array against each token's largest exponent (K to 10 bits, V to 8), at the same rate as
+  INT8 and bit-exact to the Numerics section
 - INT8 query rows with a 4-bit residual row, so scores carry the query to 1/32 of an INT8
   step
 - Online softmax across pages with the deferred accumulator rescale, BF16 outputs and a
