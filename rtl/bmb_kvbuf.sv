@@ -117,11 +117,26 @@ module bmb_kvbuf
   logic        [    NUM_SLOTS-1:0] quant_hit;
   logic        [    RELEASE_W-1:0] release_count [NUM_SLOTS];
 
+  // Burst done, one cycle late
+  // The token exponents of a beat are merged in the cycle after its write, so a burst's
+  // done is held back a cycle to keep READY behind the merge of the last beat.
+  logic                            done_valid_r;
+  slot_t                           done_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else begin
+      done_valid_r <= i_burst_done_valid;
+    end
+    done_slot_r <= i_burst_done_slot;
+  end
+
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_free[s] = state_r[s] == SLOT_FREE;
       write_hit[s] = i_slot_wr_valid && i_slot_wr_slot == SLOT_W'(s);
-      done_hit[s] = i_burst_done_valid && i_burst_done_slot == SLOT_W'(s);
+      done_hit[s] = done_valid_r && done_slot_r == SLOT_W'(s);
       cancel_hit[s] = i_cancel_valid && i_cancel_slot == SLOT_W'(s);
       load_hit[s] = i_load_valid && i_load_slot == SLOT_W'(s);
       quant_hit[s] = i_quant_rd_valid && i_quant_rd_slot == SLOT_W'(s);
@@ -282,10 +297,11 @@ module bmb_kvbuf
   end
 
   // Token exponents
-  // Entry e of a slot holds the largest effective exponent of words 2e and 2e + 1. A beat
-  // is merged in the cycle it is written, together with its burst done, so the entries
-  // are complete when the slot turns READY. The entries have no reset, because a slot is
-  // cleared when it is allocated and read only after that.
+  // Entry e of a slot holds the largest effective exponent of words 2e and 2e + 1. The
+  // maximum of a beat is registered in the cycle it is written and merged in the next,
+  // where the burst done is also taken, so the entries are complete when the slot turns
+  // READY. The entries have no reset, because a slot is cleared when it is allocated and
+  // read only after that.
   localparam int ENTRY_W = $clog2(KV_EXP_ENTRIES);
   localparam int PAIRS = KV_EXP_ENTRIES / 2;
   localparam int PAIR_W = $clog2(PAIRS);
@@ -304,13 +320,17 @@ module bmb_kvbuf
     return a > b ? a : b;
   endfunction
 
-  slot_exp_t               exp_r          [   NUM_SLOTS];
-  slot_exp_t               exp_nxt        [   NUM_SLOTS];
-  kv_exp_t                 beat_tree      [2*BEAT_BYTES];
-  kv_exp_t                 beat_exp;
-  logic      [ENTRY_W-1:0] write_entry;
-  slot_exp_t               write_slot_exp;
-  kv_exp_t                 write_merged;
+  slot_exp_t                 exp_r          [   NUM_SLOTS];
+  slot_exp_t                 exp_nxt        [   NUM_SLOTS];
+  kv_exp_t                   beat_tree      [2*BEAT_BYTES];
+  kv_exp_t                   beat_exp;
+  logic                      merge_valid_r;
+  slot_t                     merge_slot_r;
+  logic      [  ENTRY_W-1:0] merge_entry_r;
+  kv_exp_t                   merge_exp_r;
+  logic      [NUM_SLOTS-1:0] merge_hit;
+  slot_exp_t                 merge_slot_exp;
+  kv_exp_t                   merge_result;
 
   // Beat maximum
   always_comb begin
@@ -325,18 +345,30 @@ module bmb_kvbuf
 
   assign beat_exp = beat_tree[1];
 
-  // Merge and clear
-  assign write_entry = i_slot_wr_word[WORD_ADDR_W-1:1];
-  assign write_slot_exp = exp_r[i_slot_wr_slot];
-  assign write_merged = larger(write_slot_exp[write_entry], beat_exp);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merge_valid_r <= 1'b0;
+    end else begin
+      merge_valid_r <= i_slot_wr_valid;
+    end
+    merge_slot_r  <= i_slot_wr_slot;
+    merge_entry_r <= i_slot_wr_word[WORD_ADDR_W-1:1];
+    merge_exp_r   <= beat_exp;
+  end
+
+  // Merge and clear. A slot with a merge pending is still filling, so a merge and a
+  // clear never meet on one slot.
+  assign merge_slot_exp = exp_r[merge_slot_r];
+  assign merge_result   = larger(merge_slot_exp[merge_entry_r], merge_exp_r);
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      exp_nxt[s] = exp_r[s];
+      merge_hit[s] = merge_valid_r && merge_slot_r == SLOT_W'(s);
+      exp_nxt[s]   = exp_r[s];
       if (alloc_hit[s]) begin
         exp_nxt[s] = '0;
-      end else if (write_hit[s]) begin
-        exp_nxt[s][write_entry] = write_merged;
+      end else if (merge_hit[s]) begin
+        exp_nxt[s][merge_entry_r] = merge_result;
       end
     end
   end
@@ -608,13 +640,13 @@ module bmb_kvbuf
   else
     $error("bmb_kvbuf: scale write to word %0d of READY slot %0d", i_scale_wr_word, scale_wr_owner);
 
-  // Previous beat, for the merge check
-  logic    [ENTRY_W-1:0] merge_entry_r;
-  kv_exp_t               merge_exp_r;
+  // Merged beat, for the merge check
+  logic    [ENTRY_W-1:0] merged_entry_r;
+  kv_exp_t               merged_exp_r;
 
   always_ff @(posedge i_clk) begin
-    merge_entry_r <= write_entry;
-    merge_exp_r   <= beat_exp;
+    merged_entry_r <= merge_entry_r;
+    merged_exp_r   <= merge_exp_r;
   end
 
   a_exp_slot_range :
@@ -696,15 +728,20 @@ module bmb_kvbuf
         i_exp_rd_valid && i_exp_rd_slot == SLOT_W'(s) |-> state_r[s] == SLOT_READY)
     else $error("bmb_kvbuf: exponent read of slot %0d in state %s", s, state_r[s].name());
 
-    a_clear_beside_write :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(alloc_hit[s] && write_hit[s]))
-    else $error("bmb_kvbuf: slot %0d cleared and written in the same cycle", s);
+    a_clear_beside_merge :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(alloc_hit[s] && merge_hit[s]))
+    else $error("bmb_kvbuf: slot %0d cleared and merged in the same cycle", s);
 
-    // A beat's merge is in its entry by the next cycle, which is the earliest the slot
-    // can be READY after that beat
+    // A beat is merged while its slot still fills, and its entry holds the merge in the
+    // next cycle, which is the earliest the slot can be READY after that beat
     a_merge_before_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        write_hit[s] |=> exp_r[s][merge_entry_r] >= merge_exp_r)
+        merge_hit[s] |-> state_r[s] == SLOT_ALLOCATED || state_r[s] == SLOT_FILLING)
+    else $error("bmb_kvbuf: beat merged into slot %0d in state %s", s, state_r[s].name());
+
+    a_merge_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        merge_hit[s] |=> exp_r[s][merged_entry_r] >= merged_exp_r)
     else $error("bmb_kvbuf: beat of slot %0d not merged in the cycle after it", s);
 
     // The entries of a slot released in the cycle of a load are cleared by a reallocation in

@@ -398,6 +398,7 @@ module tb_bmb_rdma_kvbuf;
     int issued;
     bit cancelled;
     int dones;
+    int last_done_cycle;
     int error_dones;
     int releases;
   endclass
@@ -1167,6 +1168,7 @@ module tb_bmb_rdma_kvbuf;
         fail($sformatf("burst done for free slot %0d", burst_done_slot));
       end else begin
         item.dones++;
+        item.last_done_cycle = cycle;
         item.error_dones += int'(burst_done_error);
         error_bursts_seen += int'(burst_done_error);
         busy_model[item.qid]--;
@@ -1207,7 +1209,9 @@ module tb_bmb_rdma_kvbuf;
            item.error_bursts
            ));
     end
-    slot_ready_at[item.slot] = cycle + 1;
+    // kvbuf takes a burst done a cycle late, behind the merge of its last beat's exponents
+    slot_ready_at[item.slot] = item.dones == 0 ? cycle + 1 :
+        (cycle + 1 > item.last_done_cycle + 2 ? cycle + 1 : item.last_done_cycle + 2);
   endfunction
 
   // The cancelled item now expects only what was issued, and its users free it unread

@@ -280,6 +280,18 @@ are in Verification, Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
+- An FP8 page at D = 128 whose V slot is not READY when its scores are holds back the
+  whole page in bmb_smax, not only its weight fold, because holding the exponentials of a
+  page would need a store of up to 256 weights (Design, V slot wait). The read-port figure
+  of the target case with FP8 pages is 96.5 % against 97.7 % with INT8 pages
+  (`make test`, throughput_decode_fp8 and throughput_decode).
+- The reallocation of a slot in the cycle right after a load of its last word (the case of
+  FP8-2 in Design review) is reached only in the unit testbench tb_bmb_rdma_kvbuf. The
+  FP8 top-level tests reuse slots quickly but none reaches that exact cycle.
+- The host quantizer of the case generator and the engine's own appends give every FP8
+  row a largest byte of 448, so in the accuracy sets every token exponent is 15. Other
+  token exponents are checked bit-exactly by fp8_exp_sweep, fp8_special_bytes and the
+  other FP8 tests, but not by the accuracy measurement.
 
 ## Tools
 
