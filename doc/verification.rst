@@ -1294,6 +1294,12 @@ budget.
      - The select sits in bmb_mac_array in front of its broadcast register and the ready
        is an output of bmb_mac_ctrl, made from its registers. Every top-level test gives
        the same cycles
+   * - bmb_kvbuf, with the FP8 token exponents
+     - Setup -0.9 ps at WC from the slot write port through the beat maximum and the
+       merge into the exponent entries
+     - The beat maximum is registered as the beat is written and merged in the next
+       cycle, and the burst done is taken a cycle late, so a slot turns READY a cycle
+       later than before (Design, Token exponents)
 
 bmb_kvbuf passed on its third attempt. The first two, at 25 % and 35 % utilization,
 stopped at clock tree synthesis when hold repair reached the flow's buffer limit. With the
