@@ -141,6 +141,11 @@ module bmb_kvbuf_formal
   logic [    NUM_SLOTS-1:0] alloc_hit;
   logic [     CREDIT_W-1:0] release_count[NUM_SLOTS];
   logic                     issue;
+  logic                     done_held_r;
+  slot_t                    done_held_slot_r;
+  logic [    NUM_SLOTS-1:0] done_held;
+  logic                     beat_held_r;
+  slot_t                    beat_held_slot_r;
 
   assign alloc_hit = (alloc_valid_r && alloc_ready) ? NUM_SLOTS'(1) << alloc_slot : '0;
 
@@ -200,6 +205,23 @@ module bmb_kvbuf_formal
   end
   assign quant_valid = i_quant_go && slot_ready[i_quant_slot] && !(load_valid && i_load_slot == i_quant_slot);
 
+  // kvbuf counts a done, and merges a beat's exponents, a cycle after it arrives
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_held_r <= 1'b0;
+      done_held_slot_r <= '0;
+      beat_held_r <= 1'b0;
+      beat_held_slot_r <= '0;
+    end else begin
+      done_held_r <= done_valid;
+      done_held_slot_r <= i_done_slot;
+      beat_held_r <= write_valid;
+      beat_held_slot_r <= i_write_slot;
+    end
+  end
+
+  assign done_held = done_held_r ? NUM_SLOTS'(1) << done_held_slot_r : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owned_r <= '0;
@@ -257,10 +279,19 @@ module bmb_kvbuf_formal
           credited_r[s] <= CREDIT_W'(issued_r[s]) && flight_r[s] <= CREDIT_W'(issued_r[s]);
       if (owned_r[s]) begin
         slot_ok[s] = slot_ok[s] && u_kvbuf.expected_r[s] == expected_r[s] &&
-            CREDIT_W'(u_kvbuf.done_r[s]) == credited_r[s] && u_kvbuf.users_r[s] == users_r[s] &&
-            users_r[s] != '0 && expected_r[s] <= 3'd6;
+            CREDIT_W'(u_kvbuf.done_r[s]) + CREDIT_W'(done_held[s]) == credited_r[s] &&
+            u_kvbuf.users_r[s] == users_r[s] && users_r[s] != '0 && expected_r[s] <= 3'd6;
       end else begin
-        slot_ok[s] = slot_ok[s] && flight_r[s] == '0;
+        slot_ok[s] = slot_ok[s] && flight_r[s] == '0 && !done_held[s];
+      end
+
+      // Held done and beat match kvbuf's registers, and a held beat's burst is not counted yet
+      slot_ok[s] = slot_ok[s] &&
+          done_held[s] == (u_kvbuf.done_valid_r && u_kvbuf.done_slot_r == SLOT_W'(s)) &&
+          (beat_held_r && beat_held_slot_r == SLOT_W'(s)) ==
+          (u_kvbuf.merge_valid_r && u_kvbuf.merge_slot_r == SLOT_W'(s));
+      if (beat_held_r && beat_held_slot_r == SLOT_W'(s)) begin
+        slot_ok[s] = slot_ok[s] && (flight_r[s] != '0 || done_held[s]);
       end
     end
   end
@@ -311,6 +342,8 @@ module bmb_kvbuf_formal
       h_alloc :
       assert (!alloc_valid_r || (alloc_users_r != '0 && alloc_bursts_r <= 3'd6));
       p_alloc_free_slot : assert (alloc_hit == '0 || (alloc_hit & owned_r) == '0);
+      p_merge_before_ready :
+      assert (!beat_held_r || (owned_r[beat_held_slot_r] && !slot_ready[beat_held_slot_r]));
       c_slot_cycle : cover (alloc_hit[1] && ready_seen_r[0] && credited_r[1] == 3'd0);
       c_cancel_reused : cover (alloc_hit[0] && cancel_flight_r[0]);
       c_cancel_none_issued : cover (cancel_valid && issued_r[i_cancel_slot] == '0);
@@ -323,8 +356,10 @@ module bmb_kvbuf_formal
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     always_ff @(posedge i_clk) begin
       if (i_rst_n) begin
+        // READY follows the last done by a cycle
         p_ready_when_done :
-        assert (!owned_r[s] || slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s])));
+        assert (!owned_r[s] ||
+            slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s]) && !done_held[s]));
         p_ready_rise :
         assert (!slot_ready[s] || ready_seen_r[s] ||
             (credited_r[s] == CREDIT_W'(expected_r[s]) && flight_r[s] == '0));
@@ -333,7 +368,7 @@ module bmb_kvbuf_formal
         p_alloc_idle : assert (!alloc_hit[s] || flight_r[s] == '0);
         p_cancel_fill :
         assert (!cancelled_r[s] || (issued_r[s] == expected_r[s] &&
-            slot_ready[s] == (credited_r[s] == CREDIT_W'(issued_r[s]))));
+            slot_ready[s] == (credited_r[s] == CREDIT_W'(issued_r[s]) && !done_held[s])));
       end
     end
   end
@@ -344,10 +379,14 @@ module bmb_kvbuf_formal
   a_alloc_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_hit != '0 |-> (alloc_hit & owned_r) == '0);
 
+  a_merge_before_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_held_r |-> owned_r[beat_held_slot_r] && !slot_ready[beat_held_slot_r]);
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     a_ready_when_done :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        owned_r[s] |-> slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s])));
+        owned_r[s] |-> slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s]) && !done_held[s]));
 
     a_ready_rise :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
@@ -363,7 +402,7 @@ module bmb_kvbuf_formal
     a_cancel_fill :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         cancelled_r[s] |-> issued_r[s] == expected_r[s] &&
-        slot_ready[s] == (credited_r[s] == CREDIT_W'(issued_r[s])));
+        slot_ready[s] == (credited_r[s] == CREDIT_W'(issued_r[s]) && !done_held[s]));
 
     a_free_after_release :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -446,34 +446,39 @@ module bmb_rob_formal
     end
   end
 
-  // Credits per slot, and the last beats they should follow two cycles later
+  // Credits per slot, and the last beats they should follow two cycles later. Stage 2
+  // is the credit that kvbuf holds for a cycle before it counts it.
   logic                  last_fill;
   slot_t                 last_slot;
   logic  [NUM_SLOTS-1:0] last_hit;
   logic  [NUM_SLOTS-1:0] credit_hit;
+  logic  [NUM_SLOTS-1:0] credit_held;
   logic  [ CREDIT_W-1:0] returned_r  [NUM_SLOTS];
   logic  [ CREDIT_W-1:0] credited_r  [NUM_SLOTS];
-  logic  [          1:0] done_pipe_r;
-  slot_t                 done_slot_r [        2];
+  logic  [          2:0] done_pipe_r;
+  slot_t                 done_slot_r [        3];
 
   assign last_fill = r_fire && rlast && (base_r[rid].dest == DEST_SLOT || base_r[rid].dest == DEST_SCALE);
   assign last_slot = base_r[rid].index[SLOT_W-1:0];
   assign last_hit = last_fill ? NUM_SLOTS'(1) << last_slot : '0;
   assign credit_hit = burst_done_valid ? NUM_SLOTS'(1) << burst_done_slot : '0;
+  assign credit_held = done_pipe_r[2] ? NUM_SLOTS'(1) << done_slot_r[2] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_pipe_r <= '0;
       done_slot_r[0] <= '0;
       done_slot_r[1] <= '0;
+      done_slot_r[2] <= '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         returned_r[s] <= '0;
         credited_r[s] <= '0;
       end
     end else begin
-      done_pipe_r <= {done_pipe_r[0], last_fill};
+      done_pipe_r <= {done_pipe_r[1:0], last_fill};
       done_slot_r[0] <= last_slot;
       done_slot_r[1] <= done_slot_r[0];
+      done_slot_r[2] <= done_slot_r[1];
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (alloc_hit[s]) begin
           returned_r[s] <= '0;
@@ -679,14 +684,17 @@ module bmb_rob_formal
           (!cancelled_r[s] || issued_r[s] == expected_r[s]);
       if (owned_r[s]) begin
         slot_ok[s] = slot_ok[s] && u_kvbuf.expected_r[s] == expected_r[s] &&
-            3'(u_kvbuf.done_r[s]) == 3'(credited_r[s]) && u_kvbuf.users_r[s] == users_r[s] &&
+            CREDIT_W'(u_kvbuf.done_r[s]) + CREDIT_W'(credit_held[s]) == credited_r[s] &&
+            u_kvbuf.users_r[s] == users_r[s] &&
             users_r[s] != '0 && (expected_r[s] != '0 || cancelled_r[s]) && expected_r[s] <= 3'd6 &&
             OUTSTANDING_W'(CREDIT_W'(issued_r[s]) - returned_r[s]) == pending[s] &&
             OUTSTANDING_W'(returned_r[s] - credited_r[s]) == piped[s] &&
             credited_r[s] <= returned_r[s] && returned_r[s] <= CREDIT_W'(issued_r[s]);
       end else begin
-        slot_ok[s] = slot_ok[s] && pending[s] == '0 && piped[s] == '0;
+        slot_ok[s] = slot_ok[s] && pending[s] == '0 && piped[s] == '0 && !credit_held[s];
       end
+      slot_ok[s] = slot_ok[s] &&
+          credit_held[s] == (u_kvbuf.done_valid_r && u_kvbuf.done_slot_r == SLOT_W'(s));
       if (sched_valid_r && sched_req_r.dest_index == 4'(s)) begin
         slot_ok[s] = slot_ok[s] && owned_r[s];
       end
@@ -700,6 +708,9 @@ module bmb_rob_formal
       end
       if (ready_wait_r[s] > WAIT_W'(1)) begin
         slot_ok[s] = slot_ok[s] && !(done_pipe_r[1] && done_slot_r[1] == SLOT_W'(s));
+      end
+      if (ready_wait_r[s] > WAIT_W'(2)) begin
+        slot_ok[s] = slot_ok[s] && !credit_held[s];
       end
     end
 
@@ -866,15 +877,18 @@ module bmb_rob_formal
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     always_ff @(posedge i_clk) begin
       if (i_rst_n) begin
+        // READY follows the last credit by a cycle
         p_ready_when_done :
-        assert (!owned_r[s] || slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s])));
+        assert (!owned_r[s] ||
+            slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s]) && !credit_held[s]));
         p_ready_rise :
         assert (!slot_ready[s] || ready_seen_r[s] ||
             (returned_r[s] == CREDIT_W'(expected_r[s]) && credited_r[s] == returned_r[s]));
         p_credit_order :
         assert (credited_r[s] <= returned_r[s] &&
             returned_r[s] <= CREDIT_W'(issued_r[s]) && issued_r[s] <= expected_r[s]);
-        p_ready_bound : assert (ready_wait_r[s] < WAIT_W'(3));
+        // READY at most three cycles after the last burst of the slot is returned
+        p_ready_bound : assert (ready_wait_r[s] < WAIT_W'(4));
       end
     end
   end
@@ -973,7 +987,7 @@ module bmb_rob_formal
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     a_ready_when_done :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        owned_r[s] |-> slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s])));
+        owned_r[s] |-> slot_ready[s] == (credited_r[s] == CREDIT_W'(expected_r[s]) && !credit_held[s]));
 
     a_ready_rise :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
@@ -988,7 +1002,7 @@ module bmb_rob_formal
     a_ready_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         owned_r[s] && issued_r[s] == expected_r[s] && returned_r[s] == CREDIT_W'(expected_r[s]) |->
-        ##[0:2] slot_ready[s]);
+        ##[0:3] slot_ready[s]);
   end
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
