@@ -1109,9 +1109,9 @@ Each slot keeps 32 token exponents of 4 bits in flops, 1,024 flops for the pool.
 covers slot words 2i and 2i + 1. The entries of a slot are cleared in the cycle it is
 allocated, and every beat written into the slot raises entry word / 2 to the largest
 effective exponent of its 32 bytes (the exponent field, or 1 for a zero, subnormal or NaN
-byte). The beat's maximum is registered in the cycle the beat is written and merged in
-the next, because the tree and the merge together did not fit the half period that a unit
-port leaves. rdma reports a burst's done in the same cycle as its last beat, so kvbuf
+byte). The byte exponents are registered in the cycle the beat is written, and their
+maximum is taken and merged in the next, because the maximum tree did not fit the half
+period that a unit port leaves. rdma reports a burst's done in the same cycle as its last beat, so kvbuf
 registers the done as well and counts it in the cycle of the last merge. The entries are
 therefore complete when the slot turns READY, which is a cycle later than it would be
 without the merge, for INT8 and FP8 pages alike. Beats of INT8 pages, Q rows and append rows are merged as well and

@@ -1297,9 +1297,11 @@ budget.
    * - bmb_kvbuf, with the FP8 token exponents
      - Setup -0.9 ps at WC from the slot write port through the beat maximum and the
        merge into the exponent entries
-     - The beat maximum is registered as the beat is written and merged in the next
-       cycle, and the burst done is taken a cycle late, so a slot turns READY a cycle
-       later than before (Design, Token exponents)
+     - The byte exponents are registered as the beat is written, and their maximum is
+       taken and merged in the next cycle, with the burst done taken a cycle late, so a
+       slot turns READY a cycle later than before (Design, Token exponents). A first
+       version that registered the maximum itself still left the tree behind the port's
+       half period, at +1.1 ps before routing, and was not routed
 
 bmb_kvbuf passed on its third attempt. The first two, at 25 % and 35 % utilization,
 stopped at clock tree synthesis when hold repair reached the flow's buffer limit. With the

@@ -298,10 +298,10 @@ module bmb_kvbuf
 
   // Token exponents
   // Entry e of a slot holds the largest effective exponent of words 2e and 2e + 1. The
-  // maximum of a beat is registered in the cycle it is written and merged in the next,
-  // where the burst done is also taken, so the entries are complete when the slot turns
-  // READY. The entries have no reset, because a slot is cleared when it is allocated and
-  // read only after that.
+  // byte exponents of a beat are registered in the cycle it is written, and their maximum
+  // is merged in the next, where the burst done is also taken, so the entries are
+  // complete when the slot turns READY. The entries have no reset, because a slot is
+  // cleared when it is allocated and read only after that.
   localparam int ENTRY_W = $clog2(KV_EXP_ENTRIES);
   localparam int PAIRS = KV_EXP_ENTRIES / 2;
   localparam int PAIR_W = $clog2(PAIRS);
@@ -322,29 +322,17 @@ module bmb_kvbuf
 
   slot_exp_t                 exp_r          [   NUM_SLOTS];
   slot_exp_t                 exp_nxt        [   NUM_SLOTS];
+  kv_exp_t                   byte_exp_r     [  BEAT_BYTES];
   kv_exp_t                   beat_tree      [2*BEAT_BYTES];
-  kv_exp_t                   beat_exp;
   logic                      merge_valid_r;
   slot_t                     merge_slot_r;
   logic      [  ENTRY_W-1:0] merge_entry_r;
-  kv_exp_t                   merge_exp_r;
+  kv_exp_t                   merge_exp;
   logic      [NUM_SLOTS-1:0] merge_hit;
   slot_exp_t                 merge_slot_exp;
   kv_exp_t                   merge_result;
 
-  // Beat maximum
-  always_comb begin
-    beat_tree[0] = '0;
-    for (int b = 0; b < BEAT_BYTES; b++) begin
-      beat_tree[BEAT_BYTES+b] = byte_exp(i_slot_wr_data[8*b+:7]);
-    end
-    for (int n = BEAT_BYTES - 1; n > 0; n--) begin
-      beat_tree[n] = larger(beat_tree[2*n], beat_tree[2*n+1]);
-    end
-  end
-
-  assign beat_exp = beat_tree[1];
-
+  // Byte exponents at the write port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       merge_valid_r <= 1'b0;
@@ -353,13 +341,28 @@ module bmb_kvbuf
     end
     merge_slot_r  <= i_slot_wr_slot;
     merge_entry_r <= i_slot_wr_word[WORD_ADDR_W-1:1];
-    merge_exp_r   <= beat_exp;
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      byte_exp_r[b] <= byte_exp(i_slot_wr_data[8*b+:7]);
+    end
   end
+
+  // Beat maximum
+  always_comb begin
+    beat_tree[0] = '0;
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      beat_tree[BEAT_BYTES+b] = byte_exp_r[b];
+    end
+    for (int n = BEAT_BYTES - 1; n > 0; n--) begin
+      beat_tree[n] = larger(beat_tree[2*n], beat_tree[2*n+1]);
+    end
+  end
+
+  assign merge_exp = beat_tree[1];
 
   // Merge and clear. A slot with a merge pending is still filling, so a merge and a
   // clear never meet on one slot.
   assign merge_slot_exp = exp_r[merge_slot_r];
-  assign merge_result   = larger(merge_slot_exp[merge_entry_r], merge_exp_r);
+  assign merge_result = larger(merge_slot_exp[merge_entry_r], merge_exp);
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -646,7 +649,7 @@ module bmb_kvbuf
 
   always_ff @(posedge i_clk) begin
     merged_entry_r <= merge_entry_r;
-    merged_exp_r   <= merge_exp_r;
+    merged_exp_r   <= merge_exp;
   end
 
   a_exp_slot_range :
