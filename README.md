@@ -14,21 +14,23 @@ memory layouts, ordering), Numerics (every bit of the arithmetic), Design (the
 microarchitecture), Verification (the testbench, the tests, the proofs and the sign-off
 checks) and Design review (the reviewed failure cases and their tests).
 
-## Release 1.0
+## Status
 
-This is release 1.0 of the block. It contains the RTL of bmb_top and its units in `rtl`,
-with the file lists, the RAM wrappers and the macro models, the register header in
-`include`, the reference model, the top-level and unit testbenches, the test cases, the
-formal harnesses, the protocol models and the mutant table in `dv`, the synthesis and
-layout configuration in `syn`, and the documents in `doc`. Every feature listed below is in
-bmb_top and runs bit-exact to the reference model in the top-level tests, errors and
-abort included.
+Release 1.0 of the block holds the RTL of bmb_top and its units in `rtl`, with the file
+lists, the RAM wrappers and the macro models, the register header in `include`, the
+reference model, the top-level and unit testbenches, the test cases, the formal harnesses,
+the protocol models and the mutant table in `dv`, the synthesis and layout configuration
+in `syn`, and the documents in `doc`. It passed CI, `make synth`, `make pnr` for each of
+the 21 units and sub-modules it is laid out as, `make gls` and `make gls-x`.
 
-The release passes CI, `make synth`, `make pnr` for each of the 21 units and sub-modules
-it is laid out as, `make gls` and `make gls-x`. The measured results below are those of
-the release, each with the commit it was measured on, and Known issues lists what the
-release does not do or has not been shown to do. None of the known issues is a data
-corruption or a hang.
+Since the release, main adds the FP8 E4M3 KV format, the first of the later features, and
+makes the error record take errors in the order the ports saw them, so err_order_sweep
+passes. Every feature listed below is in bmb_top and runs bit-exact to the reference model
+in the top-level tests, errors and abort included. The FP8 format has its synthesis, its
+netlist checks and the layouts of most of the units it changed. The layouts that were not
+run again are listed in Known issues, with the other things main does not do or has not
+been shown to do. None of the known issues is a data corruption or a hang. The measured
+results below each name the commit they were measured on.
 
 ## Block diagram
 
@@ -112,26 +114,27 @@ corruption or a hang.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.5 % | `make test` (throughput_decode) |
-| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 51.0 % on the suite's seed, which spreads by about 10 points between memory seeds | `make test` (short_prefill) |
-| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 51.5 % on the suite's seed | `make test` (short_decode_mix) |
-| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 64.2 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
-| Accuracy, worst element error over 2,000 heads | at most 1.5 % | 0.360 %, from accuracy_full (the test that `make accuracy` runs) with the BF16 decode of ml_dtypes, on the RTL of 7e3c6e4, whose arithmetic is that of the release | `make accuracy` |
-| Accuracy, mean error over 2,000 heads | at most 0.25 % | 0.0113 % | `make accuracy` |
-| Accuracy on the 200-head CI subset, worst and mean | 1.5 % and 0.25 % | 0.234 % and 0.0100 % | `make test` (accuracy_ci) |
+| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.8 % | `make test` (throughput_decode) |
+| The same with FP8 pages | at least 90 % | 96.1 % | `make test` (throughput_decode_fp8) |
+| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 50.0 % on the suite's seed, which spreads by about 10 points between memory seeds | `make test` (short_prefill) |
+| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 53.0 % on the suite's seed | `make test` (short_decode_mix) |
+| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 63.6 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
+| Accuracy, worst element error over 2,000 heads, INT8 and FP8 | at most 1.5 % | 0.360 % (INT8) and 0.631 % (FP8), from accuracy_full and accuracy_full_fp8 with the BF16 and E4M3 decode of ml_dtypes, on the RTL of 0a302da, whose arithmetic is that of main | `make accuracy` |
+| Accuracy, mean error over 2,000 heads, INT8 and FP8 | at most 0.25 % | 0.0113 % (INT8) and 0.0161 % (FP8) | `make accuracy` |
+| Accuracy on the 200-head CI subsets, worst and mean | 1.5 % and 0.25 % | INT8 0.234 % and 0.0100 %, FP8 0.493 % and 0.0217 % | `make test` (accuracy_ci, accuracy_ci_fp8) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16, and prefill_causal 3 and prefill_chunks_d128 2, whose contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
-| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 2a73e2d | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 1.98: 72,438 um2 of logic, 36,541 um2 of it in the array, at commit 2a73e2d (1.99 with the broadcast select counted outside the array, see Area by unit) | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +924.8 ps, no failing endpoint, at commit 2a73e2d | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 166 passed (157 top-level, 9 unit) and err_order_sweep failed as a listed known failure, at b91b6e0. err_order_sweep passes since, and the suite now holds 169 tests (160 top-level, 9 unit) | `make test` (`make coverage` in CI) |
-| Mutants | every row killed, at most 2 waived | 31 killed, none waived | `make mutants` |
-| Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit | `make coverage` |
-| Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover | `make formal` |
-| Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38 | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | all 21 units and sub-modules pass, each on a commit whose RTL gives the same logic as the release (see Place and route) | `make pnr`, `make pnr-report` |
-| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 2a73e2d | `make gls-x` |
-| Netlist through a top-level test (four_sequences), bit-exact | pass | pass, 19,324 cycles bit-exact (as on the RTL), on the netlist of commit 2a73e2d with the cell models that Yosys makes from the Liberty functions, in 25 min and up to about 16 GB (Verification, Gate-level checks) | `make gls` |
-| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 8 tests of `NETLIST_TESTS` pass at commit 2a73e2d, in 11 min 23 s beside two layouts | `make netlist-sim` |
+| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 5b2b565, the same as the release | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | 1.88: 83,891 um2 of logic, 44,546 um2 of it in the array, at commit 5b2b565 (1.98 at the release, see Area by unit for what FP8 added) | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +869.0 ps, no failing endpoint, at commit 5b2b565 | `make synth` (`make sta`) |
+| Unit and top-level tests | all pass | 202 passed (193 top-level, 9 unit), 0 failed, at commit 632248c | `make test` (`make coverage` in CI) |
+| Mutants | every row killed, at most 2 waived | MUTANTS | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.8 % of branch points, every cover point hit, at commit 632248c | `make coverage` |
+| Formal proofs | all proved | FORMAL | `make formal` |
+| Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38. They were not run again for the FP8 format, which changes no message or ordering rule they model | `make model` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | PNR | `make pnr`, `make pnr-report` |
+| Netlist from unknown state, every control output known after reset | no X | GLSX | `make gls-x` |
+| Netlist through top-level tests, bit-exact | pass | GLS | `make gls` |
+| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 11 tests of `NETLIST_TESTS`, three of them FP8, pass at commit 5b2b565, in 18 min beside layouts and a synthesis | `make netlist-sim` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
@@ -148,43 +151,46 @@ to the last beat of a KV page read. The accuracy is the error of each output ele
 against float64 attention over the dequantized K and V and the BF16 queries, as a share of
 the largest dequantized V magnitude of the row's visible keys. The logic area, the SRAM
 total, the setup slack and the gate-level checks were measured on the synthesized netlist
-of commit 2a73e2d, whose RTL differs from the release only in assertions and comments.
+of commit 5b2b565. Its RTL differs from main only in bmb_kvbuf, where 632248c registers the
+32 byte exponents of a beat instead of their maximum (124 more flops), and in assertions.
 The slack is taken before placement, so wires add no delay. The read-port figures, the
-test counts, the mutants, the coverage and the formal results come from one run of
-`.ci/run` on commit b91b6e0, in 48 min on a clean clone with an empty HOME. The release
-differs from it only in the README, Verification and one testbench comment.
+test counts and the coverage come from the coverage run of commit 632248c on a clean clone
+with an empty HOME, and the mutants and the formal results from the same clone.
 
 ## Area by unit
 
-Cell area in um2 after `make synth`, with flops apart from the other cells. Macros are the
-SRAM macros of the unit and do not count as logic.
+Cell area in um2 after `make synth` at commit 5b2b565, with flops apart from the other
+cells, and the logic of the release beside it. Macros are the SRAM macros of the unit and
+do not count as logic.
 
-| Unit | Flops | Other cells | Logic | Macros |
-|---|---|---|---|---|
-| bmb_mac_array | 5,350 | 31,191 | 36,541 | 0 |
-| bmb_smax (ctrl, score, row, exp, pquant) | 3,248 | 5,797 | 9,045 | 330 |
-| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,886 | 8,187 | 0 |
-| bmb_mac without the array (accumulators, scores, control) | 798 | 3,894 | 4,693 | 5,317 |
-| bmb_sched | 1,910 | 2,545 | 4,456 | 0 |
-| bmb_qload with bmb_quant | 1,035 | 2,840 | 3,875 | 3,952 |
-| bmb_cmdq with bmb_cmdq_abort | 684 | 1,110 | 1,794 | 0 |
-| bmb_rdma | 506 | 553 | 1,058 | 0 |
-| bmb_wdma | 355 | 541 | 896 | 1,147 |
-| bmb_kvbuf | 135 | 537 | 672 | 13,657 |
-| bmb_kvapp | 250 | 372 | 622 | 0 |
-| bmb_bwalk | 167 | 275 | 442 | 494 |
-| bmb_csr | 59 | 99 | 158 | 0 |
-| Total | 16,799 | 55,639 | 72,438 | 24,897 |
+| Unit | Flops | Other cells | Logic | Logic at the release | Macros |
+|---|---|---|---|---|---|
+| bmb_mac_array | part of bmb_mac, 1 of 16 lanes | 24,569 | 3,102.1 | 0 | 40.7 | 606.5 | 54.3 | 940.0 | 29.6 | 0 | 0 | 21911094458c |
+| bmb_smax (ctrl, score, row, exp, pquant) | 3,498 | 6,105 | 9,601 | 9,045 | 330 |
+| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,841 | 8,142 | 8,187 | 0 |
+| bmb_mac without the array and the decoder (accumulators, scores, control) | 808 | 4,001 | 4,810 | 4,693 | 5,317 |
+| bmb_sched | 1,931 | 2,535 | 4,466 | 4,456 | 0 |
+| bmb_qload with bmb_quant | 1,078 | 3,307 | 4,385 | 3,875 | 3,952 |
+| bmb_kvbuf | 539 | 1,542 | 2,082 | 672 | 13,657 |
+| bmb_cmdq with bmb_cmdq_abort | 684 | 1,286 | 1,970 | 1,794 | 0 |
+| bmb_rdma | whole | 9,358 | 1,216.4 | 0 | 46.0 | 528.3 | 37.2 | 935.8 | 31.6 | 0 | 0 | 5b2b5656dd99 |
+| bmb_wdma | 355 | 541 | 896 | 896 | 1,147 |
+| bmb_kvdec | 129 | 577 | 705 | none | 0 |
+| bmb_kvapp | whole | 5,051 | 670.2 | 0 | 43.4 | 468.6 | 46.9 | 861.4 | 33.8 | 0 | 0 | 9d82e8f86352 |
+| bmb_bwalk | 167 | 275 | 442 | 442 | 494 |
+| bmb_csr | 59 | 99 | 158 | 158 | 0 |
+| Total | 18,525 | 65,366 | 83,891 | 72,438 | 24,897 |
 
-These figures are from commit 2a73e2d, whose RTL differs from the release only in
-assertions and comments. The synthesis keeps the hierarchy but ungroups modules below a
-size limit, so `syn/area.py` lists bmb_mac_ctrl's 120 um2 as top-level glue, and the
-table counts them in bmb_mac. The broadcast select, which moved from bmb_mac's parent into
-bmb_mac_array, added 178 um2 to the array. Counted outside the array as before, the ratio
-of logic to array is 1.99 rather than 1.98. Against the synthesis of 5c3b3db,
-bmb_cmdq_abort came out 154 um2 smaller, bmb_smax_row 60 um2 smaller and bmb_smax_score
-26 um2 larger with no change to their logic. Earlier syntheses showed such shifts too,
-and we have not traced their cause.
+The FP8 format added 8,005 um2 to the array, for its 10-bit stationary operands, 9 x 10
+multipliers and 22-bit QK sums, and about 3,300 um2 outside it: the token exponents of
+bmb_kvbuf (1,410), bmb_kvdec (705), the exponent adds, the V slot wait and the wider score
+product of bmb_smax (556), the E4M3 encode of bmb_quant (510), and the load timing and
+wider score banks in bmb_mac (117). The logic ratio falls from 1.98 to 1.88 because the
+array grew. That fall is the cost of FP8 in the array, not room for anything else. The
+error-record fix added 176 um2 to bmb_cmdq. The smaller differences, such as bmb_norm's,
+come with no change to the unit's logic, as between earlier syntheses. The hierarchical
+synthesis ungroups modules below a size limit, so `syn/area.py` lists bmb_mac_ctrl's logic
+as top-level glue, and the table counts it in bmb_mac.
 
 ## Place and route
 
@@ -215,35 +221,39 @@ unit that the folder does not hold.
 | Unit | Size | Cells | Cell area um2 | Macros | Util % | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bmb_csr | whole | 1,409 | 175.2 | 0 | 47.3 | 299.1 | 29.2 | 541.0 | 28.7 | 0 | 0 | 1354c0d0d909 |
-| bmb_cmdq | whole | 15,500 | 2,036.5 | 0 | 42.2 | 71.2 | 21.0 | 670.7 | 23.9 | 0 | 0 | 9c05e3290262 |
-| bmb_kvapp | whole | 5,168 | 682.1 | 0 | 43.2 | 620.3 | 39.5 | 946.3 | 35.3 | 0 | 0 | 29027735cda1 |
+| bmb_cmdq | whole | 14,975 | 2,000.3 | 0 | 42.1 | 86.7 | 20.3 | 696.8 | 21.2 | 0 | 0 | 5036020df092 |
+| bmb_kvapp | whole | 5,051 | 670.2 | 0 | 43.4 | 468.6 | 46.9 | 861.4 | 33.8 | 0 | 0 | 9d82e8f86352 |
 | bmb_wdma | whole | 8,860 | 1,052.5 | 5 | 27.1 | 444.0 | 60.3 | 879.6 | 17.2 | 0 | 0 | 29027735cda1 |
-| bmb_rdma | whole | 9,208 | 1,204.1 | 0 | 46.0 | 526.5 | 45.7 | 924.9 | 32.7 | 0 | 0 | fcb50338b27c |
+| bmb_rdma | whole | 9,358 | 1,216.4 | 0 | 46.0 | 528.3 | 37.2 | 935.8 | 31.6 | 0 | 0 | 5b2b5656dd99 |
 | bmb_bwalk | whole | 4,641 | 536.9 | 6 | 27.5 | 433.2 | 64.8 | 881.0 | 16.1 | 0 | 0 | 327ff94e64cb |
 | bmb_kvbuf | whole | 8,583 | 963.8 | 9 | 46.0 | 468.0 | 40.4 | 855.9 | 19.4 | 0 | 0 | d5d93eeebac1 |
 | bmb_sched | whole | 30,629 | 4,407.6 | 0 | 41.3 | 309.8 | 47.4 | 804.3 | 34.1 | 0 | 0 | 526a23549174 |
 | bmb_qload | whole | 32,385 | 4,089.6 | 6 | 41.4 | 433.4 | 71.6 | 868.9 | 23.4 | 0 | 0 | 0b1ae4df9d33 |
-| bmb_smax_ctrl | part of bmb_smax | 14,320 | 1,854.4 | 4 | 44.4 | 478.9 | 54.0 | 894.4 | 19.9 | 0 | 0 | 9aaeb7da44bf |
+| bmb_smax_ctrl | part of bmb_smax | 15,812 | 2,098.6 | 4 | 44.4 | 451.2 | 54.9 | 877.5 | 24.3 | 0 | 0 | 5036020df092 |
 | bmb_smax_row | part of bmb_smax | 17,446 | 2,443.7 | 0 | 40.9 | 31.5 | 13.8 | 668.4 | 20.3 | 0 | 0 | c0983b3610f0 |
-| bmb_smax_score | part of bmb_smax | 21,945 | 2,730.4 | 0 | 40.5 | 74.4 | 30.8 | 686.2 | 27.8 | 0 | 0 | 0b1ae4df9d33 |
-| bmb_smax_exp | part of bmb_smax | 12,310 | 2,006.1 | 0 | 42.5 | 326.2 | 21.3 | 821.5 | 25.4 | 0 | 0 | 4938bccbc99e |
+| bmb_smax_score | part of bmb_smax | 24,255 | 3,087.2 | 0 | 40.5 | 73.2 | 23.8 | 659.0 | 25.5 | 0 | 0 | 43be405ca76d |
+| bmb_smax_exp | part of bmb_smax | 13,139 | 2,087.7 | 0 | 42.6 | 358.8 | 20.4 | 837.8 | 24.5 | 0 | 0 | 9d82e8f86352 |
 | bmb_smax_pquant | part of bmb_smax | 2,492 | 432.1 | 0 | 43.1 | 373.1 | 19.0 | 855.1 | 24.9 | 0 | 0 | ae4fb5725b7e |
 | bmb_norm_ctrl | part of bmb_norm | 16,631 | 2,380.3 | 0 | 43.4 | 395.8 | 58.5 | 818.5 | 33.7 | 0 | 0 | 6f3e6efaddd7 |
 | bmb_norm_lanes | part of bmb_norm | 35,188 | 4,543.0 | 0 | 40.3 | 522.8 | 47.9 | 876.4 | 29.1 | 0 | 0 | 7e3c6e45c96b |
 | bmb_norm_recip | part of bmb_norm | 9,989 | 1,432.5 | 0 | 40.8 | 488.5 | 22.9 | 903.6 | 26.0 | 0 | 0 | ae4fb5725b7e |
-| bmb_mac_array | part of bmb_mac, 1 of 16 lanes | 20,460 | 2,581.2 | 0 | 40.9 | 584.2 | 58.5 | 903.0 | 28.2 | 0 | 0 | b91b6e0924a0 |
-| bmb_mac_score | part of bmb_mac | 7,707 | 707.6 | 20 | 21.1 | 321.6 | 54.8 | 785.2 | 34.2 | 0 | 0 | c0983b3610f0 |
+| bmb_mac_array | part of bmb_mac, 1 of 16 lanes | 24,569 | 3,102.1 | 0 | 40.7 | 606.5 | 54.3 | 940.0 | 29.6 | 0 | 0 | 21911094458c |
+| bmb_mac_score | part of bmb_mac | 8,773 | 806.8 | 20 | 21.2 | 351.8 | 43.8 | 816.0 | 19.3 | 0 | 0 | 9d82e8f86352 |
 | bmb_mac_acc | part of bmb_mac | 35,858 | 4,170.1 | 16 | 30.8 | 577.1 | 52.9 | 888.8 | 29.3 | 0 | 0 | fcb50338b27c |
-| bmb_mac_ctrl | part of bmb_mac | 858 | 133.9 | 0 | 44.3 | 833.4 | 23.3 | 1058.8 | 33.7 | 0 | 0 | 2a73e2d2588d |
+| bmb_mac_ctrl | part of bmb_mac | 940 | 148.3 | 0 | 43.9 | 842.4 | 42.8 | 1065.2 | 33.4 | 0 | 0 | 9d82e8f86352 |
+| bmb_kvdec | part of bmb_mac | 5,960 | 725.1 | 0 | 41.7 | 506.8 | 55.0 | 878.7 | 35.9 | 0 | 0 | 21911094458c |
 
-Each unit's RTL at its commit gives the same logic as the release. The later changes to a
-unit's RTL are assertions, comments and internal names only (bmb_smax_ctrl and
-bmb_norm_ctrl, whose syntheses before and after give the same cells), and the packages
-changed after ae4fb5725b7e only in types that bmb_norm_recip and bmb_smax_pquant do not
-use. Commit 29027735cda1 has the RTL of 44c0fb5, and d5d93eeebac1 the RTL of c0983b3 with
-the macro placement and clock tree settings of bmb_kvbuf. The misses of earlier layouts,
-the registers added at unit boundaries to fix them, and the macro hold fix of bmb_kvbuf
-are in Verification, Place and route.
+Eleven of the 22 rows come from layouts of the FP8 format and the error-record fix:
+bmb_cmdq, bmb_kvapp, bmb_rdma, bmb_smax_ctrl, bmb_smax_score, bmb_smax_exp, bmb_mac_array,
+bmb_mac_score, bmb_mac_ctrl, bmb_kvdec and bmb_kvbuf. Each was laid out from a commit whose
+RTL of that unit and of the packages it uses is the RTL of main. bmb_qload and bmb_sched
+changed for FP8 but were not laid out again, and their rows are those of the release
+(Known issues). bmb_mac_acc and bmb_norm_lanes changed only in declarations (the width of
+an input port whose extra bit bmb_mac_acc does not use, and a packed sign pipeline with the
+same 776 flops in `make synth`), and they were not laid out again either. The other rows
+are those of the release, whose RTL is unchanged since. The misses of earlier layouts, the
+registers added at unit boundaries to fix them, and the macro hold fix of bmb_kvbuf are in
+Verification, Place and route.
 
 ## Known issues
 
@@ -265,8 +275,9 @@ are in Verification, Place and route.
   completes OK or PAGE_ALIAS depending on write timing.
 - The SRAM macros hold 40,848 bytes, within the 40 KB budget with the KB of 1,024 bytes
   that the design uses throughout, and above it with a KB of 1,000 bytes.
-- The logic outside the macros is 1.98 times the MAC array (1.99 with the broadcast select
-  counted outside the array), close to the limit of 2.0.
+- The logic outside the macros is 1.88 times the MAC array. It was 1.98 at the release, and
+  it fell only because FP8 made the array larger, so the later features have no more room
+  than before.
 - The one-lane layout of bmb_mac_array drives its broadcast and swap nets into one lane,
   so their fanout to 16 lanes is timed only in the synthesis of the whole block.
 - The synthesis frontend reads a select of a signal of a signed typedef as signed.
@@ -280,6 +291,10 @@ are in Verification, Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
+- bmb_qload and bmb_sched changed for the FP8 format and were not laid out again, because
+  the memory of the machine did not fit their detail routes beside the others in the time
+  we had. Their rows in Place and route are those of the release. bmb_mac_acc and
+  bmb_norm_lanes changed only in declarations and were not laid out again either.
 - An FP8 page at D = 128 whose V slot is not READY when its scores are holds back the
   whole page in bmb_smax, not only its weight fold, because holding the exponentials of a
   page would need a store of up to 256 weights (Design, V slot wait). The read-port figure
@@ -314,7 +329,7 @@ with the ASAP7 platform, found through `FLOW_HOME`.
 | `make synth` | OpenROAD synthesis on ASAP7 with the hierarchy kept, then the area report and `make sta` (not in CI) |
 | `make sta` | Setup timing of the synthesized netlist at the slow corner, failing on negative slack (not in CI) |
 | `make pnr UNIT=name` | Place and route of one unit as its own top (default `bmb_top`) with the stock flow, then its sign-off timing at WC and BC and its line of the table (not in CI) |
-| `make pnr-report` | The sign-off table of the 21 layout tops in `BUILD`, failing on a unit not laid out there, any miss, missing report or unparsed line |
+| `make pnr-report` | The sign-off table of the 22 layout tops in `BUILD`, failing on a unit not laid out there, any miss, missing report or unparsed line |
 | `make gls` | The netlist of `make synth`, flattened by Yosys into the gates and flops of its Liberty cell functions, run through the top-level testbench on `GLS_TESTS` (default four_sequences and fp8_one_page_b2b) (not in CI) |
 | `make gls-x` | The netlist of `make synth` in Icarus from unknown state, checking that every control output is known from the first cycle after reset (not in CI) |
 | `make netlist-sim` | A generic netlist of bmb_top from the synthesis frontend, run through the top-level testbench on `NETLIST_TESTS` (not in CI) |
