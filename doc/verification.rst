@@ -657,7 +657,8 @@ names below. A run that ends undecided or with an error counts as a failure.
    * - kvbuf
      - bmb_kvbuf, prove
      - Unbounded, k-induction
-     - The slot pool with cancel and zero-burst slots
+     - The slot pool with cancel and zero-burst slots, and that a beat's pending exponent
+       merge always lands in a slot that is still filling
    * - kvbuf_shared
      - bmb_kvbuf_shared, prove
      - Unbounded, k-induction
@@ -671,7 +672,11 @@ names below. A run that ends undecided or with an error counts as a failure.
 The four cover runs (rob_cover, kvbuf_cover, kvbuf_shared_cover and pend_cover) take the
 cover task of the same four harnesses and pass when every cover is reached.
 
-The slot-pool harness reads scale words only from READY slots, as smax does. In the
+bmb_kvbuf takes a burst done a cycle after rdma reports it, so both slot harnesses count
+the done that kvbuf holds. A slot is READY exactly when its credited bursts equal the
+expected ones and no done is held, and the reorder-buffer harness bounds READY at three
+cycles after the last beat of a slot's last burst, where it was two before the token
+exponents. The slot-pool harness reads scale words only from READY slots, as smax does. In the
 shared-macro harness the descriptor reader moves on the grant alone, as cmdq does, its
 scale reader asks for the K then the V word of a slot, as smax does, and rdma beats arrive
 freely except to a word read in the same cycle. Read data must equal a shadow copy of one
@@ -686,9 +691,12 @@ The same script also runs the properties of the bmb_rob, bmb_kvbuf and bmb_pend 
 as concurrent assertions in Verilator under random stimulus (sva_sim). The shared-macro
 harness has no Verilator run.
 
-Thirty-one one-line faults drawn across the units are kept in ``dv/mutants/mutants.tsv``,
+Forty-one one-line faults drawn across the units are kept in ``dv/mutants/mutants.tsv``,
 each with the test that should catch it. Rows whose line was rewritten left the table and
-later draws added new rows.
+later draws added new rows. The last ten were drawn only over lines that the FP8 format
+added or changed (``draw_mutants.py --since``). One of them, m047, which reads a zero K
+scale as a nonzero one, survived the first run, so tb_bmb_smax gained a tile whose K
+scales are all zero under the largest query exponent a BF16 row can give, which kills it.
 
 The read reorder, the append hazards with PAGE_ALIAS, the abort path and the Q buffer
 hand-over with no_pages markers are also model-checked with rumur (``make model``, see
