@@ -127,12 +127,12 @@ results below each name the commit they were measured on.
 | Logic area outside macros over MAC array area | at most 2.0 | 1.88: 83,891 um2 of logic, 44,546 um2 of it in the array, at commit 5b2b565 (1.98 at the release, see Area by unit for what FP8 added) | `make synth` |
 | Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +869.0 ps, no failing endpoint, at commit 5b2b565 | `make synth` (`make sta`) |
 | Unit and top-level tests | all pass | 202 passed (193 top-level, 9 unit), 0 failed, at commit 632248c | `make test` (`make coverage` in CI) |
-| Mutants | every row killed, at most 2 waived | MUTANTS | `make mutants` |
+| Mutants | every row killed, at most 2 waived | 41 killed, none waived, at commit 632248c (the ten rows drawn over the FP8 lines included) | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.8 % of branch points, every cover point hit, at commit 632248c | `make coverage` |
-| Formal proofs | all proved | FORMAL | `make formal` |
+| Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit 632248c | `make formal` |
 | Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38. They were not run again for the FP8 format, which changes no message or ordering rule they model | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | PNR | `make pnr`, `make pnr-report` |
-| Netlist from unknown state, every control output known after reset | no X | GLSX | `make gls-x` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 19 of the 22 layout tops pass on the RTL of main, counting bmb_mac_acc and bmb_norm_lanes, whose changes since their layouts are declarations only. bmb_kvbuf misses setup at WC by 5.2 ps, and bmb_qload and bmb_sched, which passed at the release, were not laid out again after their FP8 changes (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
+| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 5b2b565 | `make gls-x` |
 | Netlist through top-level tests, bit-exact | pass | GLS | `make gls` |
 | Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 11 tests of `NETLIST_TESTS`, three of them FP8, pass at commit 5b2b565, in 18 min beside layouts and a synthesis | `make netlist-sim` |
 
@@ -226,7 +226,7 @@ unit that the folder does not hold.
 | bmb_wdma | whole | 8,860 | 1,052.5 | 5 | 27.1 | 444.0 | 60.3 | 879.6 | 17.2 | 0 | 0 | 29027735cda1 |
 | bmb_rdma | whole | 9,358 | 1,216.4 | 0 | 46.0 | 528.3 | 37.2 | 935.8 | 31.6 | 0 | 0 | 5b2b5656dd99 |
 | bmb_bwalk | whole | 4,641 | 536.9 | 6 | 27.5 | 433.2 | 64.8 | 881.0 | 16.1 | 0 | 0 | 327ff94e64cb |
-| bmb_kvbuf | whole | 8,583 | 963.8 | 9 | 46.0 | 468.0 | 40.4 | 855.9 | 19.4 | 0 | 0 | d5d93eeebac1 |
+| bmb_kvbuf | whole | 23,532 | 2,674.6 | 9 | 46.5 | -5.2 | 57.0 | 664.1 | 28.9 | 0 | 0 | 632248c2ce1a |
 | bmb_sched | whole | 30,629 | 4,407.6 | 0 | 41.3 | 309.8 | 47.4 | 804.3 | 34.1 | 0 | 0 | 526a23549174 |
 | bmb_qload | whole | 32,385 | 4,089.6 | 6 | 41.4 | 433.4 | 71.6 | 868.9 | 23.4 | 0 | 0 | 0b1ae4df9d33 |
 | bmb_smax_ctrl | part of bmb_smax | 15,812 | 2,098.6 | 4 | 44.4 | 451.2 | 54.9 | 877.5 | 24.3 | 0 | 0 | 5036020df092 |
@@ -246,7 +246,8 @@ unit that the folder does not hold.
 Eleven of the 22 rows come from layouts of the FP8 format and the error-record fix:
 bmb_cmdq, bmb_kvapp, bmb_rdma, bmb_smax_ctrl, bmb_smax_score, bmb_smax_exp, bmb_mac_array,
 bmb_mac_score, bmb_mac_ctrl, bmb_kvdec and bmb_kvbuf. Each was laid out from a commit whose
-RTL of that unit and of the packages it uses is the RTL of main. bmb_qload and bmb_sched
+RTL of that unit and of the packages it uses is the RTL of main. bmb_kvbuf misses setup at
+WC by 5.2 ps (Known issues), and the other ten pass. bmb_qload and bmb_sched
 changed for FP8 but were not laid out again, and their rows are those of the release
 (Known issues). bmb_mac_acc and bmb_norm_lanes changed only in declarations (the width of
 an input port whose extra bit bmb_mac_acc does not use, and a packed sign pipeline with the
@@ -291,6 +292,15 @@ Verification, Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
+- bmb_kvbuf misses setup at WC by 5.2 ps in its layout (`make pnr UNIT=bmb_kvbuf`), on the
+  path from the load port's slot input through the slot and entry select and the D = 128
+  maximum into the register of `o_load_exp`, within the 1,250 ps that a unit port leaves.
+  The first FP8 version missed by 0.9 ps on the write-port path, from the slot data
+  through the maximum tree into the entries. Registering the byte exponents fixed that
+  path, and the load path, which had passed in the first layout, then missed. The whole
+  block's synthesis has +869 ps on its worst path, where this path has a whole period. The
+  fix we intend is to return both entries of the token's pair from the load port and take
+  the D = 128 maximum in bmb_kvdec, which has 507 ps to spare.
 - bmb_qload and bmb_sched changed for the FP8 format and were not laid out again, because
   the memory of the machine did not fit their detail routes beside the others in the time
   we had. Their rows in Place and route are those of the release. bmb_mac_acc and
