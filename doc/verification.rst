@@ -1309,7 +1309,10 @@ budget.
        taken and merged in the next cycle, with the burst done taken a cycle late, so a
        slot turns READY a cycle later than before (Design, Token exponents). A first
        version that registered the maximum itself still left the tree behind the port's
-       half period, at +1.1 ps before routing, and was not routed
+       half period, at +1.1 ps before routing, and was not routed. The layout of the
+       registered byte exponents then missed by 5.2 ps on another path, from the load
+       port's slot input to the register of ``o_load_exp``, which is still open (README,
+       Known issues)
 
 bmb_kvbuf passed on its third attempt. The first two, at 25 % and 35 % utilization,
 stopped at clock tree synthesis when hold repair reached the flow's buffer limit. With the
