@@ -3,9 +3,8 @@
 Bamburgh-ATTN is a paged-KV-cache attention engine for LLM decode and chunked prefill,
 written in SystemVerilog. A host queues descriptors in a memory ring. For each one the
 engine appends new K and V tokens to a paged cache of INT8 or FP8 E4M3 bytes, computes
-attention for up to 16
-query rows per tile against every visible page, and writes BF16 outputs, per-row
-log-sum-exp values and a completion record. Everything runs on one clock with one
+attention for up to 16 query rows per tile against every visible page, and writes BF16
+outputs, per-row log-sum-exp values and a completion record. Everything runs on one clock with one
 synchronous reset. Memory is reached through one 256-bit AXI4 read master and one AXI4
 write master, and the host programs the block through APB.
 
@@ -27,9 +26,9 @@ Since the release, main adds the FP8 E4M3 KV format, the first of the later feat
 makes the error record take errors in the order the ports saw them, so err_order_sweep
 passes. Every feature listed below is in bmb_top and runs bit-exact to the reference model
 in the top-level tests, errors and abort included. The FP8 format has its synthesis, its
-netlist checks and the layouts of most of the units it changed. The layouts that were not
-run again are listed in Known issues, with the other things main does not do or has not
-been shown to do. None of the known issues is a data corruption or a hang. The measured
+netlist checks and the layouts of most of the units it changed. One of those layouts,
+bmb_kvbuf's, misses setup by 5.2 ps, and two units were not laid out again. Known issues
+lists these with the other things main does not do or has not been shown to do. None of the known issues is a data corruption or a hang. The measured
 results below each name the commit they were measured on.
 
 ## Block diagram
