@@ -132,7 +132,7 @@ results below each name the commit they were measured on.
 | Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38. They were not run again for the FP8 format, which changes no message or ordering rule they model | `make model` |
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 19 of the 22 layout tops pass on the RTL of main, counting bmb_mac_acc and bmb_norm_lanes, whose changes since their layouts are declarations only. bmb_kvbuf misses setup at WC by 5.2 ps, and bmb_qload and bmb_sched, which passed at the release, were not laid out again after their FP8 changes (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 5b2b565 | `make gls-x` |
-| Netlist through top-level tests, bit-exact | pass | GLS | `make gls` |
+| Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles) and fp8_one_page_b2b (3,482 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 5b2b565 with the cell models that Yosys makes from the Liberty functions, in 23 min and up to 10.1 GB (Verification, Gate-level checks) | `make gls` |
 | Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 11 tests of `NETLIST_TESTS`, three of them FP8, pass at commit 5b2b565, in 18 min beside layouts and a synthesis | `make netlist-sim` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
