@@ -1131,16 +1131,22 @@ entries (FP8-2).
      - Returned in the next cycle
    * - Load (``o_load_exp``, with ``o_load_data``)
      - ``i_load_valid``, ``i_load_slot``, ``i_load_word``, ``i_load_d128``
-     - D = 64: entry word / 2. D = 128: the larger of entries 2 (word / 4) and
-       2 (word / 4) + 1, the token's four words
+     - A pair of entries. D = 64: entry word / 2 twice. D = 128: entries 2 (word / 4)
+       and 2 (word / 4) + 1, the token's four words, of which the decoder takes the
+       larger
    * - Exponent (``o_exp_rd_data``, token j at [j])
      - ``i_exp_rd_valid``, ``i_exp_rd_slot``, ``i_exp_rd_d128``, ``i_exp_rd_v``
      - D = 64: entries 0 to 15 (v = 0, K tokens) or 16 to 31 (v = 1, V tokens).
        D = 128: token j is the larger of entries 2j and 2j + 1, and v is ignored
 
 For example, if words 6 and 7 of a D = 64 page (K token 3) have largest exponent fields
-9 and 12, entry 3 holds 12. A load of either word returns 12, and an exponent read with
-v = 0 returns 12 for token 3.
+9 and 12, entry 3 holds 12. A load of either word returns 12 twice, and an exponent read
+with v = 0 returns 12 for token 3.
+
+The load port leaves the D = 128 compare to the decoder because the path from
+``i_load_slot`` through the slot and pair select into the register has no room for it
+within the 1,250 ps that a unit port leaves. The exponent port keeps its compare, since
+its path met timing in the earlier layouts of the unit.
 
 A slot that sched allocates with no bursts for an aborted tile turns READY at once with
 its entries still 0 and stale words in its bank. Nothing computed from it is written, and
@@ -1152,7 +1158,7 @@ Load decoder
 
 Loads go through bmb_kvdec between the slot and the array. mac_ctrl tells the decoder
 whether a beat belongs to an FP8 page and whether it is K or V, and kvbuf sends the
-token exponent with the beat. Each FP8 byte becomes the signed integer of Numerics,
+token's entry pair with the beat. The decoder takes the larger of the two as Et. Each FP8 byte becomes the signed integer of Numerics,
 FP8 decode, of at most 480 for K and 120 for V, and a NaN byte becomes 0. INT8 bytes pass
 through sign-extended, so an INT8 page loads exactly what it loaded before. For example,
 the K byte 0x3B (e = 7, M = 11) in a token with Et = 13 has sh = -1 and decodes to

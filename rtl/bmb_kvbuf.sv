@@ -46,7 +46,7 @@ module bmb_kvbuf
     input  word_addr_t                  i_load_word,
     input  logic                        i_load_d128,
     output logic       [AXI_DATA_W-1:0] o_load_data,
-    output kv_exp_t                     o_load_exp,
+    output kv_exp_pair_t                o_load_exp,
 
     // Token exponent port
     input  logic                      i_exp_rd_valid,
@@ -383,12 +383,14 @@ module bmb_kvbuf
   // Exponent reads
   // Both ports pick their entries in the request cycle and hold them in a register, so a
   // read made in the cycle of the slot's last release is not reached by its reallocation.
+  // The load port returns a D = 128 token's two entries and bmb_kvdec takes the larger,
+  // because the compare does not fit between the slot input and the register.
   slot_exp_t                   load_slot_exp;
   logic      [     PAIR_W-1:0] load_pair;
   kv_exp_t                     load_low;
   kv_exp_t                     load_high;
-  kv_exp_t                     load_exp_nxt;
-  kv_exp_t                     load_exp_r;
+  kv_exp_pair_t                load_exp_nxt;
+  kv_exp_pair_t                load_exp_r;
   slot_exp_t                   read_slot_exp;
   kv_exp_t   [PAGE_TOKENS-1:0] read_exp_nxt;
   kv_exp_t   [PAGE_TOKENS-1:0] read_exp_r;
@@ -400,9 +402,11 @@ module bmb_kvbuf
 
   always_comb begin
     if (i_load_d128) begin
-      load_exp_nxt = larger(load_low, load_high);
+      load_exp_nxt = {load_high, load_low};
+    end else if (i_load_word[1]) begin
+      load_exp_nxt = {load_high, load_high};
     end else begin
-      load_exp_nxt = i_load_word[1] ? load_high : load_low;
+      load_exp_nxt = {load_low, load_low};
     end
   end
 

@@ -1,6 +1,6 @@
 // Load decoder of bmb_mac. Each byte of a K or V beat of an FP8 page becomes a signed
-// integer against the token exponent that kvbuf sends with the beat, K to 10 bits and
-// V to 8 bits, and INT8 bytes pass through sign-extended. We align and shift each byte
+// integer against the token exponent, the larger of the two entries that kvbuf sends
+// with the beat, K to 10 bits and V to 8 bits, and INT8 bytes pass through sign-extended. We align and shift each byte
 // as it arrives and register it at twice its value, so the rounding of the shift and
 // the negation of a negative byte share one increment after the register.
 module bmb_kvdec
@@ -11,7 +11,7 @@ module bmb_kvdec
     input  logic                      i_valid,
     input  logic                      i_fp8,
     input  logic                      i_v,
-    input  kv_exp_t                   i_exp,
+    input  kv_exp_pair_t              i_exp,
     input  logic    [ AXI_DATA_W-1:0] i_data,
     output logic                      o_valid,
     output logic    [STAT_BEAT_W-1:0] o_data
@@ -22,7 +22,10 @@ module bmb_kvdec
   localparam int K_LIMIT = 480;
   localparam int V_LIMIT = 120;
 
-  logic valid_r;
+  logic    valid_r;
+  kv_exp_t token_exp;
+
+  assign token_exp = i_exp[1] > i_exp[0] ? i_exp[1] : i_exp[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -60,7 +63,7 @@ module bmb_kvdec
 
     // M << 5 (K) or M << 3 (V), one bit up, shifted right by Et - e. The token
     // exponent is never below the byte's, because it is the largest of its token.
-    assign gap = i_exp - exponent;
+    assign gap = token_exp - exponent;
     assign aligned = i_v ? {2'b00, mantissa, 4'b0000} : {mantissa, 6'b000000};
     assign shifted = aligned >> gap;
     assign fp8_doubled = nan ? '0 : sign ? ~{1'b0, shifted} : {1'b0, shifted};
@@ -102,9 +105,9 @@ module bmb_kvdec
     // and a slot allocated with no bursts holds stale words with every exponent 0.
     a_exp_covers_byte :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid && i_fp8 && i_data[8*b+:8] != '0 && i_exp != '0 |-> effective <= i_exp)
+        i_valid && i_fp8 && i_data[8*b+:8] != '0 && token_exp != '0 |-> effective <= token_exp)
     else
-      $error("bmb_kvdec: byte %0d exponent %0d above the token exponent %0d", b, effective, i_exp);
+      $error("bmb_kvdec: byte %0d exponent %0d above the token exponent %0d", b, effective, token_exp);
 
     a_k_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

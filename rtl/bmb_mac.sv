@@ -18,7 +18,7 @@ module bmb_mac
     output word_addr_t                   o_load_word,
     output logic                         o_load_d128,
     input  logic       [ AXI_DATA_W-1:0] i_load_data,
-    input  kv_exp_t                      i_load_exp,
+    input  kv_exp_pair_t                 i_load_exp,
     input  logic       [  NUM_SLOTS-1:0] i_slot_ready,
     output logic                         o_release_valid,
     output slot_t                        o_release_slot,

@@ -96,6 +96,7 @@ package bmb_pkg;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic signed [EXPO_W-1:0] expo_t;
   typedef logic [KV_EXP_W-1:0] kv_exp_t;
+  typedef logic [1:0][KV_EXP_W-1:0] kv_exp_pair_t;
 
   // Error codes of ERR_STATUS beyond the status codes
   localparam logic [3:0] ERR_FETCH = 4'd8;

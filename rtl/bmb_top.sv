@@ -148,7 +148,7 @@ module bmb_top
   word_addr_t            load_word;
   logic                  load_d128;
   logic [AXI_DATA_W-1:0] load_data;
-  kv_exp_t               load_exp;
+  kv_exp_pair_t          load_exp;
   logic                  exp_rd_valid;
   slot_t                 exp_rd_slot;
   logic                  exp_rd_d128;

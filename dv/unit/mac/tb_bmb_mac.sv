@@ -70,7 +70,7 @@ module tb_bmb_mac;
   word_addr_t load_word;
   logic load_d128;
   bit [AXI_DATA_W-1:0] load_data;
-  kv_exp_t load_exp;
+  kv_exp_pair_t load_exp;
   bit [NUM_SLOTS-1:0] slot_ready;
   logic release_valid;
   slot_t release_slot;
@@ -782,10 +782,9 @@ module tb_bmb_mac;
       load_data <= kv_mem[load_slot][load_word];
       if (load_d128) begin
         automatic int entry = 2 * (int'(load_word) / 4);
-        load_exp <= kv_entry[load_slot][entry] > kv_entry[load_slot][entry+1] ?
-            kv_entry[load_slot][entry] : kv_entry[load_slot][entry+1];
+        load_exp <= {kv_entry[load_slot][entry+1], kv_entry[load_slot][entry]};
       end else begin
-        load_exp <= kv_entry[load_slot][int'(load_word)/2];
+        load_exp <= {2{kv_entry[load_slot][int'(load_word)/2]}};
       end
     end
     if (release_valid) begin

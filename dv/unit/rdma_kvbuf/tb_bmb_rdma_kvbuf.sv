@@ -128,7 +128,7 @@ module tb_bmb_rdma_kvbuf;
   word_addr_t                     load_word = '0;
   logic                           load_d128 = 1'b0;
   logic       [   AXI_DATA_W-1:0] load_data;
-  kv_exp_t                        load_exp;
+  kv_exp_pair_t                   load_exp;
   logic                           exp_rd_valid = 1'b0;
   slot_t                          exp_rd_slot = '0;
   logic                           exp_rd_d128 = 1'b0;
@@ -1017,10 +1017,12 @@ module tb_bmb_rdma_kvbuf;
 
   function automatic void check_exponents();
     if (load_exp_pending) begin
+      // The load port returns a token's entry pair, and the decoder uses the larger
+      int load_token_exp = int'(load_exp[1] > load_exp[0] ? load_exp[1] : load_exp[0]);
       load_exp_pending = 1'b0;
       load_exp_reallocs += int'(reallocated_now(load_exp_slot));
-      if (int'(load_exp) != load_exp_expected) begin
-        fail($sformatf("load exponent %0d, expected %0d", load_exp, load_exp_expected));
+      if (load_token_exp != load_exp_expected) begin
+        fail($sformatf("load exponent %0d, expected %0d", load_token_exp, load_exp_expected));
       end
     end
     if (exp_rd_pending) begin
