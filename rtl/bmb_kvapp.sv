@@ -124,6 +124,7 @@ module bmb_kvapp
   assign o_req.d128 = cmd_r.d128;
   assign o_req.q_fold = 1'b0;
   assign o_req.fp8 = cmd_r.fp8;
+  assign o_req.int4 = 1'b0;
   assign o_req.release_slot = req_last;
   assign req_fire = o_req_valid && i_req_ready;
 

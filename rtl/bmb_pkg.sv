@@ -79,6 +79,18 @@ package bmb_pkg;
   localparam int K_EXP_BIAS = 15;
   localparam int V_EXP_BIAS = 13;
 
+  // INT4 KV: two elements a byte and a 4-bit sub-scale per 32-element group. The side
+  // entry of a page is 128 bytes, with the K and V sub-scale blocks after the token
+  // scales, and each block lands in the slot word after the page data.
+  localparam int INT4_W = 4;
+  localparam int SUBSCALE_W = 4;
+  localparam int SUBSCALE_MAX = 15;
+  localparam int INT4_SIDE_BYTES = 128;
+  localparam int INT4_SIDE_ALIGN_W = 7;
+  localparam int SUBSCALE_K_OFF = 64;
+  localparam int SUBSCALE_V_OFF = 96;
+  localparam int SUBSCALE_WORD = 32;
+
   // Q scale constant log2(e) / sqrt(D) / 127 as mantissa times 2^QCONST_EXP
   localparam logic [15:0] QCONST_MANT_D64 = 16'hba1e;
   localparam logic [15:0] QCONST_MANT_D128 = 16'h839b;
@@ -136,6 +148,7 @@ package bmb_pkg;
   localparam int KV_FORMAT_W = 2;
   localparam logic [KV_FORMAT_W-1:0] KV_FORMAT_INT8 = 2'd0;
   localparam logic [KV_FORMAT_W-1:0] KV_FORMAT_FP8 = 2'd1;
+  localparam logic [KV_FORMAT_W-1:0] KV_FORMAT_INT4 = 2'd2;
 
   typedef struct packed {
     logic [15:0] seq_id;
@@ -257,6 +270,7 @@ package bmb_pkg;
     logic d128;
     logic q_fold;
     logic fp8;
+    logic int4;
     logic release_slot;
   } quant_req_t;
 
@@ -283,6 +297,7 @@ package bmb_pkg;
     slot_t slot;
     logic d128;
     logic fp8;
+    logic int4;
     row_t rows_m1;
     logic qbuf;
     logic bank;
@@ -333,6 +348,7 @@ package bmb_pkg;
     pos_t pos;
     logic d128;
     logic fp8;
+    logic int4;
     addr_t kv_base;
     addr_t scale_base;
     page_t page0;

@@ -108,6 +108,7 @@ module bmb_qload
   assign load_req.d128 = cmd_r.d128;
   assign load_req.q_fold = 1'b1;
   assign load_req.fp8 = 1'b0;
+  assign load_req.int4 = 1'b0;
   assign load_req.release_slot = row_release;
 
   assign load_tag.last_row = row_last;
