@@ -17,7 +17,8 @@ DEFAULT_TIMEOUT = 900
 LIST_FORMATS = """
 tests.txt lines are `name case.json args...`. Arguments that start with + go to the simulator.
 The others are options: timeout=SECONDS, accuracy (also run dv/model/accuracy.py on the
-written output) and manual (run only when named with --only).
+written output), manual (run only when named with --only) and rate_vs=TEST:PERCENT (fail unless
+the tokens per cycle reach PERCENT of those of TEST, which must pass in the same run).
 unit_tests.txt lines are `name command...`, run by bash from the repository root with $RTL set to
 the RTL folder and $BUILD to a folder of that test's own. known_failures.txt lines are `name reason`.
 """
@@ -33,6 +34,8 @@ class Test:
         self.timeout = DEFAULT_TIMEOUT
         self.accuracy = False
         self.manual = False
+        self.rate = None
+        self.rate_vs = None
         if kind == "unit":
             self.command = " ".join(words)
             return
@@ -44,6 +47,9 @@ class Test:
                 self.timeout = int(word.split("=", 1)[1])
             elif word in ("accuracy", "manual"):
                 setattr(self, word, True)
+            elif word.startswith("rate_vs="):
+                other, percent = word.split("=", 1)[1].split(":")
+                self.rate_vs = (other, float(percent))
             else:
                 raise ValueError(f"{name}: unknown option {word}")
 
@@ -118,6 +124,10 @@ def run_top(test, binary, build_dir, coverage):
     lines = result.stdout.splitlines()
     verdicts = [line for line in lines if line.startswith(("PASS ", "FAIL "))]
     util = next((line.split(" ", 2)[2] for line in lines if line.startswith("util ")), "")
+    util = " ".join([util] + [line.split(" ", 1)[1] for line in lines if line.startswith("target ")]).strip()
+    rate = next((line for line in lines if line.startswith("rate ")), "")
+    if "tokens_per_cycle=" in rate:
+        test.rate = float(rate.split("tokens_per_cycle=")[1].split()[0])
     if verdicts and verdicts[0].startswith("FAIL"):
         return "FAIL", verdicts[0].split(": ", 1)[-1]
     if result.returncode != 0 or len(verdicts) != 1:
@@ -204,6 +214,8 @@ def main():
     binary = None
     problems = {}
 
+    deferred = []
+
     def run(test):
         start = time.time()
         if test.kind == "unit":
@@ -214,6 +226,9 @@ def main():
             status, detail = run_top(test, binary, build_dir, args.coverage)
         if status == "PASS":
             detail = f"{time.time() - start:.0f} s  {detail}".strip()
+        if status == "PASS" and test.rate_vs:
+            deferred.append((test, detail))
+            return
         report(test.name, status, detail)
 
     # Unit testbenches compile longest, so they start beside the top-level build
@@ -233,6 +248,17 @@ def main():
         futures += [pool.submit(run, test) for test in top]
         for future in futures:
             future.result()
+
+    # Token rates against a test of the same run, which fail when that figure is missing
+    rates = {test.name: test.rate for test in tests if results.get(test.name, ("",))[0] == "PASS"}
+    for test, detail in deferred:
+        other, percent = test.rate_vs
+        if rates.get(other) is None or test.rate is None:
+            report(test.name, "FAIL", f"{detail}; no tokens-per-cycle figure of {other if test.rate is not None else test.name} in this run")
+            continue
+        ratio = 100.0 * test.rate / rates[other] if rates[other] else 0.0
+        verdict = "PASS" if ratio >= percent else "FAIL"
+        report(test.name, verdict, f"{detail}; {test.rate:.6f} tokens per cycle, {ratio:.1f}% of {other} (at least {percent:.0f}%)")
 
     # The coverage run is also the test run, so the summary line stays last
     coverage_failed = False

@@ -14,6 +14,9 @@ COVERAGE_ON = re.compile(r"/\*\s*verilator\s+coverage_on\s*\*/")
 REASON = re.compile(r"^\s*//\s*(\S.*)$")
 # Cover properties of the RTL that must be in the data, so that one renamed or dropped is not missed
 RTL_COVERS = ("fp8_fold_waits_v_slot",)
+# Testbench cover points held to the same rule
+TB_COVERS = ("int4_g0", "int4_g15", "int4_minus8", "int4_d64_group_0", "int4_d64_group_1",
+             "int4_d128_group_0", "int4_d128_group_1", "int4_d128_group_2", "int4_d128_group_3")
 
 
 class Measure(Exception):
@@ -194,16 +197,19 @@ def main():
     for (label, where), count in sorted(cover_points.items()):
         print(f"  {label:32} {where:24} {count}")
     missed = [label for (label, _), count in sorted(cover_points.items()) if count == 0]
-    absent = [label for label in RTL_COVERS if label not in {name for name, _ in cover_points}]
+    found = {name for name, _ in cover_points}
+    absent = [label for label in RTL_COVERS if label not in found]
+    absent_tb = [label for label in TB_COVERS if label not in found]
     print(f"cover points never hit: {', '.join(missed) if missed else 'none'}")
     print(f"RTL cover points not found: {', '.join(absent) if absent else 'none'}")
+    print(f"testbench cover points not found: {', '.join(absent_tb) if absent_tb else 'none'}")
     if silent:
         print(f"warning: no coverage data from {len(silent)} top-level tests: {', '.join(silent)}")
     print(f"data: {len(data)} files, annotated sources in {out / 'annotated'}")
 
     print(f"branches: {percent(totals[2], totals[3]):.1f}% (target {TARGET:.0f}%)")
     print(f"coverage: lines {percent(totals[0], totals[1]):.1f}% (target {TARGET:.0f}%)")
-    return 1 if missed or absent else 0
+    return 1 if missed or absent or absent_tb else 0
 
 
 if __name__ == "__main__":

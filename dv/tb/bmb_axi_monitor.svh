@@ -44,6 +44,8 @@ class bmb_axi_monitor;
   virtual bmb_apb_if apb;
   bmb_case tc;
   bmb_scoreboard sb;
+  // memory as it stands, for the sub-scale of a nibble the engine reads
+  bmb_axi_mem mem;
 
   // Set by the host: CTRL.ENABLE written since reset, and the RING_TAIL it published
   bit enable_written;
@@ -156,6 +158,10 @@ class bmb_axi_monitor;
   int unsigned fp8_source_rows;
   int unsigned fp8_tie_rows;
 
+  // token rate: first AR and last record B since reset
+  longint unsigned first_ar;
+  longint unsigned last_record_b;
+
   function new(virtual bmb_axi_if vif, virtual bmb_apb_if apb, bmb_case tc, bmb_scoreboard sb);
     this.vif = vif;
     this.apb = apb;
@@ -189,6 +195,8 @@ class bmb_axi_monitor;
     k_landed_ar.delete();
     source_data.delete();
     source_count.delete();
+    first_ar = 0;
+    last_record_b = 0;
     rd_open.delete();
     rd_pending.delete();
     kv_seen.delete();
@@ -368,6 +376,7 @@ class bmb_axi_monitor;
     bit kv = 0;
 
     burst.issued = now;
+    if (first_ar == 0) first_ar = now;
     check_burst("AR", vif.araddr, vif.arlen, vif.arsize, vif.arburst);
     if (vif.arid >= NUM_RD_IDS) bmb_report::fail($sformatf("ARID %0d outside 0..%0d", vif.arid, NUM_RD_IDS - 1));
     rd_open.push_back(burst);
@@ -484,6 +493,7 @@ class bmb_axi_monitor;
       window_last = now;
       window_beats_through = r_beats;
       cover_fp8_beat(a, vif.rdata, vif.rresp == AXI_RESP_OKAY);
+      if (vif.rresp == AXI_RESP_OKAY) cover_int4_beat(a, vif.rdata);
     end
     if (vif.rresp != AXI_RESP_OKAY) burst.failed = 1;
     burst.beat++;
@@ -987,7 +997,10 @@ class bmb_axi_monitor;
       open_error_window(now, "WRITE_ERROR", burst, 1);
       last_write_error = now;
     end
-    if (in_record_ring(burst.addr)) queue_retired++;
+    if (in_record_ring(burst.addr)) begin
+      queue_retired++;
+      last_record_b = now;
+    end
     for (int unsigned n = 0; n <= burst.len; n++) begin
       beat_t b = burst.beat_addr(n) >> 5;
       acked[b] = (acked.exists(b) ? acked[b] : '0) | burst.strb[n];
@@ -1106,6 +1119,56 @@ class bmb_axi_monitor;
       else events.fp8_v_exp[most] = 1;
       row_exp.delete(row);
       row_beats.delete(row);
+    end
+  endfunction
+
+  // INT4 page reads
+
+  // Sub-scale g of group c of token j in a page's K or V block, from memory as it stands
+  function logic [3:0] int4_subscale(int4_pool_t pool, longint unsigned page, bit v_block, int unsigned j, int unsigned c);
+    int unsigned n = j * pool.dim / 32 + c;
+    axi_addr_t a = pool.scale_base + axi_addr_t'(page * INT4_SIDE_BYTES) + axi_addr_t'(v_block ? SUBSCALE_V_OFF : SUBSCALE_K_OFF) +
+                   axi_addr_t'(n / 2);
+    logic [7:0] value = mem.peek(a)[8*a[4:0]+:8];
+    return n % 2 == 0 ? value[3:0] : value[7:4];
+  endfunction
+
+  // Sub-scale beats give g = 0, g = 15 and the group that alone holds a token's largest
+  // element, at each D. Data beats give q = -8 in a group whose g is not 0.
+  function void cover_int4_beat(axi_addr_t addr, data_t data);
+    int4_pool_t pool;
+    longint unsigned page;
+    int unsigned groups;
+    if (tc.int4_side_at(addr, pool, page)) begin
+      axi_addr_t offset = addr - pool.scale_base - axi_addr_t'(page * INT4_SIDE_BYTES);
+      if (offset < SUBSCALE_K_OFF) return;
+      groups = pool.dim / 32;
+      for (int unsigned j = 0; j < PAGE_TOKENS; j++) begin
+        int unsigned tops = 0;
+        int unsigned top = 0;
+        for (int unsigned c = 0; c < groups; c++) begin
+          logic [3:0] g = data[4*(j*groups+c)+:4];
+          if (g == 0) events.int4_g0 = 1;
+          if (g == SUBSCALE_MAX) begin
+            events.int4_g15 = 1;
+            tops++;
+            top = c;
+          end
+        end
+        if (tops == 1 && pool.dim == 64) events.int4_d64_group[top] = 1;
+        if (tops == 1 && pool.dim == 128) events.int4_d128_group[top] = 1;
+      end
+      return;
+    end
+
+    if (tc.int4_page_at(addr, pool, page)) begin
+      int unsigned row = pool.dim / 2;
+      int unsigned offset = int'(addr - pool.kv_base - axi_addr_t'(page * 16 * pool.dim));
+      bit v_block = offset >= 8 * pool.dim;
+      int unsigned j = (offset % (8 * pool.dim)) / row;
+      int unsigned first = (offset % row) / 16;
+      for (int unsigned i = 0; i < 2 * BEAT_BYTES; i++)
+        if (data[4*i+:4] == 4'h8 && int4_subscale(pool, page, v_block, j, first + i / 32) != 0) events.int4_minus8 = 1;
     end
   endfunction
 
@@ -1243,6 +1306,15 @@ class bmb_axi_monitor;
     end
     return $sformatf("util %s beats=%0d cycles=%0d util=%.1f%% %s", tc.name, beats, cycles,
                      cycles == 0 ? 0.0 : 100.0 * real'(beats) / real'(cycles), walk_summary());
+  endfunction
+
+  // Context tokens of the descriptors that completed OK per cycle, from the first AR to the last record's B
+  function string token_rate();
+    longint unsigned tokens = 0;
+    longint unsigned cycles = last_record_b >= first_ar && first_ar != 0 ? last_record_b - first_ar + 1 : 0;
+    foreach (tc.desc_ctx[k]) if (tc.final_status[k] == CPL_OK) tokens += tc.desc_ctx[k];
+    return $sformatf("rate %s tokens=%0d cycles=%0d tokens_per_cycle=%.6f", tc.name, tokens, cycles,
+                     cycles == 0 ? 0.0 : real'(tokens) / real'(cycles));
   endfunction
 
   function real utilization_pct();

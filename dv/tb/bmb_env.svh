@@ -15,6 +15,8 @@ class bmb_env;
   int unsigned reset_cycles_first = 8;
   bit reset_done;
   real min_util = 0.0;
+  // read-port target that is reported, met or not
+  real util_target = 0.0;
   longint unsigned last_active;
   longint unsigned longest_quiet;
   bit started;
@@ -32,6 +34,7 @@ class bmb_env;
     mem = new(axi, tc);
     sb = new(tc);
     mon = new(axi, apb, tc, sb);
+    mon.mem = mem;
     host = new(apb, tc, mem, mon);
     started = 0;
     reset_done = 0;
@@ -42,6 +45,7 @@ class bmb_env;
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("min_util=%f", min_util));
+    void'($value$plusargs("util_target=%f", util_target));
     void'($urandom(seed));
     mem.configure();
     host.configure();
@@ -119,6 +123,10 @@ class bmb_env;
     mon.final_check();
     bmb_report::note($sformatf("longest stretch without an AXI handshake %0d cycles, watchdog %0d", longest_quiet, watchdog));
     $display("%s", mon.utilization());
+    $display("%s", mon.token_rate());
+    if (util_target != 0.0)
+      $display("target read-port utilization %.1f%% against the %.0f%% target, %s", mon.utilization_pct(), util_target,
+               mon.utilization_pct() >= util_target ? "met" : "missed");
     if (mon.utilization_pct() < min_util)
       bmb_report::fail($sformatf("read-port utilization %.1f%% below %.1f%%", mon.utilization_pct(), min_util));
     if (bmb_report::failed) return;

@@ -108,10 +108,16 @@ class bmb_case;
   int read_sole[beat_t];
   int write_sole[beat_t];
   int unsigned desc_dim[int unsigned];
+  int unsigned desc_ctx[int unsigned];
   bit desc_fp8[int unsigned];
-  // KV beats that FP8 descriptors read, and those that INT8 descriptors read
+  bit desc_int4[int unsigned];
+  // KV beats that FP8, INT4 and INT8 descriptors read
   bit fp8_read[beat_t];
+  bit int4_read[beat_t];
   bit int8_read[beat_t];
+  // INT4 pools, and the side-entry beats that hold appended sub-scales
+  int4_pool_t int4_pools[$];
+  bit subscale_beat[beat_t];
 
   // cover point lookups, also only for ST_OK descriptors
   range_t lse_ranges[$];
@@ -465,12 +471,25 @@ class bmb_case;
       bmb_desc_writes writes = new();
       bmb_desc_writes regions = new();
       bit ok = may_be_ok(k);
+      int unsigned row_bytes;
+      int unsigned page_size;
+      int unsigned side_bytes;
+      int unsigned sub_bytes;
       desc_seq[k] = int'(d.seq_id);
       desc_malformed[k] = status_set[k] == (1 << CPL_MALFORMED);
       desc_dim[k] = dim;
+      desc_ctx[k] = int'(d.ctx_len);
       desc_fp8[k] = d.flags[DESC_FLAG_KV_FORMAT+:KV_FORMAT_W] == KV_FORMAT_FP8;
+      desc_int4[k] = d.flags[DESC_FLAG_KV_FORMAT+:KV_FORMAT_W] == KV_FORMAT_INT4;
       desc_regions[k] = regions;
       if (desc_malformed[k]) continue;
+
+      // INT4 rows are half as long, and the side entry has room for the sub-scales
+      row_bytes = desc_int4[k] ? dim / 2 : dim;
+      page_size = 16 * 2 * row_bytes;
+      side_bytes = desc_int4[k] ? INT4_SIDE_BYTES : 64;
+      sub_bytes = dim / 64;
+      if (desc_int4[k]) add_int4_pool(d, dim);
 
       regions.add(d.out_ptr, 2 * dim * rows);
       regions.add(d.lse_ptr, 4 * rows);
@@ -488,19 +507,25 @@ class bmb_case;
         axi_addr_t entry_addr = d.bt_ptr + axi_addr_t'(4 * (pos >> 4));
         data_t line = initial_beat(entry_addr);
         logic [31:0] page = line[8*entry_addr[4:0]+:32];
-        axi_addr_t base = d.kv_base + axi_addr_t'(page) * axi_addr_t'(32 * dim);
-        axi_addr_t scales = d.scale_base + axi_addr_t'(page) * 64;
+        axi_addr_t base = d.kv_base + axi_addr_t'(page) * axi_addr_t'(page_size);
+        axi_addr_t scales = d.scale_base + axi_addr_t'(page) * axi_addr_t'(side_bytes);
         int unsigned slot = pos & 15;
         if (page >= d.pool_pages) continue;
-        regions.add(base + axi_addr_t'(slot * dim), dim);
-        regions.add(base + axi_addr_t'(16 * dim + slot * dim), dim);
+        regions.add(base + axi_addr_t'(slot * row_bytes), row_bytes);
+        regions.add(base + axi_addr_t'(16 * row_bytes + slot * row_bytes), row_bytes);
         regions.add(scales + axi_addr_t'(2 * slot), 2);
         regions.add(scales + axi_addr_t'(32 + 2 * slot), 2);
-        for (int unsigned n = 0; n < dim; n += BEAT_BYTES) begin
-          slot_owner[beat_t'((base + axi_addr_t'(slot * dim + n)) >> 5)] = k;
-          slot_owner[beat_t'((base + axi_addr_t'(16 * dim + slot * dim + n)) >> 5)] = k;
-          claim(write_sole, base + axi_addr_t'(slot * dim + n), k);
-          claim(write_sole, base + axi_addr_t'(16 * dim + slot * dim + n), k);
+        if (desc_int4[k]) begin
+          regions.add(scales + axi_addr_t'(SUBSCALE_K_OFF + slot * sub_bytes), sub_bytes);
+          regions.add(scales + axi_addr_t'(SUBSCALE_V_OFF + slot * sub_bytes), sub_bytes);
+          subscale_beat[beat_t'((scales + axi_addr_t'(SUBSCALE_K_OFF)) >> 5)] = 1;
+          subscale_beat[beat_t'((scales + axi_addr_t'(SUBSCALE_V_OFF)) >> 5)] = 1;
+        end
+        for (int unsigned n = 0; n < row_bytes; n += BEAT_BYTES) begin
+          slot_owner[beat_t'((base + axi_addr_t'(slot * row_bytes + n)) >> 5)] = k;
+          slot_owner[beat_t'((base + axi_addr_t'(16 * row_bytes + slot * row_bytes + n)) >> 5)] = k;
+          claim(write_sole, base + axi_addr_t'(slot * row_bytes + n), k);
+          claim(write_sole, base + axi_addr_t'(16 * row_bytes + slot * row_bytes + n), k);
         end
       end
       if (!ok) continue;
@@ -515,16 +540,20 @@ class bmb_case;
         axi_addr_t entry_addr = d.bt_ptr + axi_addr_t'(4 * (pos >> 4));
         data_t line = initial_beat(entry_addr);
         axi_addr_t page = axi_addr_t'(line[8*entry_addr[4:0]+:32]);
-        axi_addr_t base = d.kv_base + page * axi_addr_t'(32 * dim);
-        axi_addr_t scales = d.scale_base + page * 64;
+        axi_addr_t base = d.kv_base + page * axi_addr_t'(page_size);
+        axi_addr_t scales = d.scale_base + page * axi_addr_t'(side_bytes);
         int unsigned slot = pos & 15;
-        writes.add(base + axi_addr_t'(slot * dim), dim);
-        writes.add(base + axi_addr_t'(16 * dim + slot * dim), dim);
+        writes.add(base + axi_addr_t'(slot * row_bytes), row_bytes);
+        writes.add(base + axi_addr_t'(16 * row_bytes + slot * row_bytes), row_bytes);
         writes.add(scales + axi_addr_t'(2 * slot), 2);
         writes.add(scales + axi_addr_t'(32 + 2 * slot), 2);
-        for (int unsigned n = 0; n < dim; n += BEAT_BYTES) begin
-          append_page[beat_t'((base + axi_addr_t'(slot * dim + n)) >> 5)] = '{base: base, limit: base + axi_addr_t'(32 * dim)};
-          append_page[beat_t'((base + axi_addr_t'(16 * dim + slot * dim + n)) >> 5)] = '{base: base, limit: base + axi_addr_t'(32 * dim)};
+        if (desc_int4[k]) begin
+          writes.add(scales + axi_addr_t'(SUBSCALE_K_OFF + slot * sub_bytes), sub_bytes);
+          writes.add(scales + axi_addr_t'(SUBSCALE_V_OFF + slot * sub_bytes), sub_bytes);
+        end
+        for (int unsigned n = 0; n < row_bytes; n += BEAT_BYTES) begin
+          append_page[beat_t'((base + axi_addr_t'(slot * row_bytes + n)) >> 5)] = '{base: base, limit: base + axi_addr_t'(page_size)};
+          append_page[beat_t'((base + axi_addr_t'(16 * row_bytes + slot * row_bytes + n)) >> 5)] = '{base: base, limit: base + axi_addr_t'(page_size)};
         end
         if (slot == 0) page_opener[beat_t'(base >> 5)] = 1;
       end
@@ -532,8 +561,8 @@ class bmb_case;
       // whole context on logical page 0
       if (d.q_count != 0 && d.ctx_len <= PAGE_TOKENS) begin
         data_t line = initial_beat(d.bt_ptr);
-        axi_addr_t base = d.kv_base + axi_addr_t'(line[8*d.bt_ptr[4:0]+:32]) * axi_addr_t'(32 * dim);
-        single_page[k] = '{base: base, limit: base + axi_addr_t'(32 * dim)};
+        axi_addr_t base = d.kv_base + axi_addr_t'(line[8*d.bt_ptr[4:0]+:32]) * axi_addr_t'(page_size);
+        single_page[k] = '{base: base, limit: base + axi_addr_t'(page_size)};
       end
       desc_writes[k] = writes;
     end
@@ -565,6 +594,7 @@ class bmb_case;
       for (axi_addr_t a = kv_ranges[i].base; a < kv_ranges[i].limit; a += BEAT_BYTES) begin
         add_read_owner(a, kv_ranges[i].desc, 0);
         if (desc_fp8[kv_ranges[i].desc]) fp8_read[a[AXI_ADDR_W-1:5]] = 1;
+        else if (desc_int4[kv_ranges[i].desc]) int4_read[a[AXI_ADDR_W-1:5]] = 1;
         else int8_read[a[AXI_ADDR_W-1:5]] = 1;
       end
     end
@@ -589,21 +619,54 @@ class bmb_case;
     return 0;
   endfunction
 
-  // Pages are 2 or 4 KB and the pool is 4 KB aligned, so the page base is one of two candidates
+  // Pages are 1, 2 or 4 KB and the pool is 4 KB aligned, so the page base is one of three candidates
   function bit page_of(axi_addr_t addr, output axi_addr_t base);
-    base = addr & ~axi_addr_t'(4095);
-    if (page_bytes.exists(base) && page_bytes[base] == 4096) return 1;
-    base = addr & ~axi_addr_t'(2047);
-    return page_bytes.exists(base) && page_bytes[base] == 2048;
+    for (int unsigned size = 4096; size >= 1024; size /= 2) begin
+      base = addr & ~axi_addr_t'(size - 1);
+      if (page_bytes.exists(base) && page_bytes[base] == size) return 1;
+    end
+    return 0;
   endfunction
 
   // Page that only FP8 descriptors read, with its head dimension
   function bit fp8_page_of(axi_addr_t addr, output axi_addr_t base, output int unsigned dim);
     beat_t b = addr[AXI_ADDR_W-1:5];
     dim = 0;
-    if (!fp8_read.exists(b) || int8_read.exists(b) || !page_of(addr, base)) return 0;
+    if (!fp8_read.exists(b) || int8_read.exists(b) || int4_read.exists(b) || !page_of(addr, base)) return 0;
     dim = page_bytes[base] / 32;
     return 1;
+  endfunction
+
+  // INT4 pool that holds a page byte or a side-entry byte, with the page number
+  function void add_int4_pool(desc_t d, int unsigned dim);
+    foreach (int4_pools[i]) if (int4_pools[i].kv_base == d.kv_base && int4_pools[i].scale_base == d.scale_base) return;
+    int4_pools.push_back('{kv_base: d.kv_base, scale_base: d.scale_base, pages: longint'(d.pool_pages), dim: dim});
+  endfunction
+
+  function bit int4_page_at(axi_addr_t addr, output int4_pool_t pool, output longint unsigned page);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    page = 0;
+    if (!int4_read.exists(b) || int8_read.exists(b) || fp8_read.exists(b)) return 0;
+    foreach (int4_pools[i]) begin
+      pool = int4_pools[i];
+      if (addr < pool.kv_base || addr >= pool.kv_base + axi_addr_t'(pool.pages * 16 * pool.dim)) continue;
+      page = longint'(addr - pool.kv_base) / (16 * pool.dim);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit int4_side_at(axi_addr_t addr, output int4_pool_t pool, output longint unsigned page);
+    beat_t b = addr[AXI_ADDR_W-1:5];
+    page = 0;
+    if (!int4_read.exists(b) || int8_read.exists(b) || fp8_read.exists(b)) return 0;
+    foreach (int4_pools[i]) begin
+      pool = int4_pools[i];
+      if (addr < pool.scale_base || addr >= pool.scale_base + axi_addr_t'(pool.pages * INT4_SIDE_BYTES)) continue;
+      page = longint'(addr - pool.scale_base) / INT4_SIDE_BYTES;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function int page_seq(axi_addr_t addr);

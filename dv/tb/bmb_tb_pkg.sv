@@ -14,6 +14,13 @@ package bmb_tb_pkg;
 
   typedef int owners_t[AXI_STRB_W];
 
+  typedef struct packed {
+    axi_addr_t kv_base;
+    axi_addr_t scale_base;
+    longint unsigned pages;
+    int unsigned dim;
+  } int4_pool_t;
+
   // Events the monitor saw this cycle, sampled by the cover points in tb_top
   typedef struct packed {
     bit all_ids_busy;
@@ -35,6 +42,11 @@ package bmb_tb_pkg;
     bit [15:1] fp8_v_exp;
     bit fp8_v_after_next_k;
     bit fp8_append_tie;
+    bit int4_g0;
+    bit int4_g15;
+    bit int4_minus8;
+    bit [1:0] int4_d64_group;
+    bit [3:0] int4_d128_group;
   } cover_events_t;
 
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;

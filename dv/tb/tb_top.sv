@@ -91,4 +91,15 @@ module tb_top;
   fp8_v_exp_14 : cover property (@(posedge clk) events_r.fp8_v_exp[14]);
   fp8_v_exp_15 : cover property (@(posedge clk) events_r.fp8_v_exp[15]);
 
+  // INT4 page reads
+  int4_g0 : cover property (@(posedge clk) events_r.int4_g0);
+  int4_g15 : cover property (@(posedge clk) events_r.int4_g15);
+  int4_minus8 : cover property (@(posedge clk) events_r.int4_minus8);
+  int4_d64_group_0 : cover property (@(posedge clk) events_r.int4_d64_group[0]);
+  int4_d64_group_1 : cover property (@(posedge clk) events_r.int4_d64_group[1]);
+  int4_d128_group_0 : cover property (@(posedge clk) events_r.int4_d128_group[0]);
+  int4_d128_group_1 : cover property (@(posedge clk) events_r.int4_d128_group[1]);
+  int4_d128_group_2 : cover property (@(posedge clk) events_r.int4_d128_group[2]);
+  int4_d128_group_3 : cover property (@(posedge clk) events_r.int4_d128_group[3]);
+
 endmodule
