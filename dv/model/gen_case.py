@@ -34,7 +34,7 @@ RESET_EVENTS = ("fetch", "read", "write", "append", "abort", "apb")
 # Registers read back after a reset: none, the engine state, or every register
 RESET_CHECKS = ("none", "state", "all")
 KV_FORMATS = {"int8": ref.KV_INT8, "fp8": ref.KV_FP8}
-FP8_OPTIONS = ("fp8_bytes", "fp8_exp_sweep", "fp8_special")
+FP8_OPTIONS = ("fp8_bytes", "fp8_exp_sweep", "fp8_exp_random", "fp8_special")
 FP8_TOP = 448.0
 
 
@@ -167,6 +167,9 @@ def expand_random(spec, rng):
             seqs[-1]["kv_format"] = "fp8" if rng.random() < params["fp8_share"] else "int8"
         elif "kv_format" in params:
             seqs[-1]["kv_format"] = params["kv_format"]
+        # a share of the FP8 sequences takes the host rows at random largest exponents
+        if "fp8_exp_random" in params and seqs[-1].get("kv_format") == "fp8":
+            seqs[-1]["fp8_exp_random"] = bool(rng.random() < params["fp8_exp_random"])
 
     heads = params.get("heads")
     descs = []
@@ -197,6 +200,9 @@ def expand_random(spec, rng):
             entry["kv_format"] = seq["kv_format"]
             if seq["kv_format"] == "fp8":
                 entry.update({name: params[name] for name in FP8_OPTIONS if name in params})
+                entry.pop("fp8_exp_random", None)
+                if seq.get("fp8_exp_random"):
+                    entry["fp8_exp_random"] = True
         descs.append(entry)
         rows += group * q_count
     return descs
@@ -369,8 +375,8 @@ class CaseBuilder:
                 options[name] = desc[name]
         if options.get("fp8_bytes") not in (None, "uniform"):
             raise ValueError(f"sequence {desc['seq']}: fp8_bytes must be uniform")
-        if options.get("fp8_bytes") and options.get("fp8_exp_sweep"):
-            raise ValueError(f"sequence {desc['seq']}: fp8_bytes and fp8_exp_sweep do not combine")
+        if sum(bool(options.get(name)) for name in ("fp8_bytes", "fp8_exp_sweep", "fp8_exp_random")) > 1:
+            raise ValueError(f"sequence {desc['seq']}: fp8_bytes, fp8_exp_sweep and fp8_exp_random do not combine")
 
     def place_pools(self):
         shared = self.case.get("shared_pool", False)
@@ -449,8 +455,15 @@ class CaseBuilder:
             if seq.fp8_options.get("fp8_exp_sweep"):
                 # token t of a page has the largest exponent field t mod 15 + 1
                 top = FP8_TOP * 2.0 ** (np.arange(tokens) % 16 % 15 + 1 - 15)
-            k_q, k_s, _ = host_quantize_fp8(k_rows, top)
-            v_q, v_s, _ = host_quantize_fp8(v_rows, top)
+            if seq.fp8_options.get("fp8_exp_random"):
+                # every K and V row has its absmax at 448 x 2^-k, k from 0 to 14, so Et runs from 15 to 1
+                k_top = FP8_TOP * 2.0 ** -self.rng.integers(0, 15, size=tokens)
+                v_top = FP8_TOP * 2.0 ** -self.rng.integers(0, 15, size=tokens)
+                k_q, k_s, _ = host_quantize_fp8(k_rows, k_top)
+                v_q, v_s, _ = host_quantize_fp8(v_rows, v_top)
+            else:
+                k_q, k_s, _ = host_quantize_fp8(k_rows, top)
+                v_q, v_s, _ = host_quantize_fp8(v_rows, top)
 
         # one K and one V byte per page for each special value, never in an all-zero row
         for byte in seq.fp8_options.get("fp8_special", []):
