@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Float64 attention check of the outputs a run wrote (written.hex) against the case's own INT8 or FP8 data."""
+"""Float64 attention check of the outputs a run wrote (written.hex) against the case's own INT8, FP8 or INT4 data."""
 import argparse
 import math
 import pathlib
@@ -63,16 +63,33 @@ def e4m3_array(raw):
     return out
 
 
+def int4_array(raw, block, d):
+    """16 packed INT4 rows and their sub-scale block -> 16 x D values g x q, as floats."""
+    codes = np.frombuffer(raw, dtype=np.uint8).astype(np.int64).reshape(16, d // 2)
+    q = np.stack([codes & 15, codes >> 4], axis=2).reshape(16, d)
+    q = np.where(q >= 8, q - 16, q)
+    nibbles = np.frombuffer(block, dtype=np.uint8).astype(np.int64)
+    nibbles = np.stack([nibbles & 15, nibbles >> 4], axis=1).reshape(-1)
+    groups = d // 32
+    sub = nibbles[:16 * groups].reshape(16, groups)
+    return (q * np.repeat(sub, 32, axis=1)).astype(np.float64)
+
+
 def dequantized_kv(memory, desc, d, tokens):
     fp8 = ref.kv_format(desc) == ref.KV_FP8
+    int4 = ref.kv_format(desc) == ref.KV_INT4
     pages = -(-tokens // 16)
     keys = np.zeros((16 * pages, d))
     values = np.zeros((16 * pages, d))
     for logical in range(pages):
         page = memory.read_u32(desc["bt_ptr"] + 4 * logical)
-        base = desc["kv_base"] + page * 32 * d
-        scales = bf16_array(memory.read(desc["scale_base"] + 64 * page, 64))
-        if fp8:
+        base = desc["kv_base"] + page * ref.page_bytes(desc, d)
+        side = desc["scale_base"] + page * ref.side_bytes(desc)
+        scales = bf16_array(memory.read(side, 64))
+        if int4:
+            k_int = int4_array(memory.read(base, 8 * d), memory.read(side + ref.SUBSCALE_K, 32), d)
+            v_int = int4_array(memory.read(base + 8 * d, 8 * d), memory.read(side + ref.SUBSCALE_V, 32), d)
+        elif fp8:
             k_int = e4m3_array(memory.read(base, 16 * d)).reshape(16, d)
             v_int = e4m3_array(memory.read(base + 16 * d, 16 * d)).reshape(16, d)
         else:
@@ -88,6 +105,7 @@ class Tally:
     def __init__(self):
         self.heads = 0
         self.fp8_heads = 0
+        self.int4_heads = 0
         self.elements = 0
         self.share_sum = 0.0
         self.worst = 0.0
@@ -98,7 +116,7 @@ class Tally:
         self.over = 0
         self.lse_rows = 0
 
-    def add_row(self, where, out, expected, v_max, fp8=False):
+    def add_row(self, where, out, expected, v_max, fp8=False, int4=False):
         error = np.abs(out - expected)
         if v_max > 0:
             share = error / v_max
@@ -106,6 +124,7 @@ class Tally:
             share = np.where(error > 0, np.inf, 0.0)
         self.heads += 1
         self.fp8_heads += fp8
+        self.int4_heads += int4
         self.elements += len(share)
         self.share_sum += float(share.sum())
         if share.max() > WORST_TARGET / 100:
@@ -157,10 +176,12 @@ def check_case(casedir, tally, quantized_q=None):
             expected = weights @ values[visible] / weights.sum()
             v_max = np.abs(values[visible]).max()
             fp8 = ref.kv_format(desc) == ref.KV_FP8
-            tally.add_row(where, out, expected, v_max, fp8)
+            int4 = ref.kv_format(desc) == ref.KV_INT4
+            tally.add_row(where, out, expected, v_max, fp8, int4)
 
             if quantized_q is not None:
-                quantized_q.add_row(where, out, int8_query_reference(memory, desc, d, row, keys, values, visible), v_max, fp8)
+                quantized_q.add_row(where, out, int8_query_reference(memory, desc, d, row, keys, values, visible), v_max,
+                                    fp8, int4)
 
             lse_nats = np.frombuffer(lse.to_bytes(4, "little"), dtype="<f4")[0] * math.log(2)
             lse_error = abs(lse_nats - (top + math.log(weights.sum())))
@@ -182,7 +203,8 @@ def int8_query_reference(memory, desc, d, row, keys, values, visible):
 def report(tally):
     worst = 100.0 * tally.worst
     mean = 100.0 * tally.share_sum / max(tally.elements, 1)
-    formats = f" ({tally.fp8_heads} FP8)" if tally.fp8_heads else ""
+    counts = [f"{count} {name}" for count, name in ((tally.fp8_heads, "FP8"), (tally.int4_heads, "INT4")) if count]
+    formats = f" ({', '.join(counts)})" if counts else ""
     print(f"accuracy: worst {worst:.3f}% mean {mean:.4f}% over {tally.heads} heads{formats} "
           f"(targets {WORST_TARGET}% and {MEAN_TARGET}%)")
     lse = f"worst LSE error {tally.lse_worst:.4f} nats; " if tally.lse_rows else ""

@@ -1,4 +1,4 @@
-"""Bit-exact arithmetic of the Bamburgh-ATTN datapath (quantizer, FP8 decode, score, softmax, accumulate, norm)."""
+"""Bit-exact arithmetic of the Bamburgh-ATTN datapath (quantizer, FP8 and INT4 decode, score, softmax, accumulate, norm)."""
 import math
 import struct
 from dataclasses import dataclass
@@ -25,6 +25,13 @@ K_EXP_BIAS = 15
 V_EXP_BIAS = 13
 K_DECODE_SHIFT = 5
 V_DECODE_SHIFT = 3
+
+INT4_GROUP = 32
+INT4_MAX = 7
+INT4_LEVELS = 105
+SUBSCALE_MAX = 15
+INT4_RECIP_BITS = 21
+SUBSCALE_RECIP_BITS = 20
 
 
 # Integer helpers
@@ -72,6 +79,16 @@ def build_fp8_recip():
     return [_round_half_up(Fraction(FP8_MAX << FP8_RECIP_BITS, 128 + f)) for f in range(128)]
 
 
+def build_int4_recip():
+    """R4[f] = round(2^21 * 105 / (128 + f)), f = 0..127."""
+    return [_round_half_up(Fraction(INT4_LEVELS << INT4_RECIP_BITS, 128 + f)) for f in range(128)]
+
+
+def build_subscale_recip():
+    """G[g] = round(2^20 / g), g = 1..15 (entry 0 unused)."""
+    return [0] + [_round_half_up(Fraction(1 << SUBSCALE_RECIP_BITS, g)) for g in range(1, SUBSCALE_MAX + 1)]
+
+
 def build_scale_table(divisor=127):
     """(SCM[f], SCE[f]) for the BF16 rounding of (128 + f) / divisor, brought into [1, 2)."""
     table = []
@@ -104,6 +121,9 @@ QUANT_RECIP = build_quant_recip()
 SCALE_TABLE = build_scale_table()
 FP8_RECIP = build_fp8_recip()
 FP8_SCALE_TABLE = build_scale_table(112)
+INT4_RECIP = build_int4_recip()
+SUBSCALE_RECIP = build_subscale_recip()
+INT4_SCALE_TABLE = build_scale_table(INT4_LEVELS)
 EXP2_TABLE = build_exp2_table()
 RECIP_SEED = build_recip_seed()
 LOG2_TABLE = build_log2_table()
@@ -326,6 +346,93 @@ def quantize_fp8_row(bf16_bits, d):
         mx = 0 if ef == 0 else 128 + frac
         out.append(fp8_encode(sign, mx, ea - ef, recip))
     return out, _fp8_scale(ea, fa)
+
+
+# INT4 encode
+
+def subscale(ma, ea, mj, ej):
+    """ceil(15 a_j / A) as the count of k in 0..14 with k MA 2^(EA - ej) < 15 Mj."""
+    return sum(1 for k in range(SUBSCALE_MAX) if k * ma << (ea - ej) < SUBSCALE_MAX * mj)
+
+
+def int4_encode(sign, mx, k, recip):
+    """One element with mantissa MX, k binades below the absmax, against RG -> signed q in -7..7."""
+    if mx == 0:
+        return 0
+    mag = min(INT4_MAX, rne(mx * recip, INT4_RECIP_BITS + k))
+    return -mag if sign else mag
+
+
+def quantize_int4_row(bf16_bits, d):
+    """D BF16 bit patterns of an appended K or V row -> (q list, sub-scale list of D/32, BF16 scale bits)."""
+    fields = [bf16_fields(bits) for bits in bf16_bits[:d]]
+    keys = [(ef << 7) | frac for _, ef, frac in fields]
+    groups = d // INT4_GROUP
+    top = max(range(d), key=lambda i: (keys[i], -i))
+    if keys[top] == 0:
+        return [0] * d, [0] * groups, 0x0000
+
+    _, ea, fa = fields[top]
+    ma = 128 + fa
+    q_list = []
+    g_list = []
+    for group in range(groups):
+        span = range(INT4_GROUP * group, INT4_GROUP * group + INT4_GROUP)
+        peak = max(span, key=lambda i: (keys[i], -i))
+        _, ej, fj = fields[peak]
+        g = subscale(ma, ea, 0 if ej == 0 else 128 + fj, ej)
+        g_list.append(g)
+        if g == 0:
+            q_list += [0] * INT4_GROUP
+            continue
+        recip = rshr(INT4_RECIP[fa] * SUBSCALE_RECIP[g], SUBSCALE_RECIP_BITS)
+        for i in span:
+            sign, ef, frac = fields[i]
+            mx = 0 if ef == 0 else 128 + frac
+            q_list.append(int4_encode(sign, mx, ea - ef, recip))
+
+    scm, sce = INT4_SCALE_TABLE[fa]
+    scale_ef = ea - 7 + sce
+    scale = 0x0000 if scale_ef <= 0 else (scale_ef << 7) | scm
+    return q_list, g_list, scale
+
+
+# INT4 layout and decode
+
+def nibble(value):
+    """Signed 4-bit field -> int."""
+    value &= 15
+    return value - 16 if value & 8 else value
+
+
+def pack_int4(q_list):
+    """Signed 4-bit values -> bytes, element 2i in the low nibble of byte i."""
+    return bytes((q_list[i] & 15) | (q_list[i + 1] & 15) << 4 for i in range(0, len(q_list), 2))
+
+
+def unpack_int4(row):
+    """Bytes -> signed 4-bit values, low nibble first."""
+    out = []
+    for byte in row:
+        out += [nibble(byte), nibble(byte >> 4)]
+    return out
+
+
+def pack_subscales(g_list):
+    """Sub-scales of one token (D/32 nibbles) -> its D/64 bytes of the sub-scale block, low nibble first."""
+    return bytes((g_list[i] & 15) | (g_list[i + 1] & 15) << 4 for i in range(0, len(g_list), 2))
+
+
+def token_subscales(block, token, d):
+    """The D/32 sub-scales of one token from its page's 32-byte sub-scale block."""
+    groups = d // INT4_GROUP
+    first = token * groups
+    return [block[n // 2] >> (4 * (n & 1)) & 15 for n in range(first, first + groups)]
+
+
+def int4_decode_row(q_list, g_list):
+    """Signed nibbles and the token's sub-scales -> the integer operands g x q."""
+    return [g_list[i // INT4_GROUP] * q for i, q in enumerate(q_list)]
 
 
 # FP8 decode

@@ -40,6 +40,12 @@ FLAG_KV_FORMAT = 0x0C
 FLAG_RESERVED = 0xF0
 KV_INT8 = 0
 KV_FP8 = 1
+KV_INT4 = 2
+KV_FORMATS = (KV_INT8, KV_FP8, KV_INT4)
+SIDE_BYTES = 64
+INT4_SIDE_BYTES = 128
+SUBSCALE_K = 64
+SUBSCALE_V = 96
 
 # name, byte offset, width in bytes
 DESC_FIELDS = [
@@ -152,8 +158,27 @@ def kv_format(desc):
     return (desc["flags"] & FLAG_KV_FORMAT) >> FLAG_KV_FORMAT_SHIFT
 
 
+def is_int4(desc):
+    return kv_format(desc) == KV_INT4
+
+
+def page_bytes(desc, d):
+    """Bytes of one page of K and V rows."""
+    return 16 * d if is_int4(desc) else 32 * d
+
+
+def side_bytes(desc):
+    """Bytes of one page's side-table entry."""
+    return INT4_SIDE_BYTES if is_int4(desc) else SIDE_BYTES
+
+
+def same_page_mask(desc, d):
+    """Page-number bits that tell pages apart in 40-bit memory, as the pending table keys them."""
+    return (1 << (40 - (page_bytes(desc, d).bit_length() - 1))) - 1
+
+
 def is_malformed(desc):
-    if desc["flags"] & FLAG_RESERVED or kv_format(desc) not in (KV_INT8, KV_FP8):
+    if desc["flags"] & FLAG_RESERVED or kv_format(desc) not in KV_FORMATS:
         return True
     if desc["group"] == 0 or desc["group"] > MAX_GROUP:
         return True
@@ -164,7 +189,7 @@ def is_malformed(desc):
     for name in ("q_ptr", "out_ptr", "lse_ptr", "bt_ptr", "app_ptr"):
         if desc[name] % 32:
             return True
-    return desc["kv_base"] % 4096 != 0 or desc["scale_base"] % 64 != 0
+    return desc["kv_base"] % 4096 != 0 or desc["scale_base"] % side_bytes(desc) != 0
 
 
 def tile_page_range(desc, first_token, last_token):
@@ -205,6 +230,18 @@ def decode_fp8_rows(rows, table, bias):
     """16 x D bytes of an FP8 page half -> (decoded rows, per-token exponent adds Et - bias)."""
     et = FP8_EFF[rows].max(axis=1)
     return table[et[:, None], rows], et - bias
+
+
+def decode_int4_rows(rows, block, d):
+    """16 packed INT4 rows and their 32-byte sub-scale block -> 16 x D integer operands g x q."""
+    raw = np.frombuffer(rows, dtype=np.uint8).astype(np.int64).reshape(16, d // 2)
+    q = np.stack([raw & 15, raw >> 4], axis=2).reshape(16, d)
+    q = np.where(q >= 8, q - 16, q)
+    nibbles = np.frombuffer(block, dtype=np.uint8).astype(np.int64)
+    nibbles = np.stack([nibbles & 15, nibbles >> 4], axis=1).reshape(-1)
+    groups = d // nm.INT4_GROUP
+    g = nibbles[:16 * groups].reshape(16, groups)
+    return q * np.repeat(g, nm.INT4_GROUP, axis=1)
 
 
 def acc_update_row(old, part, control):
@@ -334,8 +371,14 @@ def footprint(mem, index, desc):
     def bad(logical):
         return entry(logical) >= desc["pool_pages"]
 
+    int4 = is_int4(desc)
+    kv_bytes = page_bytes(desc, d)
+    side = side_bytes(desc)
+    row = d // 2 if int4 else d
+    sub = d // 64
+
     def page_addr(page):
-        return (desc["kv_base"] + 32 * d * page) % (1 << 40), (desc["scale_base"] + 64 * page) % (1 << 40)
+        return (desc["kv_base"] + kv_bytes * page) % (1 << 40), (desc["scale_base"] + side * page) % (1 << 40)
 
     needed = set()
 
@@ -350,11 +393,14 @@ def footprint(mem, index, desc):
             continue
         base, scales = page_addr(entry(pos >> 4))
         slot = pos & 15
-        fp.writes |= beats_of(base + slot * d, d) | beats_of(base + 16 * d + slot * d, d)
-        fp.writes |= beats_of(scales + 2 * slot, 2) | beats_of(scales + 32 + 2 * slot, 2)
-        fp.slots += [(base + slot * d, d), (base + 16 * d + slot * d, d), (scales + 2 * slot, 2),
-                     (scales + 32 + 2 * slot, 2)]
-        fp.regions += fp.slots[-4:]
+        pieces = [(base + slot * row, row), (base + 16 * row + slot * row, row), (scales + 2 * slot, 2),
+                  (scales + 32 + 2 * slot, 2)]
+        if int4:
+            pieces += [(scales + SUBSCALE_K + slot * sub, sub), (scales + SUBSCALE_V + slot * sub, sub)]
+        for addr, size in pieces:
+            fp.writes |= beats_of(addr, size)
+        fp.slots += pieces
+        fp.regions += pieces
         fp.pages.add(base)
 
     # The first bad or repeated entry of the append range, in logical order, decides
@@ -363,7 +409,7 @@ def footprint(mem, index, desc):
         job = range(first, ((desc["ctx_len"] - 1) >> 4) + 1)
         fp.walk_jobs.append(job)
         # Entries that address the same memory share the limit of 16 tokens with writes outstanding
-        same = (1 << 29) - 1 if d == 64 else (1 << 28) - 1
+        same = same_page_mask(desc, d)
         tokens = Counter()
         for logical in job:
             if bad(logical):
@@ -392,9 +438,9 @@ def footprint(mem, index, desc):
             if bad(logical):
                 continue
             base, scales = page_addr(entry(logical))
-            fp.kv[(base, 32 * d)] += 1
-            fp.kv[(scales, 64)] += 1
-            fp.reads_sure |= beats_of(base, 32 * d) | beats_of(scales, 64)
+            fp.kv[(base, kv_bytes)] += 1
+            fp.kv[(scales, side)] += 1
+            fp.reads_sure |= beats_of(base, kv_bytes) | beats_of(scales, side)
             fp.pages.add(base)
         fp.writes |= beats_of(desc["out_ptr"] + 2 * d * row0, 2 * d * rows)
         fp.writes |= beats_of(desc["lse_ptr"] + 4 * row0, 4 * rows)
@@ -409,7 +455,7 @@ def footprint(mem, index, desc):
         if bad(logical):
             fp.range_sure |= logical in needed
             base, scales = page_addr(entry(logical))
-            fp.forbid += [(base, 32 * d), (scales, 64)]
+            fp.forbid += [(base, kv_bytes), (scales, side)]
     fp.reads_maybe -= fp.reads_sure
     fp.range_sure &= not fp.alias_sure
 
@@ -579,7 +625,7 @@ class Engine:
         self.result.descriptors.append(desc)
         if is_malformed(desc):
             return ST_MALFORMED
-        desc = dict(desc, d=128 if desc["flags"] & FLAG_D128 else 64, fp8=kv_format(desc) == KV_FP8)
+        desc = dict(desc, d=128 if desc["flags"] & FLAG_D128 else 64, fp8=kv_format(desc) == KV_FP8, int4=is_int4(desc))
         self.append(desc)
         if not numerics:
             return ST_ABORTED
@@ -605,10 +651,10 @@ class Engine:
         return page
 
     def page_base(self, desc, page):
-        return desc["kv_base"] + page * 32 * desc["d"]
+        return desc["kv_base"] + page * page_bytes(desc, desc["d"])
 
     def scale_base(self, desc, page):
-        return desc["scale_base"] + 64 * page
+        return desc["scale_base"] + side_bytes(desc) * page
 
     # Append
 
@@ -624,6 +670,19 @@ class Engine:
             src = desc["app_ptr"] + i * 4 * d
             k_src = self.mem.read_u16s(src, d)
             v_src = self.mem.read_u16s(src + 2 * d, d)
+            base = self.page_base(desc, page)
+            scales = self.scale_base(desc, page)
+            if desc["int4"]:
+                k_q, k_sub, k_scale = nm.quantize_int4_row(k_src, d)
+                v_q, v_sub, v_scale = nm.quantize_int4_row(v_src, d)
+                row = d // 2
+                self.write(base + slot * row, nm.pack_int4(k_q))
+                self.write(base + 16 * row + slot * row, nm.pack_int4(v_q))
+                self.write(scales + 2 * slot, k_scale.to_bytes(2, "little"))
+                self.write(scales + 32 + 2 * slot, v_scale.to_bytes(2, "little"))
+                self.write(scales + SUBSCALE_K + slot * d // 64, nm.pack_subscales(k_sub))
+                self.write(scales + SUBSCALE_V + slot * d // 64, nm.pack_subscales(v_sub))
+                continue
             if desc["fp8"]:
                 k_bytes, k_scale = nm.quantize_fp8_row(k_src, d)
                 v_bytes, v_scale = nm.quantize_fp8_row(v_src, d)
@@ -634,10 +693,8 @@ class Engine:
                 v_q, v_scale = nm.quantize_row(v_src, d, False)
                 k_row = np.array(k_q, dtype=np.int8).tobytes()
                 v_row = np.array(v_q, dtype=np.int8).tobytes()
-            base = self.page_base(desc, page)
             self.write(base + slot * d, k_row)
             self.write(base + 16 * d + slot * d, v_row)
-            scales = self.scale_base(desc, page)
             self.write(scales + 2 * slot, k_scale.to_bytes(2, "little"))
             self.write(scales + 32 + 2 * slot, v_scale.to_bytes(2, "little"))
 
@@ -668,12 +725,17 @@ class Engine:
             physical.append(page)
             base = self.page_base(desc, page)
             scales = self.scale_base(desc, page)
-            self.result.page_reads[(base, 32 * d)] += 1
-            self.result.scale_reads[(scales, 64)] += 1
+            self.result.page_reads[(base, page_bytes(desc, d))] += 1
+            self.result.scale_reads[(scales, side_bytes(desc))] += 1
 
             k_scale = self.mem.read_u16s(scales, 16)
             v_scale = self.mem.read_u16s(scales + 32, 16)
-            if desc["fp8"]:
+            if desc["int4"]:
+                k_int = decode_int4_rows(self.mem.read(base, 8 * d), self.mem.read(scales + SUBSCALE_K, 32), d)
+                v_int = decode_int4_rows(self.mem.read(base + 8 * d, 8 * d), self.mem.read(scales + SUBSCALE_V, 32), d)
+                k_add = [0] * 16
+                v_add = [0] * 16
+            elif desc["fp8"]:
                 raw = np.frombuffer(self.mem.read(base, 32 * d), dtype=np.uint8).astype(np.int64).reshape(32, d)
                 k_int, k_add = decode_fp8_rows(raw[:16], FP8_K_DECODE, nm.K_EXP_BIAS)
                 v_int, v_add = decode_fp8_rows(raw[16:], FP8_V_DECODE, nm.V_EXP_BIAS)
