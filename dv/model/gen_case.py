@@ -6,6 +6,7 @@ import math
 import pathlib
 import sys
 import time
+from fractions import Fraction
 
 import numpy as np
 
@@ -33,9 +34,11 @@ RESP_CODES = {"SLVERR": ref.RESP_SLVERR, "DECERR": ref.RESP_DECERR}
 RESET_EVENTS = ("fetch", "read", "write", "append", "abort", "apb")
 # Registers read back after a reset: none, the engine state, or every register
 RESET_CHECKS = ("none", "state", "all")
-KV_FORMATS = {"int8": ref.KV_INT8, "fp8": ref.KV_FP8}
+KV_FORMATS = {"int8": ref.KV_INT8, "fp8": ref.KV_FP8, "int4": ref.KV_INT4}
 FP8_OPTIONS = ("fp8_bytes", "fp8_exp_sweep", "fp8_exp_random", "fp8_special")
 FP8_TOP = 448.0
+INT4_SPECIALS = ("minus8", "g0", "g15", "zero_scale")
+INT4_APP_ROWS = ("ties", "boundary")
 
 
 # BF16 and host-side quantization
@@ -113,6 +116,76 @@ def host_quantize_fp8(rows, top=None):
     return codes, scale_bits, fp8_dequantize(codes, scale_bits)
 
 
+def host_quantize_int4(rows):
+    """Rows of floats -> (q rows, sub-scale rows of D/32, BF16 scale bits, dequantized rows) for prefilled tokens."""
+    rows = from_bf16(to_bf16(rows))
+    tokens, d = rows.shape
+    groups = rows.reshape(tokens, d // nm.INT4_GROUP, nm.INT4_GROUP)
+    absmax = np.abs(rows).max(axis=1)
+    group_max = np.abs(groups).max(axis=2)
+    safe_max = np.where(absmax > 0, absmax, 1.0)
+    sub = np.clip(np.ceil(nm.SUBSCALE_MAX * group_max / safe_max[:, None]), 0, nm.SUBSCALE_MAX).astype(np.int64)
+    sub[absmax == 0] = 0
+    scale_bits = to_bf16(absmax / nm.INT4_LEVELS)
+    scale = from_bf16(scale_bits)
+    step = scale[:, None] * sub
+    safe = np.where(step > 0, step, 1.0)
+    q = np.clip(np.rint(groups / safe[:, :, None]), -nm.INT4_MAX, nm.INT4_MAX).astype(np.int64)
+    q[step == 0] = 0
+    q = q.reshape(tokens, d)
+    return q, sub, scale_bits, int4_dequantize(q, sub, scale_bits)
+
+
+def int4_dequantize(q, sub, scale_bits):
+    tokens, d = q.shape
+    per_element = np.repeat(sub, nm.INT4_GROUP, axis=1)
+    return q * per_element * from_bf16(scale_bits)[:, None]
+
+
+def pack_int4_rows(q):
+    """Token rows of signed nibbles -> packed bytes, low nibble first."""
+    nibbles = (np.asarray(q) & 15).astype(np.uint8)
+    return nibbles[:, 0::2] | nibbles[:, 1::2] << 4
+
+
+def subscale_block(sub):
+    """Sub-scales of a page's 16 tokens -> the nibbles of its 32-byte block, token-major, low nibble first."""
+    flat = (np.asarray(sub).reshape(-1) & 15).astype(np.uint8)
+    block = np.zeros(32, dtype=np.uint8)
+    packed = flat[0::2] | flat[1::2] << 4
+    block[:len(packed)] = packed
+    return block
+
+
+def int4_choices():
+    """Absmax mantissas of the INT4 test rows, with the group sub-scales and tie elements each allows.
+
+    For an 8-bit mantissa MA, a group at k x MA / 15 is BF16 when that is a whole number. Its
+    tie elements are the values (n + 1/2) x MA x k / 105, n = 0..6, that are BF16 (at most 8
+    significant bits), in units of the row's 2^e."""
+    boundary = {}
+    ties = {}
+    for mant in range(128, 256):
+        for k in range(1, nm.SUBSCALE_MAX):
+            if mant * k % 15:
+                continue
+            boundary.setdefault(mant, []).append((k, []))
+            found = []
+            for n in range(7):
+                value = Fraction((2 * n + 1) * mant * k, 2 * nm.INT4_LEVELS)
+                odd = value.numerator
+                while odd % 2 == 0:
+                    odd //= 2
+                if value.denominator & (value.denominator - 1) == 0 and odd < 256:
+                    found.append(float(value))
+            if found:
+                ties.setdefault(mant, []).append((k, found))
+    return boundary, ties
+
+
+INT4_BOUNDARY, INT4_TIES = int4_choices()
+
+
 # Address layout
 
 class Allocator:
@@ -142,6 +215,11 @@ class Sequence:
         self.v_float = None
         self.kv_format = None
         self.fp8_options = {}
+        self.int4_specials = []
+        self.reads_int4 = False
+        self.appended = set()
+        self.forced_pages = None
+        self.pool_pages = None
 
 
 class Pool:
@@ -150,6 +228,8 @@ class Pool:
         self.pool_pages = pool_pages
         self.kv_base = 0
         self.scale_base = 0
+        self.page_bytes = 32 * d
+        self.side_bytes = ref.SIDE_BYTES
 
 
 # Descriptor list from the case file
@@ -163,7 +243,11 @@ def expand_random(spec, rng):
         lo, hi = params["ctx_len"]
         seqs.append(dict(seq=s + 1, d=d, ctx=int(rng.integers(lo, hi + 1))))
         # fp8_share draws each sequence's format, and kv_format gives every sequence one
-        if "fp8_share" in params:
+        if "int4_share" in params:
+            draw = rng.random()
+            share = params["int4_share"]
+            seqs[-1]["kv_format"] = "int4" if draw < share else "fp8" if draw < share + params.get("fp8_share", 0) else "int8"
+        elif "fp8_share" in params:
             seqs[-1]["kv_format"] = "fp8" if rng.random() < params["fp8_share"] else "int8"
         elif "kv_format" in params:
             seqs[-1]["kv_format"] = params["kv_format"]
@@ -203,6 +287,8 @@ def expand_random(spec, rng):
                 entry.pop("fp8_exp_random", None)
                 if seq.get("fp8_exp_random"):
                     entry["fp8_exp_random"] = True
+            if seq["kv_format"] == "int4":
+                entry.update({name: params[name] for name in ("int4_specials", "int4_app_rows") if name in params})
         descs.append(entry)
         rows += group * q_count
     return descs
@@ -276,7 +362,8 @@ def host_format(desc):
     """Format the host writes the descriptor's sequence in."""
     if "kv_format" in desc:
         return desc["kv_format"]
-    return "fp8" if desc.get("kv_format_raw") == ref.KV_FP8 else "int8"
+    names = {value: name for name, value in KV_FORMATS.items()}
+    return names.get(desc.get("kv_format_raw"), "int8")
 
 
 def normalize(entry):
@@ -295,6 +382,40 @@ def normalize(entry):
 # Case construction
 
 class CaseBuilder:
+    """Lays out one case file. The keys of formats, pools and pages:
+
+    Case keys
+      pool_pages       pages of every pool (default twice the pages needed, plus 3)
+      shared_pool      sequences of one D share a pool; INT4 sequences share their own
+      physical_pages   list of {"seq", "pages", "pool_pages" (optional)}: the sequence's physical
+                       pages in logical order, placed before the others are drawn and written by
+                       the host like any other page, and the size of the sequence's pool (a pool
+                       above 2^16 pages draws its pages one at a time)
+      forced_entries   list of {"seq", "logical", "page" or "like"}: block-table entries written
+                       after the host has filled the pages
+      allow_mixed_format  sequences may be read in a format other than the one the host wrote
+
+    Descriptor keys
+      kv_format        "int8", "fp8" or "int4"; the first descriptor of a sequence sets the format
+                       the host writes its pages in
+      kv_format_raw    KV_FORMAT field written in place of the one kv_format gives (3 is malformed)
+      zero_k, zero_v   token positions whose K or V row is all zero, host-written or appended
+      fp8_bytes, fp8_exp_sweep, fp8_exp_random, fp8_special   FP8 host pages (see fp8_pages)
+      int4_specials    list of "minus8" (nibbles of -8), "g0" (sub-scale 0 over nonzero nibbles),
+                       "g15" (a sub-scale raised to 15) and "zero_scale" (scale 0x0000 over nonzero
+                       data), each planted in its own token of the K and the V half of every
+                       page the host writes, away from appended tokens
+      int4_app_rows    "ties" or "boundary": appended rows built by int4_test_row
+      scale_misalign   bytes added to scale_base (64 makes an INT4 descriptor malformed)
+      misalign         field moved off its alignment by 32 (kv_base, scale_base) or 16 bytes
+
+    Random keys (under "random")
+      kv_format, fp8_share, int4_share   formats of the sequences: one for all, or drawn per
+                       sequence (INT4 below int4_share, FP8 below int4_share + fp8_share)
+      fp8_exp_random   share of the FP8 sequences written with random largest exponents
+      int4_specials, int4_app_rows   passed to every descriptor of an INT4 sequence
+    """
+
     def __init__(self, case):
         self.case = case
         self.rng = np.random.default_rng(case.get("seed", 1))
@@ -349,7 +470,15 @@ class CaseBuilder:
                 raise ValueError(f"sequence {desc['seq']} mixes head dimensions")
             ctx = desc["ctx_len"] if 1 <= desc["ctx_len"] <= ref.MAX_CONTEXT else 1
             seq.need_pages = max(seq.need_pages, -(-ctx // 16))
+            seq.appended.update(range(max(0, desc["ctx_len"] - desc["app_count"]), desc["ctx_len"]))
+            seq.reads_int4 |= raw_format(desc) == ref.KV_INT4
             self.plan_format(seq, desc)
+        for entry in self.case.get("physical_pages", []):
+            seq = self.seqs[entry["seq"]]
+            seq.forced_pages = [int(page) for page in entry["pages"]]
+            seq.pool_pages = entry.get("pool_pages")
+            if len(seq.forced_pages) < seq.need_pages:
+                raise ValueError(f"physical_pages of sequence {seq.seq_id} gives fewer pages than it needs")
 
     def plan_format(self, seq, desc):
         """The sequence takes the format of its first descriptor that reads or appends in one."""
@@ -373,6 +502,15 @@ class CaseBuilder:
                 options.setdefault(name, []).extend(int(byte) for byte in desc[name])
             else:
                 options[name] = desc[name]
+        for kind in desc.get("int4_specials", []):
+            if seq.kv_format != "int4":
+                raise ValueError(f"sequence {desc['seq']}: int4_specials on a sequence the host writes in {seq.kv_format}")
+            if kind not in INT4_SPECIALS:
+                raise ValueError(f"sequence {desc['seq']}: unknown INT4 special {kind}")
+            if kind not in seq.int4_specials:
+                seq.int4_specials.append(kind)
+        if desc.get("int4_app_rows") not in (None,) + INT4_APP_ROWS:
+            raise ValueError(f"sequence {desc['seq']}: int4_app_rows must be one of {', '.join(INT4_APP_ROWS)}")
         if options.get("fp8_bytes") not in (None, "uniform"):
             raise ValueError(f"sequence {desc['seq']}: fp8_bytes must be uniform")
         if sum(bool(options.get(name)) for name in ("fp8_bytes", "fp8_exp_sweep", "fp8_exp_random")) > 1:
@@ -382,20 +520,34 @@ class CaseBuilder:
         shared = self.case.get("shared_pool", False)
         groups = {}
         for seq in self.seqs.values():
-            key = seq.d if shared else ("own", seq.seq_id)
+            # INT4 pages are laid out apart from INT8 and FP8 pages of the same D
+            int4 = seq.reads_int4 or seq.kv_format == "int4"
+            key = (seq.d if not int4 else (seq.d, "int4")) if shared else ("own", seq.seq_id)
             groups.setdefault(key, []).append(seq)
         for members in groups.values():
             need = sum(s.need_pages for s in members)
-            pool_pages = self.case.get("pool_pages") or 2 * need + 3
+            own = [s.pool_pages for s in members if s.pool_pages]
+            pool_pages = max(own) if own else self.case.get("pool_pages") or 2 * need + 3
             if pool_pages < need:
                 raise ValueError("pool_pages too small")
             pool = Pool(members[0].d, pool_pages)
-            pool.kv_base = self.alloc.take(pool_pages * 32 * pool.d, 4096)
-            pool.scale_base = self.alloc.take(pool_pages * 64, 64)
-            free = list(self.rng.permutation(pool_pages))
+            if any(s.reads_int4 or s.kv_format == "int4" for s in members):
+                # room for the larger of the layouts a mixed-format sequence reads its pool in
+                only_int4 = all(s.kv_format == "int4" for s in members)
+                pool.page_bytes = 16 * pool.d if only_int4 else 32 * pool.d
+                pool.side_bytes = ref.INT4_SIDE_BYTES
+            pool.kv_base = self.alloc.take(pool_pages * pool.page_bytes, 4096)
+            pool.scale_base = self.alloc.take(pool_pages * pool.side_bytes, pool.side_bytes)
+            forced = {page for s in members if s.forced_pages for page in s.forced_pages}
+            if any(page >= pool_pages for page in forced):
+                raise ValueError("physical_pages beyond pool_pages")
+            next_page = self.page_source(pool_pages, forced)
             for seq in members:
                 seq.pool = pool
-                seq.pages = [int(free.pop()) for _ in range(seq.need_pages)]
+                if seq.forced_pages:
+                    seq.pages = seq.forced_pages[:seq.need_pages]
+                else:
+                    seq.pages = [next_page() for _ in range(seq.need_pages)]
                 bt_bytes = -(-4 * seq.need_pages // 32) * 32
                 seq.bt_ptr = self.alloc.take(bt_bytes, 32)
                 seq.bt_bytes = bt_bytes
@@ -403,6 +555,22 @@ class CaseBuilder:
                 table[:seq.need_pages] = seq.pages
                 self.mem.write(seq.bt_ptr, table.tobytes())
             self.pools.append(pool)
+
+    def page_source(self, pool_pages, forced):
+        """Draws free pages in a random order, never a forced one."""
+        if pool_pages > 1 << 16:
+            # too many pages to shuffle, so draw until a page is free
+            taken = set(forced)
+
+            def draw():
+                while True:
+                    page = int(self.rng.integers(0, pool_pages))
+                    if page not in taken:
+                        taken.add(page)
+                        return page
+            return draw
+        free = [int(page) for page in self.rng.permutation(pool_pages) if int(page) not in forced]
+        return free.pop
 
     def token_rows(self, count, d):
         magnitude = np.exp(self.rng.normal(0.0, 0.5, size=(count, 1)))
@@ -425,6 +593,9 @@ class CaseBuilder:
             for pos in zero_v[seq.seq_id]:
                 if pos < tokens:
                     v_rows[pos] = 0.0
+            if seq.kv_format == "int4":
+                self.int4_pages(seq, k_rows, v_rows)
+                continue
             if seq.kv_format == "fp8":
                 k_q, k_s, v_q, v_s = self.fp8_pages(seq, k_rows, v_rows)
             else:
@@ -436,6 +607,67 @@ class CaseBuilder:
                 self.mem.write(base, k_q[span].tobytes() + v_q[span].tobytes())
                 scales = seq.pool.scale_base + 64 * page
                 self.mem.write(scales, k_s[span].astype("<u2").tobytes() + v_s[span].astype("<u2").tobytes())
+
+    def int4_pages(self, seq, k_rows, v_rows):
+        """Packed rows, scales and sub-scales of a sequence's prefilled INT4 tokens, with the planted specials."""
+        d = seq.d
+        halves = []
+        for rows in (k_rows, v_rows):
+            q, sub, scale_bits, _ = host_quantize_int4(rows)
+            self.plant_int4(seq, q, sub, scale_bits)
+            halves.append((q, sub, scale_bits))
+        (k_q, k_sub, k_s), (v_q, v_sub, v_s) = halves
+        seq.k_float = int4_dequantize(k_q, k_sub, k_s)
+        seq.v_float = int4_dequantize(v_q, v_sub, v_s)
+
+        for logical, page in enumerate(seq.pages):
+            span = slice(16 * logical, 16 * logical + 16)
+            base = seq.pool.kv_base + page * 16 * d
+            self.mem.write(base, pack_int4_rows(k_q[span]).tobytes() + pack_int4_rows(v_q[span]).tobytes())
+            side = seq.pool.scale_base + ref.INT4_SIDE_BYTES * page
+            blocks = []
+            for sub in (k_sub, v_sub):
+                block = subscale_block(sub[span])
+                if d == 64:
+                    # the unused upper half holds noise, which a read must ignore
+                    block[16:] = self.rng.integers(0, 256, size=16)
+                blocks.append(block.tobytes())
+            self.mem.write(side, k_s[span].astype("<u2").tobytes() + v_s[span].astype("<u2").tobytes() + b"".join(blocks))
+
+    def plant_int4(self, seq, q, sub, scale_bits):
+        """Each special goes to its own token of every page that the host writes and no descriptor appends over."""
+        for first in range(0, len(q), 16):
+            live = [t for t in range(first, first + 16) if t not in seq.appended and scale_bits[t] and q[t].any()]
+            for kind in seq.int4_specials:
+                if not live:
+                    break
+                token = live.pop(int(self.rng.integers(0, len(live))))
+                self.plant_token(kind, token, q, sub, scale_bits)
+
+    def plant_token(self, kind, token, q, sub, scale_bits):
+        groups = sub.shape[1]
+        group = int(self.rng.integers(0, groups))
+        span = slice(nm.INT4_GROUP * group, nm.INT4_GROUP * group + nm.INT4_GROUP)
+        if kind == "minus8":
+            if sub[token, group] == 0:
+                sub[token, group] = int(self.rng.integers(1, nm.SUBSCALE_MAX + 1))
+            where = self.rng.choice(nm.INT4_GROUP, size=int(self.rng.integers(1, 4)), replace=False)
+            q[token, span][where] = -8
+        elif kind == "g0":
+            if not q[token, span].any():
+                q[token, span] = self.rng.integers(-8, 8, size=nm.INT4_GROUP)
+                q[token, span.start] = 5
+            sub[token, group] = 0
+        elif kind == "g15":
+            below = [c for c in range(groups) if sub[token, c] < nm.SUBSCALE_MAX]
+            if below:
+                group = below[int(self.rng.integers(0, len(below)))]
+                span = slice(nm.INT4_GROUP * group, nm.INT4_GROUP * group + nm.INT4_GROUP)
+            sub[token, group] = nm.SUBSCALE_MAX
+            if not q[token, span].any():
+                q[token, span.start] = -3
+        else:
+            scale_bits[token] = 0
 
     def fp8_pages(self, seq, k_rows, v_rows):
         """E4M3 bytes and scales of a sequence's prefilled tokens, from the Gaussian rows or uniform bytes."""
@@ -521,6 +753,8 @@ class CaseBuilder:
             misalign = desc.get("misalign")
             if misalign:
                 fields[misalign] += 32 if misalign in ("kv_base", "scale_base") else 16
+            if "scale_misalign" in desc:
+                fields["scale_base"] += int(desc["scale_misalign"])
             fields.update(desc.get("override", {}))
             self.fields.append(fields)
             malformed = ref.is_malformed(fields)
@@ -559,6 +793,10 @@ class CaseBuilder:
         app_pos = desc["ctx_len"] - count
         k_rows = self.token_rows(count, d)
         v_rows = self.token_rows(count, d)
+        kind = desc.get("int4_app_rows")
+        if kind:
+            k_rows = np.array([self.int4_test_row(kind, d) for _ in range(count)])
+            v_rows = np.array([self.int4_test_row(kind, d) for _ in range(count)])
         for i in range(count):
             if app_pos + i in desc.get("zero_k", []):
                 k_rows[i] = 0.0
@@ -570,6 +808,33 @@ class CaseBuilder:
         self.mem.write(fields["app_ptr"], source.tobytes())
         seq.k_float[app_pos:app_pos + count] = from_bf16(k_bits)
         seq.v_float[app_pos:app_pos + count] = from_bf16(v_bits)
+
+    def int4_test_row(self, kind, d):
+        """A BF16 row for the INT4 encoder: rounding ties of q, or group absmaxima at exactly k x A / 15.
+
+        The row absmax A is MA x 2^e with an 8-bit MA. A boundary group's absmax is k x A / 15 for
+        a k that keeps it BF16, and now and then the next BF16 value above, which takes g = k + 1.
+        A tie group has g and its absmax at g x A / 15 and elements at (n + 1/2) x A g / 105."""
+        groups = d // nm.INT4_GROUP
+        choices = INT4_TIES if kind == "ties" else INT4_BOUNDARY
+        mant = int(self.rng.choice(sorted(choices)))
+        unit = 2.0 ** int(self.rng.integers(-12, 2))
+        top = mant * unit
+        row = np.zeros(d)
+        for group in range(groups):
+            span = slice(nm.INT4_GROUP * group, nm.INT4_GROUP * group + nm.INT4_GROUP)
+            picks = choices[mant]
+            k, ties = picks[int(self.rng.integers(0, len(picks)))]
+            peak = top if group == 0 else k * mant * unit / 15
+            if kind == "boundary" and group and self.rng.random() < 0.25:
+                peak = from_bf16(to_bf16([peak]))[0] + 2.0 ** (math.floor(math.log2(peak)) - 7)
+            values = from_bf16(to_bf16(self.rng.uniform(-peak, peak, size=nm.INT4_GROUP)))
+            if kind == "ties" and group:
+                places = self.rng.choice(nm.INT4_GROUP, size=min(len(ties), 8), replace=False)
+                values[places] = [tie * unit * (1 if self.rng.random() < 0.5 else -1) for tie in ties[:len(places)]]
+            values[int(self.rng.integers(0, nm.INT4_GROUP))] = peak if self.rng.random() < 0.5 else -peak
+            row[span] = values
+        return row
 
     def write_queries(self, desc, seq, fields, malformed):
         d = seq.d
@@ -620,11 +885,14 @@ class CaseBuilder:
         fields = self.fields[fault["desc"]]
         seq = self.seqs[fields["seq_id"]]
         d = seq.d
+        kv_bytes = ref.page_bytes(fields, d)
+        side = ref.side_bytes(fields)
+        row = kv_bytes // 32
         if kind in ("page", "scale"):
             page = seq.pages[fault["logical"]]
             if kind == "page":
-                return seq.pool.kv_base + 32 * d * page + beat
-            return seq.pool.scale_base + 64 * page + beat
+                return seq.pool.kv_base + kv_bytes * page + beat
+            return seq.pool.scale_base + side * page + beat
         if kind == "bt":
             return (seq.bt_ptr + 4 * fault["logical"]) & ~31
         if kind == "q":
@@ -637,13 +905,16 @@ class CaseBuilder:
             return (fields["lse_ptr"] + 4 * fault["row"]) & ~31
         pos = fields["ctx_len"] - fields["app_count"] + fault["token"]
         page = seq.pages[pos >> 4]
-        base = seq.pool.kv_base + 32 * d * page
+        base = seq.pool.kv_base + kv_bytes * page
         if kind == "app_k":
-            return base + d * (pos & 15) + beat
+            return base + row * (pos & 15) + beat
         if kind == "app_v":
-            return base + 16 * d + d * (pos & 15) + beat
+            return base + 16 * row + row * (pos & 15) + beat
         if kind == "app_scale":
-            return (seq.pool.scale_base + 64 * page + 32 * fault.get("which", 0) + 2 * (pos & 15)) & ~31
+            return (seq.pool.scale_base + side * page + 32 * fault.get("which", 0) + 2 * (pos & 15)) & ~31
+        if kind == "app_sub":
+            # the K (which 0) or V sub-scale bytes of an INT4 token
+            return seq.pool.scale_base + side * page + ref.SUBSCALE_K + 32 * fault.get("which", 0) + d // 64 * (pos & 15)
         raise ValueError(f"unknown fault target {kind}")
 
     def add_fault(self, fault):
@@ -680,13 +951,15 @@ class CaseBuilder:
             rows = desc["q_count"] * desc["group"]
             ctx_pages = -(-desc["ctx_len"] // 16)
             beats_per_row = 2 * seq.d // 32
+            fields = self.fields[k]
+            int4 = ref.is_int4(fields)
             if kind in ("page", "scale", "range", "bt"):
                 logical = int(self.rng.integers(0, ctx_pages))
                 if kind == "range":
                     pool_pages = seq.pool.pool_pages
                     self.bad_entry(desc["seq"], logical, int(self.rng.choice([pool_pages, pool_pages + 1, 0xFFFFFFFF])))
                 else:
-                    beats = 32 * seq.d // 32 if kind == "page" else 2
+                    beats = ref.page_bytes(fields, seq.d) // 32 if kind == "page" else ref.side_bytes(fields) // 32
                     self.add_fault({"read": kind, "desc": k, "logical": logical, "resp": resp,
                                     "beat": int(self.rng.integers(0, beats))})
             elif kind in ("q", "out", "lse"):
@@ -703,8 +976,9 @@ class CaseBuilder:
                     self.add_fault({"read": "app", "desc": k, "token": token, "resp": resp,
                                     "beat": int(self.rng.integers(0, 2 * beats_per_row))})
                 else:
+                    k_beats = beats_per_row // 4 if int4 else beats_per_row // 2
                     self.add_fault({"write": kind, "desc": k, "token": token, "resp": resp,
-                                    "beat": int(self.rng.integers(0, beats_per_row // 2)) if kind == "app_k" else 0,
+                                    "beat": int(self.rng.integers(0, k_beats)) if kind == "app_k" else 0,
                                     "which": int(self.rng.integers(0, 2))})
             placed += 1
         for _ in range(spec.get("aborts", 0)):
@@ -916,8 +1190,8 @@ def write_case(builder, result, outdir):
 
     with open(outdir / "reads.txt", "w") as out:
         for pool in builder.pools:
-            out.write(f"POOL {pool.kv_base:010x} {pool.pool_pages * 32 * pool.d:x}\n")
-            out.write(f"POOL {pool.scale_base:010x} {pool.pool_pages * 64:x}\n")
+            out.write(f"POOL {pool.kv_base:010x} {pool.pool_pages * pool.page_bytes:x}\n")
+            out.write(f"POOL {pool.scale_base:010x} {pool.pool_pages * pool.side_bytes:x}\n")
         extent = {}
         for k, fp in enumerate(result.footprints):
             if fp.malformed:
@@ -936,8 +1210,10 @@ def write_case(builder, result, outdir):
                 out.write(f"KV {addr:010x} {size:x} {count:x} {k:x}\n")
             for addr, size in fp.forbid:
                 out.write(f"FORBID {addr:010x} {size:x}\n")
+            fields = builder.fields[k]
+            kv_bytes = ref.page_bytes(fields, 128 if fields["flags"] & ref.FLAG_D128 else 64)
             for page in sorted(fp.pages):
-                out.write(f"PAGE {fp.seq:x} {page:010x} {32 * (128 if builder.fields[k]['flags'] & 1 else 64):x}\n")
+                out.write(f"PAGE {fp.seq:x} {page:010x} {kv_bytes:x}\n")
             if fp.app_source[1]:
                 out.write(f"APPSRC {k:x} {fp.app_source[0]:010x} {fp.app_source[1]:x}\n")
             bt = builder.fields[k]["bt_ptr"]
