@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Checks the FP8 arithmetic of the model against ml_dtypes and, given a case, runs it through the model alone."""
+"""Checks the FP8 and INT4 arithmetic of the model against ml_dtypes and exact fractions and, given a case, runs it
+through the model alone."""
 import argparse
 import math
 import pathlib
@@ -12,6 +13,7 @@ import numpy as np
 
 import accuracy
 import bmb_numerics as nm
+import bmb_refmodel as ref
 import gen_case
 
 
@@ -154,6 +156,157 @@ def check_scores(rng):
     return worst < 0.01, f"FP8 scores: worst error {100 * worst:.3f} % of the score span (beyond 2^-10)"
 
 
+def bf16_bits(value):
+    return int(np.array([value], dtype=np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)[0])
+
+
+def exact_bf16(bits):
+    sign, ef, frac = nm.bf16_fields(bits)
+    value = Fraction(0) if ef == 0 else Fraction(128 + frac) * Fraction(2) ** (ef - 134)
+    return -value if sign else value
+
+
+def int4_row(rng, d):
+    """A BF16 row with groups of very different sizes, zero groups and subnormals now and then."""
+    groups = d // nm.INT4_GROUP
+    rows = rng.normal(size=d) * np.repeat(np.exp2(rng.uniform(-6, 0, size=groups)), nm.INT4_GROUP)
+    rows *= np.exp2(rng.uniform(-60, 60))
+    if rng.random() < 0.3:
+        group = int(rng.integers(0, groups))
+        rows[nm.INT4_GROUP * group:nm.INT4_GROUP * group + nm.INT4_GROUP] = 0.0
+    if rng.random() < 0.1:
+        rows[int(rng.integers(0, d))] = 1e-39
+    return [int(b) for b in gen_case.to_bf16(rows)]
+
+
+def check_int4_encode(rng):
+    """Random rows against exact fractions: g = ceil(15 a_j / A) exactly, q the nearest of x 105 / (A g)
+    except within 2^-13 of a half, where the table product decides, and the scale against ml_dtypes."""
+    near = 0
+    bad = []
+    for _ in range(600):
+        d = int(rng.choice([64, 128]))
+        bits = int4_row(rng, d)
+        q_list, g_list, scale = nm.quantize_int4_row(bits, d)
+        values = [exact_bf16(b) for b in bits]
+        top = max(abs(v) for v in values)
+        flipped = nm.quantize_int4_row([b ^ 0x8000 for b in bits], d)
+        if flipped != ([-q for q in q_list], g_list, scale):
+            bad.append("sign")
+        theirs = bf16_bits(float(top / nm.INT4_LEVELS))
+        if scale != (0 if theirs & 0x7F80 == 0 else theirs):
+            bad.append(f"scale of {float(top)}")
+        for group, g in enumerate(g_list):
+            span = values[nm.INT4_GROUP * group:nm.INT4_GROUP * group + nm.INT4_GROUP]
+            peak = max(abs(v) for v in span)
+            expect_g = math.ceil(nm.SUBSCALE_MAX * peak / top) if top else 0
+            if g != expect_g:
+                bad.append(f"g {g} for {expect_g}")
+                continue
+            for i, value in enumerate(span):
+                q = q_list[nm.INT4_GROUP * group + i]
+                if g == 0:
+                    bad += ["g0 nibble"] if q else []
+                    continue
+                exact = value * nm.INT4_LEVELS / (top * g)
+                nearest = math.floor(abs(exact) + Fraction(1, 2))
+                if abs(exact) % 1 == Fraction(1, 2) and nearest % 2:
+                    nearest -= 1
+                nearest = int(math.copysign(min(nearest, 7), value)) if nearest else 0
+                if q == nearest:
+                    continue
+                if abs(abs(exact) % 1 - Fraction(1, 2)) < Fraction(1, 2**13) and abs(q - nearest) == 1:
+                    near += 1
+                else:
+                    bad.append(f"q {q} for {float(exact):.6f}")
+    text = f"INT4 encode: {len(bad)} problems in 600 random rows, {near} elements within 2^-13 of a half round the other way"
+    return not bad, text + "".join(f"\n  {item}" for item in bad[:8])
+
+
+def check_int4_examples():
+    """The worked rows of the INT4 encode in Numerics."""
+    row = [0] * 64
+    row[0], row[32], row[33] = 0x3F80, 0x3F00, 0x3E9A
+    first = nm.quantize_int4_row(row, 64)
+    row = [0] * 128
+    row[0], row[32], row[33], row[64], row[96] = 0x4170, 0x40A0, 0x4020, 0x40A1, 0x40E0
+    row[97:101] = [0x3F00, 0x3FC0, 0x4020, 0x4060]
+    second = nm.quantize_int4_row(row, 128)
+    good = (first[0][:1] + first[0][32:34] == [7, 7, 4] and first[1] == [15, 8] and first[2] == 0x3C1C
+            and second[0][32:34] == [7, 4] and second[0][97:101] == [0, 2, 2, 4] and second[1] == [15, 5, 6, 7]
+            and second[2] == 0x3E12 and nm.INT4_RECIP[0] == 1720320 and nm.INT4_RECIP[112] == 917504)
+    return good, "INT4 worked examples: " + ("as in Numerics" if good else f"differ: {first} {second}")
+
+
+def check_int4_zero_rows():
+    """All-zero and all-subnormal rows write zero nibbles, zero sub-scales and a zero scale."""
+    problems = 0
+    for d in (64, 128):
+        for bits in ([0] * d, [0x8000] * d, [0x0001 + (i % 0x7F) for i in range(d)], [0x8040] * d):
+            q, g, scale = nm.quantize_int4_row(bits, d)
+            problems += any(q) or any(g) or scale != 0
+            packed = nm.pack_int4(q) + nm.pack_subscales(g)
+            problems += any(packed)
+    return problems == 0, f"INT4 zero rows: {problems} problems"
+
+
+def check_int4_boundary():
+    """Group absmax at exactly k A / 15 gives g = k, and the next BF16 value up gives k + 1."""
+    problems = 0
+    cases = 0
+    for mant, picks in gen_case.INT4_BOUNDARY.items():
+        for expo in (-100, 0, 90):
+            top = gen_case.to_bf16([mant * 2.0 ** expo])[0]
+            for k, _ in picks:
+                at = int(gen_case.to_bf16([k * mant / 15 * 2.0 ** expo])[0])
+                for peak, expect in ((at, k), (at + 1, k + 1), (at - 1, k)):
+                    row = [int(top)] + [0] * 31 + [peak] + [0] * 31
+                    _, g, _ = nm.quantize_int4_row(row, 64)
+                    problems += g != [15, expect]
+                    cases += 1
+    return problems == 0, f"INT4 sub-scale boundary: {problems} of {cases} groups off"
+
+
+def check_int4_round_trip(rng):
+    """Encode, pack into a page, read back through the model's page decode, and compare with the rows."""
+    problems = 0
+    worst = 0.0
+    for _ in range(40):
+        d = int(rng.choice([64, 128]))
+        rows = [int4_row(rng, d) for _ in range(16)]
+        encoded = [nm.quantize_int4_row(bits, d) for bits in rows]
+        packed = b"".join(nm.pack_int4(q) for q, _, _ in encoded)
+        block = bytearray(32)
+        for token, (_, g, _) in enumerate(encoded):
+            at = token * d // 64
+            block[at:at + d // 64] = nm.pack_subscales(g)
+        decoded = ref.decode_int4_rows(packed, bytes(block), d)
+        for token, (q, g, scale) in enumerate(encoded):
+            problems += nm.unpack_int4(nm.pack_int4(q)) != q
+            problems += nm.token_subscales(block, token, d) != g
+            problems += decoded[token].tolist() != nm.int4_decode_row(q, g)
+            values = [exact_bf16(b) for b in rows[token]]
+            top = max(abs(v) for v in values)
+            if top == 0 or scale == 0:
+                continue
+            step = exact_bf16(scale)
+            for i, value in enumerate(values):
+                error = abs(step * int(decoded[token][i]) - value)
+                # half a step of the group, and the BF16 rounding of A / 105 over seven steps
+                share = float(error / (top / nm.INT4_LEVELS * max(g[i // nm.INT4_GROUP], 1)))
+                worst = max(worst, share)
+                problems += share > 0.5 + 7 * 2**-8 + 2**-12
+    return problems == 0, f"INT4 round trip: {problems} problems, worst error {worst:.4f} of a group step"
+
+
+def check_int4_decode():
+    """Host nibbles of -8 with g = 15 reach -120, and g = 0 reads zero whatever the nibbles."""
+    q = [-8, 7, -7, 1] * 8 + [-8, 5, 3, -1] * 8
+    values = nm.int4_decode_row(nm.unpack_int4(nm.pack_int4(q)), [15, 0])
+    good = values[:4] == [-120, 105, -105, 15] and not any(values[32:])
+    return good, "INT4 decode: -8 x 15 gives -120 and g = 0 reads zero" if good else f"INT4 decode: {values[:4]}"
+
+
 def run_case(case, outdir):
     outdir = pathlib.Path(outdir)
     gen_case.generate(case, outdir)
@@ -178,7 +331,9 @@ def main():
     if not args.skip_numerics:
         rng = np.random.default_rng(7)
         for check in (check_values, check_quantizer, lambda: check_signs_and_rows(rng), check_scales,
-                      check_decode, lambda: check_scores(rng)):
+                      check_decode, lambda: check_scores(rng), lambda: check_int4_encode(rng), check_int4_examples,
+                      check_int4_zero_rows, check_int4_boundary, lambda: check_int4_round_trip(rng),
+                      check_int4_decode):
             good, text = check()
             print(("ok    " if good else "FAIL  ") + text)
             passed &= good
