@@ -216,6 +216,7 @@ class Sequence:
         self.kv_format = None
         self.fp8_options = {}
         self.int4_specials = []
+        self.group_spread = 0.0
         self.reads_int4 = False
         self.appended = set()
         self.forced_pages = None
@@ -288,7 +289,8 @@ def expand_random(spec, rng):
                 if seq.get("fp8_exp_random"):
                     entry["fp8_exp_random"] = True
             if seq["kv_format"] == "int4":
-                entry.update({name: params[name] for name in ("int4_specials", "int4_app_rows") if name in params})
+                entry.update({name: params[name] for name in ("int4_specials", "int4_app_rows", "int4_group_spread")
+                              if name in params})
         descs.append(entry)
         rows += group * q_count
     return descs
@@ -406,6 +408,8 @@ class CaseBuilder:
                        data), each planted in its own token of the K and the V half of every
                        page the host writes, away from appended tokens
       int4_app_rows    "ties" or "boundary": appended rows built by int4_test_row
+      int4_group_spread  binades over which the 32-element groups of host-written and appended
+                       rows are scaled apart (uniform), to spread the sub-scales
       scale_misalign   bytes added to scale_base (64 makes an INT4 descriptor malformed)
       misalign         field moved off its alignment by 32 (kv_base, scale_base) or 16 bytes
 
@@ -413,7 +417,8 @@ class CaseBuilder:
       kv_format, fp8_share, int4_share   formats of the sequences: one for all, or drawn per
                        sequence (INT4 below int4_share, FP8 below int4_share + fp8_share)
       fp8_exp_random   share of the FP8 sequences written with random largest exponents
-      int4_specials, int4_app_rows   passed to every descriptor of an INT4 sequence
+      int4_specials, int4_app_rows, int4_group_spread   passed to every descriptor of an
+                       INT4 sequence
     """
 
     def __init__(self, case):
@@ -509,6 +514,7 @@ class CaseBuilder:
                 raise ValueError(f"sequence {desc['seq']}: unknown INT4 special {kind}")
             if kind not in seq.int4_specials:
                 seq.int4_specials.append(kind)
+        seq.group_spread = max(seq.group_spread, float(desc.get("int4_group_spread", 0.0)))
         if desc.get("int4_app_rows") not in (None,) + INT4_APP_ROWS:
             raise ValueError(f"sequence {desc['seq']}: int4_app_rows must be one of {', '.join(INT4_APP_ROWS)}")
         if options.get("fp8_bytes") not in (None, "uniform"):
@@ -572,9 +578,13 @@ class CaseBuilder:
         free = [int(page) for page in self.rng.permutation(pool_pages) if int(page) not in forced]
         return free.pop
 
-    def token_rows(self, count, d):
+    def token_rows(self, count, d, group_spread=0.0):
         magnitude = np.exp(self.rng.normal(0.0, 0.5, size=(count, 1)))
-        return self.rng.normal(0.0, 1.0, size=(count, d)) * magnitude
+        rows = self.rng.normal(0.0, 1.0, size=(count, d)) * magnitude
+        if group_spread:
+            # groups of 32 scaled apart, so that the INT4 sub-scales spread below 15
+            rows *= np.repeat(2.0 ** -self.rng.uniform(0, group_spread, size=(count, d // nm.INT4_GROUP)), nm.INT4_GROUP, axis=1)
+        return rows
 
     def fill_pages(self):
         zero_k = {}
@@ -585,8 +595,8 @@ class CaseBuilder:
         for seq in self.seqs.values():
             d = seq.d
             tokens = 16 * seq.need_pages
-            k_rows = self.token_rows(tokens, d)
-            v_rows = self.token_rows(tokens, d)
+            k_rows = self.token_rows(tokens, d, seq.group_spread)
+            v_rows = self.token_rows(tokens, d, seq.group_spread)
             for pos in zero_k[seq.seq_id]:
                 if pos < tokens:
                     k_rows[pos] = 0.0
@@ -791,8 +801,8 @@ class CaseBuilder:
         if count == 0:
             return
         app_pos = desc["ctx_len"] - count
-        k_rows = self.token_rows(count, d)
-        v_rows = self.token_rows(count, d)
+        k_rows = self.token_rows(count, d, desc.get("int4_group_spread", 0.0))
+        v_rows = self.token_rows(count, d, desc.get("int4_group_spread", 0.0))
         kind = desc.get("int4_app_rows")
         if kind:
             k_rows = np.array([self.int4_test_row(kind, d) for _ in range(count)])
