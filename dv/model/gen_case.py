@@ -219,6 +219,7 @@ class Sequence:
         self.group_spread = 0.0
         self.reads_int4 = False
         self.appended = set()
+        self.context = 0
         self.forced_pages = None
         self.pool_pages = None
 
@@ -476,6 +477,7 @@ class CaseBuilder:
             ctx = desc["ctx_len"] if 1 <= desc["ctx_len"] <= ref.MAX_CONTEXT else 1
             seq.need_pages = max(seq.need_pages, -(-ctx // 16))
             seq.appended.update(range(max(0, desc["ctx_len"] - desc["app_count"]), desc["ctx_len"]))
+            seq.context = max(seq.context, ctx)
             seq.reads_int4 |= raw_format(desc) == ref.KV_INT4
             self.plan_format(seq, desc)
         for entry in self.case.get("physical_pages", []):
@@ -645,9 +647,12 @@ class CaseBuilder:
             self.mem.write(side, k_s[span].astype("<u2").tobytes() + v_s[span].astype("<u2").tobytes() + b"".join(blocks))
 
     def plant_int4(self, seq, q, sub, scale_bits):
-        """Each special goes to its own token of every page that the host writes and no descriptor appends over."""
+        """Each special goes to its own token of every page that the host writes and no descriptor appends over,
+        inside the context where the page has room."""
         for first in range(0, len(q), 16):
             live = [t for t in range(first, first + 16) if t not in seq.appended and scale_bits[t] and q[t].any()]
+            inside = [t for t in live if t < seq.context]
+            live = inside if len(inside) >= len(seq.int4_specials) else live
             for kind in seq.int4_specials:
                 if not live:
                     break
