@@ -137,7 +137,6 @@ def host_quantize_int4(rows):
 
 
 def int4_dequantize(q, sub, scale_bits):
-    tokens, d = q.shape
     per_element = np.repeat(sub, nm.INT4_GROUP, axis=1)
     return q * per_element * from_bf16(scale_bits)[:, None]
 
