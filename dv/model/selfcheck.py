@@ -299,6 +299,29 @@ def check_int4_round_trip(rng):
     return problems == 0, f"INT4 round trip: {problems} problems, worst error {worst:.4f} of a group step"
 
 
+def check_int4_test_rows():
+    """The generator's INT4 test rows reach what they are for: exact ties of q, and groups at exactly k A / 15."""
+    builder = gen_case.CaseBuilder({"seed": 5, "descriptors": []})
+    ties = 0
+    exact_groups = 0
+    rows = 0
+    for kind in ("ties", "boundary"):
+        for d in (64, 128):
+            for _ in range(40):
+                bits = [int(b) for b in gen_case.to_bf16(builder.int4_test_row(kind, d))]
+                _, g_list, _ = nm.quantize_int4_row(bits, d)
+                values = [exact_bf16(b) for b in bits]
+                top = max(abs(v) for v in values)
+                rows += 1
+                for group, g in enumerate(g_list[1:], 1):
+                    span = values[nm.INT4_GROUP * group:nm.INT4_GROUP * group + nm.INT4_GROUP]
+                    exact_groups += kind == "boundary" and max(abs(v) for v in span) * nm.SUBSCALE_MAX == g * top
+                    if kind == "ties":
+                        ties += sum(1 for v in span if (abs(v) * nm.INT4_LEVELS / (top * g)) % 1 == Fraction(1, 2))
+    good = ties >= 80 and exact_groups >= 80
+    return good, f"INT4 test rows: {ties} exact ties of q and {exact_groups} groups at k A / 15 in {rows} rows"
+
+
 def check_int4_decode():
     """Host nibbles of -8 with g = 15 reach -120, and g = 0 reads zero whatever the nibbles."""
     q = [-8, 7, -7, 1] * 8 + [-8, 5, 3, -1] * 8
@@ -333,7 +356,7 @@ def main():
         for check in (check_values, check_quantizer, lambda: check_signs_and_rows(rng), check_scales,
                       check_decode, lambda: check_scores(rng), lambda: check_int4_encode(rng), check_int4_examples,
                       check_int4_zero_rows, check_int4_boundary, lambda: check_int4_round_trip(rng),
-                      check_int4_decode):
+                      check_int4_test_rows, check_int4_decode):
             good, text = check()
             print(("ok    " if good else "FAIL  ") + text)
             passed &= good
