@@ -63,10 +63,16 @@ module bmb_mac
 
   localparam int PART_W = 20;
   localparam int LANE_SUM_W = PART_W + 2;
+  localparam int GROUP_INDEX_W = $clog2(AXI_DATA_W / SUBSCALE_W);
 
   logic                                           dec_valid;
   logic                                           dec_fp8;
+  logic                                           dec_int4;
   logic                                           dec_v;
+  logic                                           dec_d128;
+  logic                                           dec_half;
+  logic       [GROUP_INDEX_W-1:0]                 dec_group;
+  logic                                           dec_subscale_load;
   logic                                           dec_out_valid;
   logic       [  STAT_BEAT_W-1:0]                 dec_data;
   logic                                           array_load_valid;
@@ -104,7 +110,12 @@ module bmb_mac
       .o_release_slot        (o_release_slot),
       .o_dec_valid           (dec_valid),
       .o_dec_fp8             (dec_fp8),
+      .o_dec_int4            (dec_int4),
       .o_dec_v               (dec_v),
+      .o_dec_d128            (dec_d128),
+      .o_dec_half            (dec_half),
+      .o_dec_group           (dec_group),
+      .o_dec_subscale_load   (dec_subscale_load),
       .o_array_load_valid    (array_load_valid),
       .o_array_load_transpose(array_load_transpose),
       .o_array_load_index    (array_load_index),
@@ -150,15 +161,20 @@ module bmb_mac
   );
 
   bmb_kvdec u_kvdec (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(dec_valid),
-      .i_fp8  (dec_fp8),
-      .i_v    (dec_v),
-      .i_exp  (i_load_exp),
-      .i_data (i_load_data),
-      .o_valid(dec_out_valid),
-      .o_data (dec_data)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (dec_valid),
+      .i_fp8          (dec_fp8),
+      .i_int4         (dec_int4),
+      .i_v            (dec_v),
+      .i_d128         (dec_d128),
+      .i_half         (dec_half),
+      .i_group        (dec_group),
+      .i_subscale_load(dec_subscale_load),
+      .i_exp          (i_load_exp),
+      .i_data         (i_load_data),
+      .o_valid        (dec_out_valid),
+      .o_data         (dec_data)
   );
 
   bmb_mac_array u_array (

@@ -7,11 +7,13 @@
 // down the pipeline to the score and accumulator read-modify-writes. Commands run in
 // the order they arrive, so a tile's first QK follows the last PV of the tile before. A
 // tile without pages sends one no_pages marker, which only retires its Q buffer fill
-// and never reaches the array.
+// and never reaches the array. An INT4 command first reads its block's sub-scale word
+// into the decoder, one load cycle ahead of its first slice.
 module bmb_mac_ctrl
   import bmb_pkg::*;
 #(
-    localparam int SLICE_W = 2
+    localparam int SLICE_W = 2,
+    localparam int GROUP_INDEX_W = $clog2(AXI_DATA_W / SUBSCALE_W)
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -30,7 +32,12 @@ module bmb_mac_ctrl
     // Load decoder, with the beat
     output logic                           o_dec_valid,
     output logic                           o_dec_fp8,
+    output logic                           o_dec_int4,
     output logic                           o_dec_v,
+    output logic                           o_dec_d128,
+    output logic                           o_dec_half,
+    output logic       [GROUP_INDEX_W-1:0] o_dec_group,
+    output logic                           o_dec_subscale_load,
     // Array
     output logic                           o_array_load_valid,
     output logic                           o_array_load_transpose,
@@ -89,6 +96,7 @@ module bmb_mac_ctrl
 
   typedef enum logic [1:0] {
     LD_IDLE,
+    LD_SUBSCALE,
     LD_RUN,
     LD_FULL
   } load_state_e;
@@ -118,81 +126,98 @@ module bmb_mac_ctrl
   } acc_ctrl_t;
 
   // Load stage
-  load_state_e               ld_state_r;
-  load_state_e               ld_state_nxt;
-  mac_cmd_t                  ld_cmd_r;
-  mac_cmd_t                  ld_cmd_nxt;
-  logic        [SLICE_W-1:0] ld_slice_r;
-  logic        [SLICE_W-1:0] ld_slice_nxt;
-  logic        [ BEAT_W-1:0] ld_beat_r;
-  logic        [ BEAT_W-1:0] ld_beat_nxt;
-  logic                      ld_last_slice;
-  logic                      ld_last_beat;
-  logic                      ld_done;
-  logic                      release_valid_r;
-  slot_t                     release_slot_r;
-  logic                      dec_valid_r;
-  logic                      dec_fp8_r;
-  logic                      dec_v_r;
-  logic        [ BEAT_W-1:0] dec_index_r;
-  logic                      array_load_valid_r;
-  logic                      array_load_transpose_r;
-  logic        [ BEAT_W-1:0] array_load_index_r;
+  load_state_e                     ld_state_r;
+  load_state_e                     ld_state_nxt;
+  mac_cmd_t                        ld_cmd_r;
+  mac_cmd_t                        ld_cmd_nxt;
+  logic        [      SLICE_W-1:0] ld_slice_r;
+  logic        [      SLICE_W-1:0] ld_slice_nxt;
+  logic        [       BEAT_W-1:0] ld_beat_r;
+  logic        [       BEAT_W-1:0] ld_beat_nxt;
+  logic                            ld_last_slice;
+  logic                            ld_last_beat;
+  logic                            ld_done;
+  logic                            release_valid_r;
+  slot_t                           release_slot_r;
+  logic                            dec_valid_r;
+  logic                            dec_fp8_r;
+  logic                            dec_int4_r;
+  logic                            dec_v_r;
+  logic                            dec_d128_r;
+  logic                            dec_half_r;
+  logic        [GROUP_INDEX_W-1:0] dec_group_r;
+  logic                            dec_subscale_load_r;
+  word_addr_t                      data_word;
+  word_addr_t                      int4_word;
+  word_addr_t                      subscale_word;
+  logic        [       BEAT_W-1:0] dec_index_r;
+  logic                            array_load_valid_r;
+  logic                            array_load_transpose_r;
+  logic        [       BEAT_W-1:0] array_load_index_r;
 
   // Compute stage
-  logic                      cp_active_r;
-  logic        [CYCLE_W-1:0] cp_cycle_r;
-  logic        [CYCLE_W-1:0] cp_cycle_last;
-  logic                      cp_long;
-  logic                      cp_residual;
-  row_t                      cp_row;
+  logic                            cp_active_r;
+  logic        [      CYCLE_W-1:0] cp_cycle_r;
+  logic        [      CYCLE_W-1:0] cp_cycle_last;
+  logic                            cp_long;
+  logic                            cp_residual;
+  row_t                            cp_row;
   // The compute stage reads only some fields of the command
   /* verilator lint_off UNUSEDSIGNAL */
-  mac_cmd_t                  cp_cmd_r;
+  mac_cmd_t                        cp_cmd_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [SLICE_W-1:0] cp_slice_r;
-  logic                      cp_free_next;
-  logic                      cp_last_slice;
-  word_addr_t                cp_row_word;
+  logic        [      SLICE_W-1:0] cp_slice_r;
+  logic                            cp_free_next;
+  logic                            cp_last_slice;
+  word_addr_t                      cp_row_word;
 
   // Command register
-  logic                      cmd_full_r;
-  mac_cmd_t                  cmd_r;
+  logic                            cmd_full_r;
+  mac_cmd_t                        cmd_r;
 
   // Phase start and busy state
-  logic                      start_ok;
-  logic                      advance;
-  logic                      ld_free;
-  logic                      take_cmd;
-  logic                      take_marker;
-  logic        [        1:0] acc_need;
-  logic        [        1:0] acc_busy_r;
-  logic        [        1:0] score_busy_r;
-  logic        [        1:0] score_full_r;
-  logic        [        1:0] acc_release;
+  logic                            start_ok;
+  logic                            advance;
+  logic                            ld_free;
+  logic                            take_cmd;
+  logic                            take_marker;
+  logic        [              1:0] acc_need;
+  logic        [              1:0] acc_busy_r;
+  logic        [              1:0] score_busy_r;
+  logic        [              1:0] score_full_r;
+  logic        [              1:0] acc_release;
 
   // Q buffer hand-over
-  logic        [        1:0] qbuf_ready_prev_r;
-  logic        [        1:0] qbuf_spent_r;
-  logic        [        1:0] qbuf_usable;
-  logic                      qbuf_marker_r;
+  logic        [              1:0] qbuf_ready_prev_r;
+  logic        [              1:0] qbuf_spent_r;
+  logic        [              1:0] qbuf_usable;
+  logic                            qbuf_marker_r;
 
   // Row tags
-  row_tag_t                  tag0;
-  row_tag_t                  tag_r                  [0:READ_STAGE + 1];
-  read_addr_t                read_r;
-  acc_ctrl_t                 ctrl_r                 [    2:READ_STAGE];
+  row_tag_t                        tag0;
+  row_tag_t                        tag_r                  [0:READ_STAGE + 1];
+  read_addr_t                      read_r;
+  acc_ctrl_t                       ctrl_r                 [    2:READ_STAGE];
 
   // Load stage
   assign ld_last_slice = ld_cmd_r.d128 ? ld_slice_r == 2'd3 : ld_slice_r == 2'd1;
   assign ld_last_beat = ld_state_r == LD_RUN && ld_beat_r == BEAT_W'(LAST_BEAT);
   assign ld_done = ld_last_beat || ld_state_r == LD_FULL;
 
-  assign o_load_valid = ld_state_r == LD_RUN;
+  assign o_load_valid = ld_state_r == LD_RUN || ld_state_r == LD_SUBSCALE;
   assign o_load_slot = ld_cmd_r.slot;
   assign o_load_d128 = ld_cmd_r.d128;
-  assign o_load_word = ld_cmd_r.d128 ? {ld_beat_r, ld_slice_r} :
+
+  // Slot words. INT8 and FP8: a word a slice. INT4: a token's row in one word (D = 64,
+  // V after K) or two (D = 128), two slices a word, and the sub-scale block behind
+  // the rows.
+  assign data_word = ld_cmd_r.d128 ? {ld_beat_r, ld_slice_r} :
       {!ld_cmd_r.qk, ld_beat_r, ld_slice_r[0]};
+  assign int4_word = ld_cmd_r.d128 ? {1'b0, ld_beat_r, ld_slice_r[1]} :
+      {1'b0, !ld_cmd_r.qk, ld_beat_r};
+  assign subscale_word = WORD_ADDR_W'(SUBSCALE_WORD) | WORD_ADDR_W'(!ld_cmd_r.d128 && !ld_cmd_r.qk);
+  assign o_load_word = ld_state_r == LD_SUBSCALE ? subscale_word :
+      ld_cmd_r.int4 ? int4_word : data_word;
 
   // Phase start conditions, checked only for the first slice
   assign acc_need = ld_cmd_r.acc_full ? 2'b11 : ld_cmd_r.acc_half ? 2'b10 : 2'b01;
@@ -279,7 +304,9 @@ module bmb_mac_ctrl
     ld_slice_nxt = ld_slice_r;
     ld_beat_nxt  = ld_beat_r;
 
-    if (ld_state_r == LD_RUN && !ld_last_beat) begin
+    if (ld_state_r == LD_SUBSCALE) begin
+      ld_state_nxt = LD_RUN;
+    end else if (ld_state_r == LD_RUN && !ld_last_beat) begin
       ld_beat_nxt = ld_beat_r + 1'b1;
     end else if (ld_done && advance && !ld_last_slice) begin
       ld_state_nxt = LD_RUN;
@@ -292,7 +319,7 @@ module bmb_mac_ctrl
     end
 
     if (take_cmd) begin
-      ld_state_nxt = LD_RUN;
+      ld_state_nxt = cmd_r.int4 ? LD_SUBSCALE : LD_RUN;
       ld_cmd_nxt   = cmd_r;
       ld_slice_nxt = '0;
       ld_beat_nxt  = '0;
@@ -315,12 +342,20 @@ module bmb_mac_ctrl
 
   // Decoder flags with the slot data, one cycle after the read, and the array load
   // one cycle later, after the decoder's register. The slot goes back after its
-  // last read, because kvbuf samples the token exponent with the bank read.
+  // last read, because kvbuf samples the token exponent with the bank read. An INT4
+  // block's sub-scale word comes before its first load, so the release still follows
+  // every read of the slot. The group index is n = j D / 32 + slice, the token's
+  // INT8 word address without the V bit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dec_valid_r            <= 1'b0;
       dec_fp8_r              <= 1'b0;
+      dec_int4_r             <= 1'b0;
       dec_v_r                <= 1'b0;
+      dec_d128_r             <= 1'b0;
+      dec_half_r             <= 1'b0;
+      dec_group_r            <= '0;
+      dec_subscale_load_r    <= 1'b0;
       dec_index_r            <= '0;
       array_load_valid_r     <= 1'b0;
       array_load_transpose_r <= 1'b0;
@@ -328,21 +363,31 @@ module bmb_mac_ctrl
       release_valid_r        <= 1'b0;
       release_slot_r         <= '0;
     end else begin
-      dec_valid_r            <= o_load_valid;
-      dec_fp8_r              <= ld_cmd_r.fp8;
-      dec_v_r                <= !ld_cmd_r.qk;
-      dec_index_r            <= ld_beat_r;
-      array_load_valid_r     <= dec_valid_r;
+      dec_valid_r <= ld_state_r == LD_RUN;
+      dec_fp8_r <= ld_cmd_r.fp8;
+      dec_int4_r <= ld_cmd_r.int4;
+      dec_v_r <= !ld_cmd_r.qk;
+      dec_d128_r <= ld_cmd_r.d128;
+      dec_half_r <= ld_slice_r[0];
+      dec_group_r <= ld_cmd_r.d128 ? {ld_beat_r, ld_slice_r} : {1'b0, ld_beat_r, ld_slice_r[0]};
+      dec_subscale_load_r <= ld_state_r == LD_SUBSCALE;
+      dec_index_r <= ld_beat_r;
+      array_load_valid_r <= dec_valid_r;
       array_load_transpose_r <= dec_v_r;
-      array_load_index_r     <= dec_index_r;
-      release_valid_r        <= ld_last_beat && ld_last_slice && ld_cmd_r.release_slot;
-      release_slot_r         <= ld_cmd_r.slot;
+      array_load_index_r <= dec_index_r;
+      release_valid_r <= ld_last_beat && ld_last_slice && ld_cmd_r.release_slot;
+      release_slot_r <= ld_cmd_r.slot;
     end
   end
 
   assign o_dec_valid = dec_valid_r;
   assign o_dec_fp8 = dec_fp8_r;
+  assign o_dec_int4 = dec_int4_r;
   assign o_dec_v = dec_v_r;
+  assign o_dec_d128 = dec_d128_r;
+  assign o_dec_half = dec_half_r;
+  assign o_dec_group = dec_group_r;
+  assign o_dec_subscale_load = dec_subscale_load_r;
   assign o_array_load_valid = array_load_valid_r;
   assign o_array_load_transpose = array_load_transpose_r;
   assign o_array_load_index = array_load_index_r;
@@ -543,6 +588,36 @@ module bmb_mac_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_array_swap && o_array_load_valid |-> o_array_load_index == '0)
   else $error("bmb_mac_ctrl: shadow load of beat %0d at the swap", o_array_load_index);
+
+  a_int4_not_fp8 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ld_state_r != LD_IDLE && ld_cmd_r.int4 |-> !ld_cmd_r.fp8)
+  else $error("bmb_mac_ctrl: INT4 command with fp8 set");
+
+  a_subscale_int4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ld_state_r == LD_SUBSCALE |-> ld_cmd_r.int4 && ld_slice_r == '0 && ld_beat_r == '0)
+  else $error("bmb_mac_ctrl: sub-scale read outside the start of an INT4 block");
+
+  // One sub-scale word a block, right before its first load
+  a_subscale_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ld_state_r == LD_RUN && ld_cmd_r.int4 && ld_slice_r == '0 && ld_beat_r == '0 |->
+      $past(
+      ld_state_r == LD_SUBSCALE
+  ))
+  else $error("bmb_mac_ctrl: INT4 block started without its sub-scale word");
+
+  a_subscale_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ld_state_r == LD_SUBSCALE |->
+      o_load_word == WORD_ADDR_W'(SUBSCALE_WORD + int'(!ld_cmd_r.d128 && !ld_cmd_r.qk)))
+  else $error("bmb_mac_ctrl: sub-scale read of word %0d", o_load_word);
+
+  a_int4_data_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ld_state_r == LD_RUN && ld_cmd_r.int4 |-> o_load_word < WORD_ADDR_W'(SUBSCALE_WORD))
+  else $error("bmb_mac_ctrl: INT4 load of word %0d", o_load_word);
 
   a_load_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_array_load_valid |-> $past(
