@@ -1,5 +1,5 @@
 // bmb_mac against an integer model, with behavioral kvbuf, qload, smax and norm, on
-// INT8 and FP8 pages
+// INT8, FP8 and INT4 pages
 module tb_bmb_mac;
   import bmb_pkg::*;
 
@@ -8,7 +8,7 @@ module tb_bmb_mac;
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
 
-  localparam int MAX_TILES = 160;
+  localparam int MAX_TILES = 256;
   localparam int MAX_PAGES = 1024;
   localparam int MAX_DIMS = 128;
   localparam longint CYCLE_LIMIT = 1_000_000;
@@ -16,7 +16,7 @@ module tb_bmb_mac;
   localparam int SEED = 32'h1bad_5eed;
   localparam int PERF_FIRST = 2;
   localparam int PERF_LAST = 10;
-  localparam int PERF_TILES = 3;
+  localparam int PERF_TILES = 7;
   localparam int HALF_WORDS = ACC_WORDS / 2;
 
   // Tile kinds
@@ -115,6 +115,7 @@ module tb_bmb_mac;
   int half_tiles = 0;
   bit tile_d128[MAX_TILES];
   bit tile_fp8[MAX_TILES];
+  bit tile_int4[MAX_TILES];
   int tile_rows[MAX_TILES];
   int tile_pages[MAX_TILES];
   int tile_first_page[MAX_TILES];
@@ -128,6 +129,12 @@ module tb_bmb_mac;
   int k_value[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
   int v_value[MAX_PAGES][PAGE_TOKENS][MAX_DIMS];
   int fp8_tiles = 0;
+  int int4_tiles = 0;
+  int int4_pages = 0;
+  byte unsigned k_subscale[MAX_PAGES][PAGE_TOKENS][4];
+  byte unsigned v_subscale[MAX_PAGES][PAGE_TOKENS][4];
+  int perf_tile[PERF_TILES];
+  int perf_tiles = 0;
   byte unsigned p_data[MAX_PAGES][MAX_ROWS][PAGE_TOKENS];
   bit p_clear[MAX_PAGES][MAX_ROWS];
   int p_old_shift[MAX_PAGES][MAX_ROWS];
@@ -143,6 +150,12 @@ module tb_bmb_mac;
   logic [AXI_DATA_W-1:0] kv_mem[NUM_SLOTS][SLOT_WORDS];
   kv_exp_t kv_entry[NUM_SLOTS][KV_EXP_ENTRIES];
   bit slot_d128[NUM_SLOTS];
+  bit slot_int4[NUM_SLOTS];
+  int subscale_reads = 0;
+  int reloads_after_int4 = 0;
+  int reloads_after_other = 0;
+  bit last_load_valid = 1'b0;
+  bit last_load_int4 = 1'b0;
   logic [AXI_DATA_W-1:0] qbuf_mem[2][SLOT_WORDS];
   logic [QRES_BEAT_W-1:0] qres_mem[2][MAX_ROWS][4];
   int qbuf_loads[2];
@@ -342,7 +355,15 @@ module tb_bmb_mac;
     return byte'({sign[0], field[3:0], 3'(pick(0, 7))});
   endfunction
 
-  function automatic void add_tile(bit d128, int rows, int pages, int kind, int bp, bit fp8 = 1'b0);
+  // INT4 sub-scales with 0 and 15 frequent, and nibbles over the whole -8 to 7, which
+  // includes the -8 that only a host writes
+  function automatic byte unsigned subscale_draw();
+    int choice = pick(0, 7);
+    return byte'(choice == 0 ? 0 : choice == 1 ? 15 : pick(0, 15));
+  endfunction
+
+  function automatic void add_tile(bit d128, int rows, int pages, int kind, int bp, bit fp8 = 1'b0,
+                                   bit int4 = 1'b0);
     int tile = tile_count;
     int dims = d128 ? 128 : 64;
     int start_page[MAX_ROWS];
@@ -353,7 +374,10 @@ module tb_bmb_mac;
     tile_count++;
     tile_d128[tile] = d128;
     tile_fp8[tile]  = fp8;
+    tile_int4[tile] = int4;
     fp8_tiles += int'(fp8);
+    int4_tiles += int'(int4);
+    int4_pages += int4 ? pages : 0;
     tile_rows[tile] = rows;
     tile_pages[tile] = pages;
     tile_first_page[tile] = page_count;
@@ -408,6 +432,32 @@ module tb_bmb_mac;
         end
       end
 
+      // INT4 pages: k_data and v_data hold the nibbles q. The extreme tile takes
+      // g = 15 with q = -8 and 7, the largest decoded magnitudes.
+      if (int4) begin
+        for (int t = 0; t < PAGE_TOKENS; t++) begin
+          for (int c = 0; c < 4; c++) begin
+            k_subscale[page][t][c] = subscale_draw();
+            v_subscale[page][t][c] = subscale_draw();
+            if (kind == KIND_EXTREME || kind == KIND_SATURATE) begin
+              k_subscale[page][t][c] = 8'd15;
+              v_subscale[page][t][c] = 8'd15;
+            end
+          end
+          for (int i = 0; i < MAX_DIMS; i++) begin
+            k_data[page][t][i] = byte'(pick(-8, 7));
+            v_data[page][t][i] = byte'(pick(-8, 7));
+            if (kind == KIND_EXTREME) begin
+              k_data[page][t][i] = t % 2 == 0 ? -8'sd8 : 8'sd7;
+              v_data[page][t][i] = (i + t) % 3 == 0 ? 8'sd7 : -8'sd8;
+            end
+            if (kind == KIND_SATURATE) begin
+              v_data[page][t][i] = i < dims / 2 ? 8'sd7 : -8'sd8;
+            end
+          end
+        end
+      end
+
       for (int t = 0; t < PAGE_TOKENS; t++) begin
         int k_exp = 1;
         int v_exp = 1;
@@ -422,6 +472,10 @@ module tb_bmb_mac;
               int'(k_data[page][t][i]);
           v_value[page][t][i] = fp8 ? fp8_decode(v_data[page][t][i], v_exp, 1'b1) :
               int'(v_data[page][t][i]);
+          if (int4) begin
+            k_value[page][t][i] = int'(k_subscale[page][t][i/32]) * int'(k_data[page][t][i]);
+            v_value[page][t][i] = int'(v_subscale[page][t][i/32]) * int'(v_data[page][t][i]);
+          end
         end
       end
 
@@ -519,6 +573,9 @@ module tb_bmb_mac;
     int shapes[3] = '{1, 5, 16};
 
     // Throughput, every input ready
+    for (int tile = 0; tile < 3; tile++) begin
+      perf_tile[perf_tiles++] = tile;
+    end
     add_tile(1'b0, 16, 12, KIND_RANDOM, 0);
     add_tile(1'b1, 8, 12, KIND_RANDOM, 0);
     add_tile(1'b0, 16, 12, KIND_RANDOM, 0, 1'b1);
@@ -616,6 +673,43 @@ module tb_bmb_mac;
       end
       add_tile(pick(0, 1) == 1, rows, pick(1, 6), KIND_RANDOM, bp, pick(0, 1) == 1);
     end
+
+    // INT4 pages: throughput with one sub-scale read a block, shapes, extreme and
+    // saturating values, late slots, then single pages of the three formats back to
+    // back, so the sub-scale register is loaded right after a block of each format
+    foreach (shapes[s]) begin
+      add_tile(1'b0, shapes[s], 3 + s, KIND_RANDOM, BP_ALL, 1'b0, 1'b1);
+      add_tile(1'b1, shapes[s], 2 + s, KIND_RANDOM, BP_ALL, 1'b0, 1'b1);
+    end
+    perf_tile[perf_tiles++] = tile_count;
+    add_tile(1'b0, 16, 12, KIND_RANDOM, 0, 1'b0, 1'b1);
+    perf_tile[perf_tiles++] = tile_count;
+    add_tile(1'b1, 8, 12, KIND_RANDOM, 0, 1'b0, 1'b1);
+    perf_tile[perf_tiles++] = tile_count;
+    add_tile(1'b0, 8, 12, KIND_RANDOM, 0, 1'b0, 1'b1);
+    perf_tile[perf_tiles++] = tile_count;
+    add_tile(1'b1, 16, 12, KIND_RANDOM, 0, 1'b0, 1'b1);
+    add_tile(1'b0, 16, 2, KIND_EXTREME, 0, 1'b0, 1'b1);
+    add_tile(1'b1, 16, 2, KIND_EXTREME, BP_ALL, 1'b0, 1'b1);
+    add_tile(1'b0, 4, 20, KIND_SATURATE, BP_ALL, 1'b0, 1'b1);
+    add_tile(1'b1, 3, 18, KIND_SATURATE, 0, 1'b0, 1'b1);
+    add_tile(1'b0, 16, 6, KIND_SHIFTS, BP_ALL, 1'b0, 1'b1);
+    add_tile(1'b1, 12, 0, KIND_RANDOM, SLOW_EMPTY, 1'b0, 1'b1);
+    add_tile(1'b1, 16, 3, KIND_RANDOM, LATE_SLOT | SLOW_SMAX, 1'b0, 1'b1);
+    add_tile(1'b0, 5, 2, KIND_RANDOM, LATE_SLOT | SLOW_SMAX, 1'b0, 1'b1);
+    for (int i = 0; i < 24; i++) begin
+      add_tile((i / 3) % 2 == 1, i % 2 == 0 ? 16 : 3, 1 + (i / 6) % 2, KIND_RANDOM, 0, i % 3 == 1,
+               i % 3 == 0);
+    end
+    for (int i = 0; i < 30; i++) begin
+      int rows = pick(0, 3) == 0 ? shapes[pick(0, 2)] : pick(1, 16);
+      int bp = pick(0, BP_ALL);
+      int format = pick(0, 2);
+      if (pick(0, 7) == 0) begin
+        bp |= pick(0, 1) == 0 ? SLOW_SMAX : SLOW_NORM;
+      end
+      add_tile(pick(0, 1) == 1, rows, pick(1, 6), KIND_RANDOM, bp, format == 1, format == 2);
+    end
   endfunction
 
   // Clock count and watchdog
@@ -652,6 +746,7 @@ module tb_bmb_mac;
     end
     slot_state[slot] = SLOT_FILLING;
     slot_d128[slot]  = tile_d128[tile];
+    slot_int4[slot]  = tile_int4[tile];
     for (int entry = 0; entry < KV_EXP_ENTRIES; entry++) begin
       kv_entry[slot][entry] = '0;
     end
@@ -670,7 +765,7 @@ module tb_bmb_mac;
       for (int word = 0; word < SLOT_WORDS; word++) begin
         kv_mem[slot][word] = 'x;
       end
-      for (int t = 0; t < PAGE_TOKENS; t++) begin
+      for (int t = 0; t < PAGE_TOKENS && !tile_int4[tile]; t++) begin
         for (int c = 0; c < slices; c++) begin
           for (int i = 0; i < SLICE_DIMS; i++) begin
             if (tile_d128[tile]) begin
@@ -678,6 +773,37 @@ module tb_bmb_mac;
             end else begin
               kv_mem[slot][t*2+c][8*i+:8] = k_data[page][t][32*c+i];
               kv_mem[slot][32+t*2+c][8*i+:8] = v_data[page][t][32*c+i];
+            end
+          end
+        end
+      end
+
+      // INT4 slots. D = 64: K token t in word t, V in word 16 + t, slice c in half c,
+      // K sub-scales in word 32 and V in 33, with bytes 16 to 31 of each unused.
+      // D = 128: token t in words 2t and 2t + 1, slice c in half c % 2 of word
+      // 2t + c / 2, sub-scales in word 32. Group c of token t is nibble t D / 32 + c.
+      if (tile_int4[tile]) begin
+        if (!tile_d128[tile]) begin
+          kv_mem[slot][32] = {8{next_random()}};
+          kv_mem[slot][33] = {8{next_random()}};
+        end
+        for (int t = 0; t < PAGE_TOKENS; t++) begin
+          for (int c = 0; c < slices; c++) begin
+            for (int i = 0; i < SLICE_DIMS; i++) begin
+              if (tile_d128[tile]) begin
+                kv_mem[slot][2*t+c/2][128*(c%2)+4*i+:4] =
+                    4'(qk ? k_data[page][t][32*c+i] : v_data[page][t][32*c+i]);
+              end else begin
+                kv_mem[slot][t][128*c+4*i+:4] = 4'(k_data[page][t][32*c+i]);
+                kv_mem[slot][16+t][128*c+4*i+:4] = 4'(v_data[page][t][32*c+i]);
+              end
+            end
+            if (tile_d128[tile]) begin
+              kv_mem[slot][32][4*(4*t+c)+:4] =
+                  4'(qk ? k_subscale[page][t][c] : v_subscale[page][t][c]);
+            end else begin
+              kv_mem[slot][32][4*(2*t+c)+:4] = 4'(k_subscale[page][t][c]);
+              kv_mem[slot][33][4*(2*t+c)+:4] = 4'(v_subscale[page][t][c]);
             end
           end
         end
@@ -700,6 +826,7 @@ module tb_bmb_mac;
     command.slot = slot_t'(page_slot[page]);
     command.d128 = tile_d128[tile];
     command.fp8 = tile_fp8[tile];
+    command.int4 = tile_int4[tile];
     command.rows_m1 = row_t'(tile_rows[tile] - 1);
     command.qbuf = tile % 2 == 1;
     command.bank = page % 2 == 1;
@@ -770,8 +897,25 @@ module tb_bmb_mac;
     end
   end
 
-  // kvbuf: slot states, array load port and releases
+  // kvbuf: slot states, array load port and releases. Sub-scale reads are counted, and
+  // those right behind another load are counted by the format of that load.
   always @(posedge clk) begin
+    if (load_valid && slot_int4[load_slot]) begin
+      automatic int last_word = load_d128 ? 32 : 33;
+      if (int'(load_word) > last_word) begin
+        fail($sformatf("INT4 load of word %0d of slot %0d", load_word, load_slot));
+      end
+      if (int'(load_word) >= 32) begin
+        subscale_reads++;
+        if (last_load_valid && last_load_int4) begin
+          reloads_after_int4++;
+        end else if (last_load_valid) begin
+          reloads_after_other++;
+        end
+      end
+    end
+    last_load_valid = load_valid;
+    last_load_int4  = slot_int4[load_slot];
     if (load_valid) begin
       if (slot_state[load_slot] != SLOT_READY) begin
         fail($sformatf("load from slot %0d that is not ready", load_slot));
@@ -1119,8 +1263,8 @@ module tb_bmb_mac;
         acc_words += tile_rows[tile] * (tile_d128[tile] ? 4 : 2);
       end
     end
-    $display("tb_bmb_mac: %0d tiles (%0d FP8), %0d pages, %0d saturating updates", tile_count,
-             fp8_tiles, page_count, saturations);
+    $display("tb_bmb_mac: %0d tiles (%0d FP8, %0d INT4), %0d pages, %0d saturating updates",
+             tile_count, fp8_tiles, int4_tiles, page_count, saturations);
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1129,18 +1273,25 @@ module tb_bmb_mac;
     wait (norm_finished && smax_finished);
     repeat (20) @(posedge clk);
 
-    // Throughput of the first tiles. A page takes D cycles, or 3D / 2 with
-    // more than 8 rows, where the residual rows double the QK slices.
-    for (int tile = 0; tile < PERF_TILES; tile++) begin
+    // Throughput of the tiles that run alone. A page takes D cycles, or 3D / 2 with
+    // more than 8 rows, where the residual rows double the QK slices. The sub-scale
+    // read of an INT4 block costs a cycle where the block's loads would otherwise keep
+    // pace with the array: both blocks up to 8 rows, only the QK block above.
+    for (int index = 0; index < PERF_TILES; index++) begin
+      automatic int tile = perf_tile[index];
       automatic int first = tile_first_page[tile] + PERF_FIRST;
       automatic int last = tile_first_page[tile] + PERF_LAST;
       automatic int dims = tile_d128[tile] ? 128 : 64;
       automatic int expected = tile_rows[tile] > 8 ? 3 * dims / 2 : dims;
+      automatic string format = tile_int4[tile] ? "INT4" : tile_fp8[tile] ? "FP8" : "INT8";
       automatic
       real
       per_page = real'(qk_start[last] - qk_start[first]) / real'(PERF_LAST - PERF_FIRST);
+      if (tile_int4[tile]) begin
+        expected += tile_rows[tile] > 8 ? 1 : 2;
+      end
       $display("tb_bmb_mac: D%0d R%0d %s %0.1f cycles per page (QK plus PV)", dims,
-               tile_rows[tile], tile_fp8[tile] ? string'("FP8") : string'("INT8"), per_page);
+               tile_rows[tile], format, per_page);
       if (per_page != real'(expected)) begin
         fail($sformatf(
              "D%0d R%0d throughput %0.1f cycles per page, expected %0d",
@@ -1180,9 +1331,22 @@ module tb_bmb_mac;
     if (marker_pulses != markers_taken) begin
       fail($sformatf("%0d marker pulses for %0d markers taken", marker_pulses, markers_taken));
     end
+    if (subscale_reads != 2 * int4_pages) begin
+      fail($sformatf("%0d sub-scale reads for %0d INT4 pages", subscale_reads, int4_pages));
+    end
+    if (reloads_after_int4 == 0 || reloads_after_other == 0) begin
+      fail($sformatf(
+           "sub-scale reads right behind a block: %0d INT4, %0d INT8 or FP8",
+           reloads_after_int4,
+           reloads_after_other
+           ));
+    end
 
     $display("tb_bmb_mac: %0d commands, %0d score rows, %0d accumulator words, %0d cycles",
              commands_taken, scores_checked, words_checked, cycle);
+    $display(
+        "tb_bmb_mac: %0d sub-scale reads, %0d right behind an INT4 block, %0d behind INT8 or FP8",
+        subscale_reads, reloads_after_int4, reloads_after_other);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_bmb_mac: %0d errors", errors);
     end
