@@ -13,7 +13,7 @@ COVERAGE_OFF = re.compile(r"/\*\s*verilator\s+coverage_off\s*\*/")
 COVERAGE_ON = re.compile(r"/\*\s*verilator\s+coverage_on\s*\*/")
 REASON = re.compile(r"^\s*//\s*(\S.*)$")
 # Cover properties of the RTL that must be in the data, so that one renamed or dropped is not missed
-RTL_COVERS = ("fp8_fold_waits_v_slot",)
+RTL_COVERS = ("fp8_fold_waits_v_slot", "int4_subscale_reload")
 
 
 class Measure(Exception):
