@@ -4,7 +4,7 @@
 // as it arrives and register it at twice its value, so the rounding of the shift and
 // the negation of a negative byte share one increment after the register. An INT4 load
 // takes one half of the beat and multiplies its 32 nibbles by the group's sub-scale,
-// which comes from a register that mac_ctrl fills with the block's sub-scale word.
+// which is picked a cycle ahead from a register that holds the block's sub-scale word.
 module bmb_kvdec
   import bmb_pkg::*;
 #(
@@ -17,8 +17,9 @@ module bmb_kvdec
     input  logic                             i_int4,
     input  logic                             i_v,
     input  logic                             i_half,
-    input  logic         [GROUP_INDEX_W-1:0] i_group,
     input  logic                             i_subscale_load,
+    // Group of the next beat, with the slot read
+    input  logic         [GROUP_INDEX_W-1:0] i_group,
     // D = 128, read by the checks only
     input  logic                             i_d128,
     input  kv_exp_pair_t                     i_exp,
@@ -39,21 +40,25 @@ module bmb_kvdec
   logic                     valid_r;
   kv_exp_t                  token_exp;
   logic    [AXI_DATA_W-1:0] subscale_r;
-  logic    [SUBSCALE_W-1:0] subscale;
+  logic    [AXI_DATA_W-1:0] subscale_word;
+  logic    [SUBSCALE_W-1:0] group_subscale_r;
   logic    [    HALF_W-1:0] half_data;
 
   assign token_exp = i_exp[1] > i_exp[0] ? i_exp[1] : i_exp[0];
 
-  // Sub-scale register, data only
+  // Sub-scale register and the group's sub-scale, data only. The group comes with the
+  // slot read, a cycle before its beat, so g is registered and only the half select
+  // lies ahead of the multiply. The first load of a block is requested in the cycle
+  // its sub-scale word arrives, and takes g from that word.
+  assign subscale_word = i_subscale_load ? i_data : subscale_r;
+
   always_ff @(posedge i_clk) begin
     if (i_subscale_load) begin
       subscale_r <= i_data;
     end
+    group_subscale_r <= subscale_word[SUBSCALE_W*i_group+:SUBSCALE_W];
   end
 
-  // The group index is a register in mac_ctrl, so the sub-scale select settles while
-  // the slot macro is still reading and only the half select lies ahead of the multiply.
-  assign subscale  = subscale_r[SUBSCALE_W*i_group+:SUBSCALE_W];
   assign half_data = i_half ? i_data[HALF_W+:HALF_W] : i_data[0+:HALF_W];
 
   always_ff @(posedge i_clk) begin
@@ -103,7 +108,7 @@ module bmb_kvdec
 
     // INT4 element b, g x q within -120 to 105
     assign nibble = half_data[INT4_W*b+:INT4_W];
-    assign product = 9'(nibble) * 9'($signed({1'b0, subscale}));
+    assign product = 9'(nibble) * 9'($signed({1'b0, group_subscale_r}));
     assign int4_doubled = DOUBLED_W'($signed({product, 1'b0}));
 
     always_ff @(posedge i_clk) begin
@@ -123,27 +128,29 @@ module bmb_kvdec
     BLOCK_RUN
   } block_state_e;
 
-  logic                          check_fp8_r;
-  logic                          check_int4_r;
-  logic                          check_v_r;
-  logic         [AXI_DATA_W-1:0] check_data_r;
-  logic         [SUBSCALE_W-1:0] check_subscale_r;
-  logic                          check_half_r;
-  block_state_e                  block_r;
-  logic                          block_last;
+  logic                             check_fp8_r;
+  logic                             check_int4_r;
+  logic                             check_v_r;
+  logic         [   AXI_DATA_W-1:0] check_data_r;
+  logic         [   SUBSCALE_W-1:0] check_subscale_r;
+  logic         [GROUP_INDEX_W-1:0] check_group_r;
+  logic                             check_half_r;
+  block_state_e                     block_r;
+  logic                             block_last;
 
   always_ff @(posedge i_clk) begin
     check_fp8_r      <= i_fp8;
     check_int4_r     <= i_int4;
     check_v_r        <= i_v;
     check_data_r     <= i_data;
-    check_subscale_r <= subscale;
+    check_subscale_r <= subscale_r[SUBSCALE_W*check_group_r+:SUBSCALE_W];
+    check_group_r    <= i_group;
     check_half_r     <= i_half;
   end
 
   // Block state for the checks. A block is open from its sub-scale word to the load of
   // its last group (token 15 of the last slice).
-  assign block_last = i_group == (i_d128 ? GROUP_INDEX_W'(63) : GROUP_INDEX_W'(31));
+  assign block_last = check_group_r == (i_d128 ? GROUP_INDEX_W'(63) : GROUP_INDEX_W'(31));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -174,7 +181,9 @@ module bmb_kvdec
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_valid && i_fp8 && i_data[8*b+:8] != '0 && token_exp != '0 |-> effective <= token_exp)
     else
-      $error("bmb_kvdec: byte %0d exponent %0d above the token exponent %0d", b, effective, token_exp);
+      $error(
+          "bmb_kvdec: byte %0d exponent %0d above the token exponent %0d", b, effective, token_exp
+      );
 
     a_k_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -195,8 +204,13 @@ module bmb_kvdec
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_valid && check_int4_r |-> value == nibble_in * int'(check_subscale_r))
     else
-      $error("bmb_kvdec: INT4 element %0d decoded to %0d, nibble %0d sub-scale %0d",
-             b, value, nibble_in, check_subscale_r);
+      $error(
+          "bmb_kvdec: INT4 element %0d decoded to %0d, nibble %0d sub-scale %0d",
+          b,
+          value,
+          nibble_in,
+          check_subscale_r
+      );
 
     a_int4_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -209,13 +223,15 @@ module bmb_kvdec
   else $error("bmb_kvdec: valid unknown");
 
   a_flags_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> !$isunknown({i_fp8, i_int4, i_v}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+      {i_fp8, i_int4, i_v}
+  ))
   else $error("bmb_kvdec: format or K/V flag unknown");
 
   a_int4_flags_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_int4 |-> !$isunknown({i_d128, i_half, i_group}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_int4 |-> !$isunknown(
+      {i_d128, i_half, check_group_r}
+  ))
   else $error("bmb_kvdec: INT4 half or group unknown");
 
   a_subscale_load_known :
@@ -246,9 +262,10 @@ module bmb_kvdec
   else $error("bmb_kvdec: INT8 or FP8 load inside an INT4 block");
 
   a_int4_subscale_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_int4 |-> !$isunknown(subscale))
-  else $error("bmb_kvdec: sub-scale of group %0d unknown", i_group);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_int4 |-> !$isunknown(
+      group_subscale_r
+  ))
+  else $error("bmb_kvdec: sub-scale of group %0d unknown", check_group_r);
 
   // The sub-scale word written while the last load of the block before is still in the
   // output register, the tightest reload

@@ -36,8 +36,9 @@ module bmb_mac_ctrl
     output logic                           o_dec_v,
     output logic                           o_dec_d128,
     output logic                           o_dec_half,
-    output logic       [GROUP_INDEX_W-1:0] o_dec_group,
     output logic                           o_dec_subscale_load,
+    // Load decoder, with the slot read
+    output logic       [GROUP_INDEX_W-1:0] o_dec_group,
     // Array
     output logic                           o_array_load_valid,
     output logic                           o_array_load_transpose,
@@ -126,78 +127,77 @@ module bmb_mac_ctrl
   } acc_ctrl_t;
 
   // Load stage
-  load_state_e                     ld_state_r;
-  load_state_e                     ld_state_nxt;
-  mac_cmd_t                        ld_cmd_r;
-  mac_cmd_t                        ld_cmd_nxt;
-  logic        [      SLICE_W-1:0] ld_slice_r;
-  logic        [      SLICE_W-1:0] ld_slice_nxt;
-  logic        [       BEAT_W-1:0] ld_beat_r;
-  logic        [       BEAT_W-1:0] ld_beat_nxt;
-  logic                            ld_last_slice;
-  logic                            ld_last_beat;
-  logic                            ld_done;
-  logic                            release_valid_r;
-  slot_t                           release_slot_r;
-  logic                            dec_valid_r;
-  logic                            dec_fp8_r;
-  logic                            dec_int4_r;
-  logic                            dec_v_r;
-  logic                            dec_d128_r;
-  logic                            dec_half_r;
-  logic        [GROUP_INDEX_W-1:0] dec_group_r;
-  logic                            dec_subscale_load_r;
-  word_addr_t                      data_word;
-  word_addr_t                      int4_word;
-  word_addr_t                      subscale_word;
-  logic        [       BEAT_W-1:0] dec_index_r;
-  logic                            array_load_valid_r;
-  logic                            array_load_transpose_r;
-  logic        [       BEAT_W-1:0] array_load_index_r;
+  load_state_e               ld_state_r;
+  load_state_e               ld_state_nxt;
+  mac_cmd_t                  ld_cmd_r;
+  mac_cmd_t                  ld_cmd_nxt;
+  logic        [SLICE_W-1:0] ld_slice_r;
+  logic        [SLICE_W-1:0] ld_slice_nxt;
+  logic        [ BEAT_W-1:0] ld_beat_r;
+  logic        [ BEAT_W-1:0] ld_beat_nxt;
+  logic                      ld_last_slice;
+  logic                      ld_last_beat;
+  logic                      ld_done;
+  logic                      release_valid_r;
+  slot_t                     release_slot_r;
+  logic                      dec_valid_r;
+  logic                      dec_fp8_r;
+  logic                      dec_int4_r;
+  logic                      dec_v_r;
+  logic                      dec_d128_r;
+  logic                      dec_half_r;
+  logic                      dec_subscale_load_r;
+  word_addr_t                data_word;
+  word_addr_t                int4_word;
+  word_addr_t                subscale_word;
+  logic        [ BEAT_W-1:0] dec_index_r;
+  logic                      array_load_valid_r;
+  logic                      array_load_transpose_r;
+  logic        [ BEAT_W-1:0] array_load_index_r;
 
   // Compute stage
-  logic                            cp_active_r;
-  logic        [      CYCLE_W-1:0] cp_cycle_r;
-  logic        [      CYCLE_W-1:0] cp_cycle_last;
-  logic                            cp_long;
-  logic                            cp_residual;
-  row_t                            cp_row;
+  logic                      cp_active_r;
+  logic        [CYCLE_W-1:0] cp_cycle_r;
+  logic        [CYCLE_W-1:0] cp_cycle_last;
+  logic                      cp_long;
+  logic                      cp_residual;
+  row_t                      cp_row;
   // The compute stage reads only some fields of the command
   /* verilator lint_off UNUSEDSIGNAL */
-  mac_cmd_t                        cp_cmd_r;
+  mac_cmd_t                  cp_cmd_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      SLICE_W-1:0] cp_slice_r;
-  logic                            cp_free_next;
-  logic                            cp_last_slice;
-  word_addr_t                      cp_row_word;
+  logic        [SLICE_W-1:0] cp_slice_r;
+  logic                      cp_free_next;
+  logic                      cp_last_slice;
+  word_addr_t                cp_row_word;
 
   // Command register
-  logic                            cmd_full_r;
-  mac_cmd_t                        cmd_r;
+  logic                      cmd_full_r;
+  mac_cmd_t                  cmd_r;
 
   // Phase start and busy state
-  logic                            start_ok;
-  logic                            advance;
-  logic                            ld_free;
-  logic                            take_cmd;
-  logic                            take_marker;
-  logic        [              1:0] acc_need;
-  logic        [              1:0] acc_busy_r;
-  logic        [              1:0] score_busy_r;
-  logic        [              1:0] score_full_r;
-  logic        [              1:0] acc_release;
+  logic                      start_ok;
+  logic                      advance;
+  logic                      ld_free;
+  logic                      take_cmd;
+  logic                      take_marker;
+  logic        [        1:0] acc_need;
+  logic        [        1:0] acc_busy_r;
+  logic        [        1:0] score_busy_r;
+  logic        [        1:0] score_full_r;
+  logic        [        1:0] acc_release;
 
   // Q buffer hand-over
-  logic        [              1:0] qbuf_ready_prev_r;
-  logic        [              1:0] qbuf_spent_r;
-  logic        [              1:0] qbuf_usable;
-  logic                            qbuf_marker_r;
+  logic        [        1:0] qbuf_ready_prev_r;
+  logic        [        1:0] qbuf_spent_r;
+  logic        [        1:0] qbuf_usable;
+  logic                      qbuf_marker_r;
 
   // Row tags
-  row_tag_t                        tag0;
-  row_tag_t                        tag_r                  [0:READ_STAGE + 1];
-  read_addr_t                      read_r;
-  acc_ctrl_t                       ctrl_r                 [    2:READ_STAGE];
+  row_tag_t                  tag0;
+  row_tag_t                  tag_r                  [0:READ_STAGE + 1];
+  read_addr_t                read_r;
+  acc_ctrl_t                 ctrl_r                 [    2:READ_STAGE];
 
   // Load stage
   assign ld_last_slice = ld_cmd_r.d128 ? ld_slice_r == 2'd3 : ld_slice_r == 2'd1;
@@ -218,6 +218,11 @@ module bmb_mac_ctrl
   assign subscale_word = WORD_ADDR_W'(SUBSCALE_WORD) | WORD_ADDR_W'(!ld_cmd_r.d128 && !ld_cmd_r.qk);
   assign o_load_word = ld_state_r == LD_SUBSCALE ? subscale_word :
       ld_cmd_r.int4 ? int4_word : data_word;
+
+  // Group n = j D / 32 + slice, the INT8 word address without the V bit. It goes out
+  // with the read, so the decoder can register the group's sub-scale by the time the
+  // word arrives.
+  assign o_dec_group = ld_cmd_r.d128 ? {ld_beat_r, ld_slice_r} : {1'b0, ld_beat_r, ld_slice_r[0]};
 
   // Phase start conditions, checked only for the first slice
   assign acc_need = ld_cmd_r.acc_full ? 2'b11 : ld_cmd_r.acc_half ? 2'b10 : 2'b01;
@@ -344,8 +349,7 @@ module bmb_mac_ctrl
   // one cycle later, after the decoder's register. The slot goes back after its
   // last read, because kvbuf samples the token exponent with the bank read. An INT4
   // block's sub-scale word comes before its first load, so the release still follows
-  // every read of the slot. The group index is n = j D / 32 + slice, the token's
-  // INT8 word address without the V bit.
+  // every read of the slot.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dec_valid_r            <= 1'b0;
@@ -354,7 +358,6 @@ module bmb_mac_ctrl
       dec_v_r                <= 1'b0;
       dec_d128_r             <= 1'b0;
       dec_half_r             <= 1'b0;
-      dec_group_r            <= '0;
       dec_subscale_load_r    <= 1'b0;
       dec_index_r            <= '0;
       array_load_valid_r     <= 1'b0;
@@ -363,20 +366,19 @@ module bmb_mac_ctrl
       release_valid_r        <= 1'b0;
       release_slot_r         <= '0;
     end else begin
-      dec_valid_r <= ld_state_r == LD_RUN;
-      dec_fp8_r <= ld_cmd_r.fp8;
-      dec_int4_r <= ld_cmd_r.int4;
-      dec_v_r <= !ld_cmd_r.qk;
-      dec_d128_r <= ld_cmd_r.d128;
-      dec_half_r <= ld_slice_r[0];
-      dec_group_r <= ld_cmd_r.d128 ? {ld_beat_r, ld_slice_r} : {1'b0, ld_beat_r, ld_slice_r[0]};
-      dec_subscale_load_r <= ld_state_r == LD_SUBSCALE;
-      dec_index_r <= ld_beat_r;
-      array_load_valid_r <= dec_valid_r;
+      dec_valid_r            <= ld_state_r == LD_RUN;
+      dec_fp8_r              <= ld_cmd_r.fp8;
+      dec_int4_r             <= ld_cmd_r.int4;
+      dec_v_r                <= !ld_cmd_r.qk;
+      dec_d128_r             <= ld_cmd_r.d128;
+      dec_half_r             <= ld_slice_r[0];
+      dec_subscale_load_r    <= ld_state_r == LD_SUBSCALE;
+      dec_index_r            <= ld_beat_r;
+      array_load_valid_r     <= dec_valid_r;
       array_load_transpose_r <= dec_v_r;
-      array_load_index_r <= dec_index_r;
-      release_valid_r <= ld_last_beat && ld_last_slice && ld_cmd_r.release_slot;
-      release_slot_r <= ld_cmd_r.slot;
+      array_load_index_r     <= dec_index_r;
+      release_valid_r        <= ld_last_beat && ld_last_slice && ld_cmd_r.release_slot;
+      release_slot_r         <= ld_cmd_r.slot;
     end
   end
 
@@ -386,7 +388,6 @@ module bmb_mac_ctrl
   assign o_dec_v = dec_v_r;
   assign o_dec_d128 = dec_d128_r;
   assign o_dec_half = dec_half_r;
-  assign o_dec_group = dec_group_r;
   assign o_dec_subscale_load = dec_subscale_load_r;
   assign o_array_load_valid = array_load_valid_r;
   assign o_array_load_transpose = array_load_transpose_r;
