@@ -16,8 +16,9 @@ Inputs
 A BF16 value has a sign, an 8-bit exponent field ``ef`` and a 7-bit fraction ``f``. A
 normal value is ``(-1)^s x M x 2^(ef - 134)`` with the integer mantissa
 ``M = 128 + f``. An exponent field of 0 is read as zero, so subnormals flush. Infinities
-and NaNs must not be given to the engine. K and V are INT8 or FP8 E4M3, chosen per
-descriptor, and each token has one BF16 K scale and one BF16 V scale.
+and NaNs must not be given to the engine. K and V are INT8, FP8 E4M3 or INT4, chosen per
+descriptor, and each token has one BF16 K scale and one BF16 V scale. An INT4 token also
+has one 4-bit sub-scale per group of 32 elements of its K row and of its V row.
 
 An E4M3 byte has a sign, a 4-bit exponent field ``e`` and a 3-bit fraction ``m``. A byte
 with ``e`` of 1 to 15 is normal and worth ``(8 + m) x 2^(e - 10)``, and a byte with
@@ -112,6 +113,95 @@ element in sixteenths of the same unit. With ``mag`` as above,
 
 so the element is represented as ``q + r / 16`` in units of the row scale. For a zero
 row, or a zero element, ``r`` is 0. K and V rows of an append get no residual.
+
+INT4 encode
+-----------
+
+An append of an INT4 descriptor quantizes each K and V row in groups of 32 consecutive
+elements (group ``j`` holds elements ``32 j`` to ``32 j + 31``, D/32 groups a row). The row
+absmax ``A`` is found as above, with mantissa ``MA``, exponent field ``EA`` and fraction
+``fa``. The group absmax ``a_j`` is the element of largest magnitude in group ``j``, by the
+same integer compare of the 15 magnitude bits, with mantissa ``Mj`` (0 when its exponent
+field ``ej`` is 0) and exponent field ``ej``. A row whose ``EA`` is 0 is an all-zero row and
+writes zero nibbles, zero sub-scales and the scale 0x0000. Every other row is encoded as
+follows.
+
+The sub-scale is ``g_j = ceil(15 a_j / A)``, taken exactly and without a divide, as the
+number of integers ``k`` in 0..14 for which
+
+.. code-block:: text
+
+   k x MA x 2^(EA - ej)  <  15 x Mj
+
+This gives 0 for a group whose elements are all zero (``Mj = 0``), 15 for a group that
+holds an element equal in magnitude to ``A``, and 1 to 15 for every other group. The
+hardware compares the 14 multiples ``k x MA`` (k = 1..14) with
+``T = floor((15 x Mj - 1) / 2^(EA - ej))``, counting ``k x MA <= T``, and adds 1 for
+``k = 0`` when ``Mj`` is not 0. For integers the two tests are the same.
+
+Each element ``x`` with mantissa ``MX`` (0 for an exponent field of 0), exponent field
+``ex`` and sign ``s`` is scaled by ``105 / (A g_j)`` through the table multiply of the INT8
+path, with a reciprocal formed once for each group from two tables:
+
+.. code-block:: text
+
+   R4[f]  = floor(2^21 x 105 / (128 + f) + 1/2)         f = 0..127,  below 2^21
+   G[g]   = floor(2^20 / g + 1/2)                       g = 1..15,   G[1] = 2^20
+   RG     = rshr(R4[fa] x G[g_j], 20)                   21 bits
+   k      = EA - ex
+   y      = MX x RG                                     x x 105 / (A g_j)  is about  y x 2^-(21 + k)
+   mag    = min(7, rne(y, 21 + k))
+   q      = s ? -mag : mag                              4-bit two's complement
+
+with ``rne(v, s)`` the integer nearest to ``v / 2^s``, ties to even, as for FP8. A group
+with ``g_j = 0`` writes zero nibbles. The exact value ``x x 105 / (A g_j)`` is at most 7,
+so the clamp never acts on real data, and the quantizer never writes -8 or a negative
+zero. The rounding is taken on the table product ``y``, so an element whose
+``x x 105 / (A g_j)`` is an exact tie rounds as ``y`` falls, and goes to even only where
+``y`` itself is exact (both cases are shown below). For ``k`` of 9 or more ``y`` is
+below ``2^(20 + k)`` and the element is 0. The element equal in magnitude to ``A`` becomes
+7 or -7, because its group has ``g_j = 15``.
+
+The scale of an INT4 row is ``A / 105`` rounded to nearest even in BF16. For each fraction
+``f`` a table gives the rounded value of ``(128 + f) / 105``, brought into [1, 2), as a
+7-bit fraction and a step of 0 or 1 (the step is 1 from ``f = 82`` up), and the scale's
+exponent field is ``EA - 7 + step``. A scale whose exponent field would be 0 or less is
+written as 0x0000, and the row's nibbles and sub-scales are written as computed, as for
+INT8.
+
+For example, a row with ``A`` = 1.0 (``MA`` = 128, ``EA`` = 127, ``fa`` = 0) gets the scale
+0x3C1C (0.0095215), and ``R4[0]`` is 1,720,320.
+
+- The group holding 1.0 has ``g`` = 15 and ``RG`` = 114,688. The element 1.0 gives
+  ``y = 128 x 114,688 = 7 x 2^21`` and ``q`` = 7.
+- A group whose absmax is 0.5 (0x3F00) has ``k x 128 x 2 < 15 x 128`` for k = 0..7, so
+  ``g`` = 8 and ``RG`` = 215,040. Its element 0.5 gives ``y`` = 27,525,120, which is
+  6.5625 x 2^22, and ``q`` = 7. Its element 0.30078 (0x3E9A, ``MX`` = 154, ``k`` = 2) gives
+  ``y`` = 33,116,160, which is 3.9478 x 2^23, and ``q`` = 4.
+- A group of zeros has ``g`` = 0 and zero nibbles.
+
+A row with ``A`` = 15.0 (0x4170, ``MA`` = 240, ``EA`` = 130, ``fa`` = 112) shows groups at
+exactly ``k x A / 15``. Its scale is 0x3E12 (0.142578), and ``R4[112]`` is 917,504.
+
+- A group whose absmax is 5.0 (``Mj`` = 160, ``ej`` = 129) counts ``480 k < 2400``, so
+  ``g`` = 5, which is exactly ``15 x 5 / 15``. The next BF16 value, 5.03125 (``Mj`` = 161),
+  counts ``480 k < 2415`` and gets ``g`` = 6. With ``g`` = 5, ``RG`` = 183,501 and the element
+  5.0 gives 7. Its element 2.5 is an exact tie at 3.5, and ``y`` = 29,360,160 is 32 above
+  ``7 x 2^22``, so it rounds to 4.
+- A group whose absmax is 7.0 gets ``g`` = 7 and ``RG`` = 2^17 exactly, so its elements
+  0.5, 1.5, 2.5 and 3.5 are exact ties and round to 0, 2, 2 and 4.
+
+INT4 decode
+-----------
+
+An INT4 element is a 4-bit two's complement ``q`` from -8 to 7, element ``2i`` of a row in
+the low nibble of byte ``i``. Its value is ``s x g x q`` with ``s`` the token's K or V scale
+and ``g`` its group's sub-scale, read as an unsigned 4-bit value. The decoder loads the
+exact product ``g x q``, from -120 to 105 (-120 only for a host-written -8), as the
+integer operand in place of an INT8 byte, so a group with ``g = 0`` reads as zeros
+whatever its nibbles. ``Et`` is taken as 15 for K and 13 for V as for INT8, so an INT4
+page adds 0 to the scale exponents and everything after the decoder treats it as an
+INT8 page with the same token scales.
 
 FP8 decode
 ----------
