@@ -90,6 +90,7 @@ package bmb_pkg;
   localparam int SUBSCALE_K_OFF = 64;
   localparam int SUBSCALE_V_OFF = 96;
   localparam int SUBSCALE_WORD = 32;
+  localparam int SUBSCALE_ROW_W = 4 * SUBSCALE_W;  // sub-scales of one D = 128 row
 
   // Q scale constant log2(e) / sqrt(D) / 127 as mantissa times 2^QCONST_EXP
   localparam logic [15:0] QCONST_MANT_D64 = 16'hba1e;
@@ -279,6 +280,7 @@ package bmb_pkg;
     logic [QRES_BEAT_W-1:0] residual;
     logic last;
     logic [BF16_W-1:0] scale;
+    logic [SUBSCALE_ROW_W-1:0] subscale;
     logic [QMANT_W-1:0] q_mant;
     expo_t q_exp;
   } quant_beat_t;
