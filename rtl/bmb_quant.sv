@@ -11,6 +11,9 @@
 // Query rows also get a 4-bit residual per element from four more bits of the product.
 // K and V rows of an FP8 append go through the same multiplier with FP8_RECIP and are
 // rounded to E4M3 in stage 5 beside the INT8 rounding, so they reach the FIFO as INT8 rows do.
+// An INT4 row also keeps the maximum of each 32-element group in its first pass. In the
+// second pass each word waits one extra stage, while its group's sub-scale and reciprocal
+// are formed, and then shares the multiplier. Four words make one beat of nibbles.
 module bmb_quant
   import bmb_pkg::*;
   import bmb_tables_pkg::*;
@@ -88,16 +91,27 @@ module bmb_quant
   localparam logic [GAP_W-1:0] SUB_GAP_BASE = 5'd13;
   localparam logic [GAP_W-1:0] LEAD_GAP_LIMIT = 5'd13;
   localparam logic [GAP_W:0] LEAD_EXP_BASE = 6'd14;
+  localparam int GROUPS = 4;
+  localparam int LIMIT_W = 12;
+  localparam int GROUP_PROD_W = 2 * RECIP_W;
+  localparam int GROUP_SHIFT = 20;
+  localparam logic [GROUP_PROD_W-1:0] GROUP_HALF = GROUP_PROD_W'(1) << (GROUP_SHIFT - 1);
+  localparam int INT4_HALF_BIT = QRES_W;
+  localparam int INT4_WHOLE_W = FINE_W - INT4_HALF_BIT - 1;
+  localparam int INT4_WORD_W = ELEMS * INT4_W;
+  localparam logic [INT4_W-1:0] INT4_MAX = 4'd7;
 
   typedef struct packed {
-    logic             pass2;
-    logic             first;
-    logic             last;
-    logic             odd;
-    logic             d128;
-    logic             q_fold;
-    logic             fp8;
-    logic [TAG_W-1:0] tag;
+    logic                    pass2;
+    logic                    first;
+    logic                    last;
+    logic                    odd;
+    logic [WORD_INDEX_W-1:0] index;
+    logic                    d128;
+    logic                    q_fold;
+    logic                    fp8;
+    logic                    int4;
+    logic [TAG_W-1:0]        tag;
   } word_ctl_t;
 
   typedef struct packed {
@@ -107,6 +121,7 @@ module bmb_quant
     logic              d128;
     logic              q_fold;
     logic              fp8;
+    logic              int4;
   } row_info_t;
 
   function automatic logic [MAG_W-1:0] mag_max(input logic [MAG_W-1:0] a,
@@ -122,6 +137,7 @@ module bmb_quant
   logic       [       TAG_W-1:0] seq_tag_r;
   logic       [WORD_INDEX_W-1:0] seq_word_last;
   logic                          seq_at_last;
+  logic                          seq_beat_end;
   logic       [FIFO_COUNT_W-1:0] credit_r;
   logic                          credit_ok;
   logic                          rd_fire;
@@ -131,7 +147,8 @@ module bmb_quant
 
   assign seq_word_last = seq_req_r.d128 ? LAST_WORD_D128 : LAST_WORD_D64;
   assign seq_at_last = seq_word_r == seq_word_last;
-  assign credit_ok = seq_req_r.q_fold || !seq_word_r[0] || credit_r != '0;
+  assign seq_beat_end = seq_req_r.int4 ? seq_word_r[1:0] == 2'b11 : seq_word_r[0];
+  assign credit_ok = seq_req_r.q_fold || !seq_beat_end || credit_r != '0;
   assign rd_fire = seq_active_r && (!seq_pass2_r || credit_ok);
   assign row_done = rd_fire && seq_pass2_r && seq_at_last;
   assign o_req_ready = !seq_active_r || row_done;
@@ -162,10 +179,10 @@ module bmb_quant
     end
   end
 
-  // FIFO credits, one taken by the odd word of every K or V beat
+  // FIFO credits, one taken by the word that completes a K or V beat
   logic credit_take;
 
-  assign credit_take = rd_fire && seq_pass2_r && seq_word_r[0] && !seq_req_r.q_fold;
+  assign credit_take = rd_fire && seq_pass2_r && seq_beat_end && !seq_req_r.q_fold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -202,9 +219,11 @@ module bmb_quant
         rd_ctl_r.first <= seq_word_r == '0;
         rd_ctl_r.last <= seq_at_last;
         rd_ctl_r.odd <= seq_word_r[0];
+        rd_ctl_r.index <= seq_word_r;
         rd_ctl_r.d128 <= seq_req_r.d128;
         rd_ctl_r.q_fold <= seq_req_r.q_fold;
         rd_ctl_r.fp8 <= seq_req_r.fp8;
+        rd_ctl_r.int4 <= seq_req_r.int4;
         rd_ctl_r.tag <= seq_tag_r;
         rd_release_r <= seq_req_r.release_slot;
         rd_slot_r <= seq_req_r.slot;
@@ -277,24 +296,43 @@ module bmb_quant
     end
   end
 
+  // Stage 3, first pass of an INT4 row: the maximum of each group of two words
+  logic [MAG_W-1:0] even_word_max_r;
+  logic [MAG_W-1:0] group_max_r[GROUPS];
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r && !s3_ctl_r.pass2 && s3_ctl_r.int4) begin
+      if (!s3_ctl_r.odd) begin
+        even_word_max_r <= word_max;
+      end else begin
+        group_max_r[s3_ctl_r.index[WORD_INDEX_W-1:1]] <= mag_max(even_word_max_r, word_max);
+      end
+    end
+  end
+
   // Stage 3, second pass: exponent gap of each element and the row reciprocal.
   // Subnormal elements and gaps of 16 or more (20 or more for E4M3) enter the
   // multiplier as a zero mantissa, which gives a zero byte and residual.
-  logic      [   EF_W-1:0] row_exponent;
-  logic      [   EF_W-1:0] element_exponent[ELEMS];
-  logic      [   EF_W-1:0] element_gap     [ELEMS];
-  logic      [  ELEMS-1:0] element_far;
+  logic      [        EF_W-1:0] row_exponent;
+  logic      [        EF_W-1:0] element_exponent[ELEMS];
+  logic      [        EF_W-1:0] element_gap     [ELEMS];
+  logic      [       ELEMS-1:0] element_far;
+  logic      [      MANT_W-1:0] element_mant    [ELEMS];
+  logic                         s3_direct;
 
-  logic                    s4_valid_r;
-  logic                    s4_odd_r;
-  logic                    s4_last_r;
-  logic                    s4_fp8_r;
-  logic      [  TAG_W-1:0] s4_tag_r;
-  logic      [ MANT_W-1:0] s4_mant_r       [ELEMS];
-  logic      [  GAP_W-1:0] s4_gap_r        [ELEMS];
-  logic      [  ELEMS-1:0] s4_sign_r;
-  logic      [RECIP_W-1:0] recip_r;
-  row_info_t               row_info_r;
+  logic                         s4_valid_r;
+  logic                         s4_odd_r;
+  logic                         s4_last_r;
+  logic                         s4_fp8_r;
+  logic                         s4_int4_r;
+  logic      [WORD_INDEX_W-1:0] s4_index_r;
+  logic      [  SUBSCALE_W-1:0] s4_subscale_r;
+  logic      [       TAG_W-1:0] s4_tag_r;
+  logic      [      MANT_W-1:0] s4_mant_r       [ELEMS];
+  logic      [       GAP_W-1:0] s4_gap_r        [ELEMS];
+  logic      [       ELEMS-1:0] s4_sign_r;
+  logic      [     RECIP_W-1:0] recip_r;
+  row_info_t                    row_info_r;
 
   assign row_exponent = row_max_r[FRAC_W+:EF_W];
 
@@ -307,33 +345,132 @@ module bmb_quant
       end else begin
         element_far[i] = element_gap[i][EF_W-1:SHIFT_W] != '0;
       end
+      if (element_exponent[i] == '0 || element_far[i]) begin
+        element_mant[i] = '0;
+      end else begin
+        element_mant[i] = {1'b1, s3_data_r[i*BF16_W+:FRAC_W]};
+      end
     end
   end
+
+  // Stage 3, second pass of an INT4 row: the sub-scale of the word's group. It counts
+  // the k in 1..14 with k MA 2^(EA - ej) < 15 Mj, tested as k MA <= (15 Mj - 1) >> (EA - ej),
+  // plus one for k = 0 unless the group is all zero.
+  logic [MAG_W-1:0] group_max;
+  logic [EF_W-1:0] group_exponent;
+  logic [MANT_W-1:0] group_mant;
+  logic [MANT_W-1:0] row_mant;
+  logic [EF_W-1:0] group_gap;
+  logic [LIMIT_W-1:0] group_limit_full;
+  logic [LIMIT_W-1:0] group_limit;
+  logic [LIMIT_W-1:0] row_multiple[SUBSCALE_MAX];
+  logic [SUBSCALE_W-1:0] below_count;
+  logic [SUBSCALE_W-1:0] subscale;
+
+  assign group_max = group_max_r[s3_ctl_r.index[WORD_INDEX_W-1:1]];
+  assign group_exponent = group_max[FRAC_W+:EF_W];
+  assign group_mant = (group_exponent == '0) ? '0 : {1'b1, group_max[FRAC_W-1:0]};
+  assign row_mant = {1'b1, row_max_r[FRAC_W-1:0]};
+  assign group_gap = row_exponent - group_exponent;
+  assign group_limit_full = (LIMIT_W'(group_mant) << SUBSCALE_W) - LIMIT_W'(group_mant) - 1'b1;
+  assign group_limit = (group_gap[EF_W-1:SHIFT_W] != '0) ? '0 :
+      group_limit_full >> group_gap[SHIFT_W-1:0];
+
+  always_comb begin
+    below_count = '0;
+    for (int k = 1; k < SUBSCALE_MAX; k++) begin
+      row_multiple[k] = LIMIT_W'(k) * LIMIT_W'(row_mant);
+      below_count = below_count + SUBSCALE_W'(row_multiple[k] <= group_limit);
+    end
+    row_multiple[0] = '0;
+  end
+
+  assign subscale  = (group_mant == '0) ? '0 : below_count + 1'b1;
+
+  // Stage 3b, INT4 only: the word waits while RG = rshr(R4[fa] x G[g], 20) is formed
+  assign s3_direct = s3_valid_r && s3_ctl_r.pass2 && !s3_ctl_r.int4;
+
+  logic                         s3b_valid_r;
+  word_ctl_t                    s3b_ctl_r;
+  logic      [      MANT_W-1:0] s3b_mant_r     [ELEMS];
+  logic      [     SHIFT_W-1:0] s3b_gap_r      [ELEMS];
+  logic      [       ELEMS-1:0] s3b_sign_r;
+  logic      [  SUBSCALE_W-1:0] s3b_subscale_r;
+  logic      [     RECIP_W-1:0] row_recip_r;
+  // The low bits of the group product only round
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [GROUP_PROD_W-1:0] group_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [     RECIP_W-1:0] group_recip;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s4_valid_r <= 1'b0;
-      s4_odd_r   <= 1'b0;
-      s4_last_r  <= 1'b0;
-      s4_fp8_r   <= 1'b0;
-      s4_tag_r   <= '0;
+      s3b_valid_r <= 1'b0;
+      s3b_ctl_r   <= '0;
     end else begin
-      s4_valid_r <= s3_valid_r && s3_ctl_r.pass2;
-      s4_odd_r   <= s3_ctl_r.odd;
-      s4_last_r  <= s3_ctl_r.last;
-      s4_fp8_r   <= s3_ctl_r.fp8;
-      s4_tag_r   <= s3_ctl_r.tag;
+      s3b_valid_r <= s3_valid_r && s3_ctl_r.pass2 && s3_ctl_r.int4;
+      s3b_ctl_r   <= s3_ctl_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r && s3_ctl_r.pass2) begin
+    if (s3_valid_r && s3_ctl_r.pass2 && s3_ctl_r.int4) begin
       for (int i = 0; i < ELEMS; i++) begin
-        if (element_exponent[i] == '0 || element_far[i]) begin
-          s4_mant_r[i] <= '0;
-        end else begin
-          s4_mant_r[i] <= {1'b1, s3_data_r[i*BF16_W+:FRAC_W]};
-        end
+        s3b_mant_r[i] <= element_mant[i];
+        s3b_gap_r[i]  <= element_gap[i][SHIFT_W-1:0];
+        s3b_sign_r[i] <= s3_data_r[i*BF16_W+BF16_W-1];
+      end
+      s3b_subscale_r <= subscale;
+      row_recip_r <= INT4_RECIP[row_max_r[FRAC_W-1:0]];
+    end
+  end
+
+  assign group_product = GROUP_PROD_W'(row_recip_r) *
+      GROUP_PROD_W'(INT4_GROUP_RECIP[s3b_subscale_r]) + GROUP_HALF;
+  assign group_recip = group_product[GROUP_SHIFT+:RECIP_W];
+
+  // An INT4 word leaves stage 3b in the cycle that a word of another row would leave
+  // stage 3, which never happens because the next row's first pass comes between them.
+  // Stage 4 keeps only some of the fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_ctl_t s4_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s4_ctl = s3b_valid_r ? s3b_ctl_r : s3_ctl_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r    <= 1'b0;
+      s4_odd_r      <= 1'b0;
+      s4_last_r     <= 1'b0;
+      s4_fp8_r      <= 1'b0;
+      s4_int4_r     <= 1'b0;
+      s4_index_r    <= '0;
+      s4_subscale_r <= '0;
+      s4_tag_r      <= '0;
+    end else begin
+      s4_valid_r    <= s3_direct || s3b_valid_r;
+      s4_odd_r      <= s4_ctl.odd;
+      s4_last_r     <= s4_ctl.last;
+      s4_fp8_r      <= s4_ctl.fp8;
+      s4_int4_r     <= s3b_valid_r;
+      s4_index_r    <= s4_ctl.index;
+      s4_subscale_r <= s3b_subscale_r;
+      s4_tag_r      <= s4_ctl.tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3b_valid_r) begin
+      for (int i = 0; i < ELEMS; i++) begin
+        s4_mant_r[i] <= s3b_mant_r[i];
+        s4_gap_r[i]  <= GAP_W'(s3b_gap_r[i]);
+      end
+      s4_sign_r <= s3b_sign_r;
+      recip_r   <= group_recip;
+    end else if (s3_direct) begin
+      for (int i = 0; i < ELEMS; i++) begin
+        s4_mant_r[i] <= element_mant[i];
         s4_gap_r[i]  <= element_gap[i][GAP_W-1:0];
         s4_sign_r[i] <= s3_data_r[i*BF16_W+BF16_W-1];
       end
@@ -342,54 +479,69 @@ module bmb_quant
       end else begin
         recip_r <= QUANT_RECIP[row_max_r[FRAC_W-1:0]];
       end
+    end
+    if (s3_valid_r && s3_ctl_r.pass2) begin
       row_info_r.zero <= row_exponent == '0;
       row_info_r.exponent <= row_exponent;
       row_info_r.fraction <= row_max_r[FRAC_W-1:0];
       row_info_r.d128 <= s3_ctl_r.d128;
       row_info_r.q_fold <= s3_ctl_r.q_fold;
       row_info_r.fp8 <= s3_ctl_r.fp8;
+      row_info_r.int4 <= s3_ctl_r.int4;
     end
   end
 
   // Stage 4: 8x21 multiply and the exponent gap shift. What is kept is the
   // element in 1/32 units, truncated, from which both roundings follow. An E4M3
-  // element keeps the product unshifted, with the bits below as one sticky bit.
-  logic [ PROD_W-1:0] product     [ELEMS];
-  logic [SHIFT_W-1:0] fine_shift  [ELEMS];
-  logic [ FINE_W-1:0] fine        [ELEMS];
+  // element keeps the product unshifted, with the bits below as one sticky bit, and
+  // an INT4 element also gathers the bits that the shift drops into it.
+  logic [      PROD_W-1:0] product       [ELEMS];
+  logic [     SHIFT_W-1:0] fine_shift    [ELEMS];
+  logic [      FINE_W-1:0] fine          [ELEMS];
+  logic [      FINE_W-1:0] fine_lost     [ELEMS];
 
-  logic               s5_valid_r;
-  logic               s5_odd_r;
-  logic               s5_last_r;
-  logic               s5_q_fold_r;
-  logic               s5_fp8_r;
-  logic [  TAG_W-1:0] s5_tag_r;
-  logic [ FINE_W-1:0] s5_fine_r   [ELEMS];
-  logic [  ELEMS-1:0] s5_sign_r;
-  logic [  ELEMS-1:0] s5_sticky_r;
-  logic [  GAP_W-1:0] s5_gap_r    [ELEMS];
+  logic                    s5_valid_r;
+  logic                    s5_odd_r;
+  logic                    s5_last_r;
+  logic                    s5_q_fold_r;
+  logic                    s5_fp8_r;
+  logic                    s5_int4_r;
+  logic [WORD_INDEX_W-1:0] s5_index_r;
+  logic [  SUBSCALE_W-1:0] s5_subscale_r;
+  logic [       TAG_W-1:0] s5_tag_r;
+  logic [      FINE_W-1:0] s5_fine_r     [ELEMS];
+  logic [       ELEMS-1:0] s5_sign_r;
+  logic [       ELEMS-1:0] s5_sticky_r;
+  logic [       GAP_W-1:0] s5_gap_r      [ELEMS];
 
   always_comb begin
     for (int i = 0; i < ELEMS; i++) begin
       fine_shift[i] = s4_fp8_r ? '0 : s4_gap_r[i][SHIFT_W-1:0];
       product[i] = PROD_W'(s4_mant_r[i]) * PROD_W'(recip_r);
       fine[i] = product[i][FINE_LSB+:FINE_W] >> fine_shift[i];
+      fine_lost[i] = product[i][FINE_LSB+:FINE_W] & ~({FINE_W{1'b1}} << fine_shift[i]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s5_valid_r <= 1'b0;
-      s5_odd_r   <= 1'b0;
-      s5_last_r  <= 1'b0;
-      s5_fp8_r   <= 1'b0;
-      s5_tag_r   <= '0;
+      s5_valid_r    <= 1'b0;
+      s5_odd_r      <= 1'b0;
+      s5_last_r     <= 1'b0;
+      s5_fp8_r      <= 1'b0;
+      s5_int4_r     <= 1'b0;
+      s5_index_r    <= '0;
+      s5_subscale_r <= '0;
+      s5_tag_r      <= '0;
     end else begin
-      s5_valid_r <= s4_valid_r;
-      s5_odd_r   <= s4_odd_r;
-      s5_last_r  <= s4_last_r;
-      s5_fp8_r   <= s4_fp8_r;
-      s5_tag_r   <= s4_tag_r;
+      s5_valid_r    <= s4_valid_r;
+      s5_odd_r      <= s4_odd_r;
+      s5_last_r     <= s4_last_r;
+      s5_fp8_r      <= s4_fp8_r;
+      s5_int4_r     <= s4_int4_r;
+      s5_index_r    <= s4_index_r;
+      s5_subscale_r <= s4_subscale_r;
+      s5_tag_r      <= s4_tag_r;
     end
   end
 
@@ -399,9 +551,9 @@ module bmb_quant
       s5_sign_r   <= s4_sign_r;
       s5_q_fold_r <= row_info_r.q_fold;
     end
-    if (s4_valid_r && s4_fp8_r) begin
+    if (s4_valid_r && (s4_fp8_r || s4_int4_r)) begin
       for (int i = 0; i < ELEMS; i++) begin
-        s5_sticky_r[i] <= product[i][STICKY_W-1:0] != '0;
+        s5_sticky_r[i] <= product[i][STICKY_W-1:0] != '0 || fine_lost[i] != '0;
         s5_gap_r[i] <= s4_gap_r[i];
       end
     end
@@ -425,6 +577,10 @@ module bmb_quant
       scale_exponent = $signed({2'b00, row_info_r.exponent}) +
           $signed({9'b0, FP8_SCALE_STEP[row_info_r.fraction]}) - FP8_SCALE_BIAS;
       scale_fraction = FP8_SCALE_FRAC[row_info_r.fraction];
+    end else if (row_info_r.int4) begin
+      scale_exponent = $signed({2'b00, row_info_r.exponent}) +
+          $signed({9'b0, INT4_SCALE_STEP[row_info_r.fraction]}) - SCALE_BIAS;
+      scale_fraction = INT4_SCALE_FRAC[row_info_r.fraction];
     end else begin
       scale_exponent = $signed({2'b00, row_info_r.exponent}) +
           $signed({9'b0, SCALE_STEP[row_info_r.fraction]}) - SCALE_BIAS;
@@ -541,22 +697,70 @@ module bmb_quant
     end
   end
 
+  // Stage 5, INT4: round to nearest even at bit 5 of the kept value and clamp to 7
+  logic [INT4_WHOLE_W-1:0] int4_whole[ELEMS];
+  logic                    int4_up   [ELEMS];
+  logic [      INT4_W-1:0] int4_sum  [ELEMS];
+  logic [      INT4_W-1:0] int4_mag  [ELEMS];
+  logic [ INT4_WORD_W-1:0] int4_word;
+
+  always_comb begin
+    for (int i = 0; i < ELEMS; i++) begin
+      int4_whole[i] = s5_fine_r[i][INT4_HALF_BIT+1+:INT4_WHOLE_W];
+      int4_up[i] = s5_fine_r[i][INT4_HALF_BIT] && (int4_whole[i][0] || s5_sticky_r[i] ||
+          s5_fine_r[i][INT4_HALF_BIT-1:0] != '0);
+      int4_sum[i] = INT4_W'(int4_whole[i][INT4_W-2:0]) + INT4_W'(int4_up[i]);
+      if (int4_whole[i][INT4_WHOLE_W-1:INT4_W-1] != '0 || int4_sum[i][INT4_W-1]) begin
+        int4_mag[i] = INT4_MAX;
+      end else begin
+        int4_mag[i] = int4_sum[i];
+      end
+      int4_word[i*INT4_W+:INT4_W] = s5_sign_r[i] ? -int4_mag[i] : int4_mag[i];
+    end
+  end
+
   // Word leaving stage 5
   logic [HALF_W-1:0] out_half;
 
   assign out_half = s5_fp8_r ? fp8_half : half_out;
 
-  // The even word waits here for the odd word that completes its beat
-  logic [    HALF_W-1:0] even_data_r;
-  logic [RES_HALF_W-1:0] even_res_r;
-  logic                  beat_done;
+  // Earlier words wait here for the word that completes their beat: the even word of
+  // an INT8 or FP8 beat, or the first three of the four words of an INT4 beat
+  logic [     HALF_W-1:0] even_data_r;
+  logic [ RES_HALF_W-1:0] even_res_r;
+  logic [INT4_WORD_W-1:0] int4_third_r;
+  logic [ AXI_DATA_W-1:0] beat_data;
+  logic                   beat_done;
 
-  assign beat_done = s5_valid_r && s5_odd_r;
+  assign beat_done = s5_valid_r && (s5_int4_r ? s5_index_r[1:0] == 2'b11 : s5_odd_r);
+  assign beat_data = s5_int4_r ? {int4_word, int4_third_r, even_data_r} : {out_half, even_data_r};
 
   always_ff @(posedge i_clk) begin
-    if (s5_valid_r && !s5_odd_r) begin
+    if (s5_valid_r && !s5_int4_r && !s5_odd_r) begin
       even_data_r <= out_half;
       even_res_r  <= res_half_out;
+    end
+    if (s5_valid_r && s5_int4_r) begin
+      case (s5_index_r[1:0])
+        2'd0: even_data_r[0+:INT4_WORD_W] <= int4_word;
+        2'd1: even_data_r[INT4_WORD_W+:INT4_WORD_W] <= int4_word;
+        2'd2: int4_third_r <= int4_word;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Sub-scales of the row, taken from the first word of each group
+  logic [SUBSCALE_ROW_W-1:0] row_subscale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (s5_valid_r && s5_int4_r && !s5_odd_r) begin
+      if (s5_index_r == '0) begin
+        row_subscale_r <= SUBSCALE_ROW_W'(s5_subscale_r);
+      end else begin
+        row_subscale_r[s5_index_r[WORD_INDEX_W-1:1]*SUBSCALE_W+:SUBSCALE_W] <= s5_subscale_r;
+      end
     end
   end
 
@@ -566,27 +770,30 @@ module bmb_quant
   assign o_q_beat.residual = {res_half_out, even_res_r};
   assign o_q_beat.last = s5_last_r;
   assign o_q_beat.scale = '0;
+  assign o_q_beat.subscale = '0;
   assign o_q_beat.q_mant = row_scale_r;
   assign o_q_beat.q_exp = expo_t'(row_q_exp_r);
   assign o_q_beat_tag = s5_tag_r;
 
   // Append FIFO
-  logic [  AXI_DATA_W-1:0] fifo_data_r  [FIFO_DEPTH];
-  logic                    fifo_last_r  [FIFO_DEPTH];
-  logic [      BF16_W-1:0] fifo_scale_r [FIFO_DEPTH];
-  logic [  FIFO_PTR_W-1:0] fifo_head_r;
-  logic [  FIFO_PTR_W-1:0] fifo_tail_r;
-  logic [FIFO_COUNT_W-1:0] fifo_count_r;
-  logic                    beat_push;
+  logic [    AXI_DATA_W-1:0] fifo_data_r    [FIFO_DEPTH];
+  logic                      fifo_last_r    [FIFO_DEPTH];
+  logic [        BF16_W-1:0] fifo_scale_r   [FIFO_DEPTH];
+  logic [SUBSCALE_ROW_W-1:0] fifo_subscale_r[FIFO_DEPTH];
+  logic [    FIFO_PTR_W-1:0] fifo_head_r;
+  logic [    FIFO_PTR_W-1:0] fifo_tail_r;
+  logic [  FIFO_COUNT_W-1:0] fifo_count_r;
+  logic                      beat_push;
 
   assign beat_push = beat_done && !s5_q_fold_r;
   assign beat_pop  = o_app_beat_valid && i_app_beat_ready;
 
   always_ff @(posedge i_clk) begin
     if (beat_push) begin
-      fifo_data_r[fifo_tail_r]  <= {out_half, even_data_r};
-      fifo_last_r[fifo_tail_r]  <= s5_last_r;
+      fifo_data_r[fifo_tail_r] <= beat_data;
+      fifo_last_r[fifo_tail_r] <= s5_last_r;
       fifo_scale_r[fifo_tail_r] <= row_scale_r;
+      fifo_subscale_r[fifo_tail_r] <= s5_int4_r ? row_subscale_r : '0;
     end
   end
 
@@ -611,6 +818,7 @@ module bmb_quant
   assign o_app_beat.residual = '0;
   assign o_app_beat.last = fifo_last_r[fifo_head_r];
   assign o_app_beat.scale = fifo_scale_r[fifo_head_r];
+  assign o_app_beat.subscale = fifo_subscale_r[fifo_head_r];
   assign o_app_beat.q_mant = '0;
   assign o_app_beat.q_exp = '0;
 
@@ -658,6 +866,26 @@ module bmb_quant
       req_fire |-> !(i_req.q_fold && i_req.fp8))
   else $error("bmb_quant: query row requested as FP8");
 
+  a_query_not_int4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_fire |-> !(i_req.int4 && (i_req.q_fold || i_req.fp8)))
+  else $error("bmb_quant: INT4 row requested as a query or FP8 row");
+
+  a_stage4_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3b_valid_r && s3_direct))
+  else $error("bmb_quant: INT4 word and another word reached stage 4 together");
+
+  a_group_below_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && s3_ctl_r.pass2 && s3_ctl_r.int4 |-> group_max <= row_max_r)
+  else $error("bmb_quant: group maximum above the row absmax");
+
+  a_group_holding_absmax :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && s3_ctl_r.pass2 && s3_ctl_r.int4 && group_max == row_max_r
+      && group_exponent != '0 |-> subscale == SUBSCALE_W'(SUBSCALE_MAX))
+  else $error("bmb_quant: group holding the absmax has sub-scale %0d", subscale);
+
   a_word_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_fire |-> (i_req.d128 ? i_req.word[2:0] == '0 : i_req.word[1:0] == '0))
@@ -683,6 +911,11 @@ module bmb_quant
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         s5_valid_r && !s5_fp8_r |-> mag_sum[i][MAG_SUM_W-1:INT8_W] == '0)
     else $error("bmb_quant: element %0d rounds above 127", i);
+
+    a_int4_below_clamp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s5_valid_r && s5_int4_r |-> int4_mag[i] == int4_sum[i])
+    else $error("bmb_quant: element %0d rounds above 7", i);
 
     a_fp8_exp_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
