@@ -4,7 +4,8 @@
 // shared quantizer for them as soon as the slot is ready and no older read of the
 // same sequence is pending. The write side takes its own copy of the command with
 // both page addresses worked out, so the next chunk can start quantizing while
-// this one drains. Every row becomes a row burst followed by a one-beat scale write.
+// this one drains. Every row becomes a row burst followed by a one-beat scale write,
+// and an INT4 row by a third, one-beat write of its sub-scales.
 // A chunk of an aborted entry still takes its rows from the quantizer, but every
 // burst it has not yet requested is dropped and its count withdrawn on its tag.
 // Quantized beats and the flags of other units pass a register before they meet any
@@ -41,8 +42,8 @@ module bmb_kvapp
     input  logic     i_wr_beat_ready,
     output wr_beat_t o_wr_beat,
 
-    output logic                    o_withdraw_valid,
-    output logic [    WR_TAG_W-1:0] o_withdraw_tag,
+    output logic                  o_withdraw_valid,
+    output logic [  WR_TAG_W-1:0] o_withdraw_tag,
     output logic [WITHDRAW_W-1:0] o_withdraw_count,
 
     output logic o_done_valid,
@@ -63,15 +64,34 @@ module bmb_kvapp
   localparam logic [TOKEN_INDEX_W-1:0] LAST_BEAT_D64 = 3'd1;
   localparam logic [TOKEN_INDEX_W-1:0] LAST_BEAT_D128 = 3'd3;
 
+  // INT4 pages are half the size, and their side entries twice
+  localparam int INT4_PAGE_SHIFT_D64 = PAGE_SHIFT_D64 - 1;
+  localparam int INT4_PAGE_SHIFT_D128 = PAGE_SHIFT_D128 - 1;
+  localparam int INT4_ROW_SHIFT_D64 = ROW_SHIFT_D64 - 1;
+  localparam int INT4_ROW_SHIFT_D128 = ROW_SHIFT_D128 - 1;
+  localparam logic [BURST_LEN_W-1:0] INT4_ROW_LEN_D64 = 4'd0;
+  localparam logic [BURST_LEN_W-1:0] INT4_ROW_LEN_D128 = 4'd1;
+  localparam logic [TOKEN_INDEX_W-1:0] INT4_LAST_BEAT_D64 = 3'd0;
+  localparam logic [TOKEN_INDEX_W-1:0] INT4_LAST_BEAT_D128 = 3'd1;
+  localparam logic [AXI_STRB_W-1:0] SUBSCALE_STRB_D64 = 32'h1;
+  localparam logic [AXI_STRB_W-1:0] SUBSCALE_STRB_D128 = 32'h3;
+  localparam int SUBSCALE_BYTES_D64 = 1;
+  localparam int SUBSCALE_BYTES_D128 = 2;
+
   localparam logic [WITHDRAW_W-1:0] ROW_WITHDRAW = WITHDRAW_W'(2);
   localparam logic [WITHDRAW_W-1:0] SCALE_WITHDRAW = WITHDRAW_W'(1);
+  localparam logic [WITHDRAW_W-1:0] INT4_ROW_WITHDRAW = WITHDRAW_W'(3);
+  localparam logic [WITHDRAW_W-1:0] INT4_SCALE_WITHDRAW = WITHDRAW_W'(2);
+  localparam logic [WITHDRAW_W-1:0] SUBSCALE_WITHDRAW = WITHDRAW_W'(1);
 
   typedef enum logic [2:0] {
     WR_ROW_REQ,
     WR_ROW_BEATS,
     WR_ROW_DROP,
     WR_SCALE_REQ,
-    WR_SCALE_BEAT
+    WR_SCALE_BEAT,
+    WR_SUB_REQ,
+    WR_SUB_BEAT
   } wr_state_e;
 
   // Command held by the request side
@@ -124,7 +144,7 @@ module bmb_kvapp
   assign o_req.d128 = cmd_r.d128;
   assign o_req.q_fold = 1'b0;
   assign o_req.fp8 = cmd_r.fp8;
-  assign o_req.int4 = 1'b0;
+  assign o_req.int4 = cmd_r.int4;
   assign o_req.release_slot = req_last;
   assign req_fire = o_req_valid && i_req_ready;
 
@@ -174,9 +194,11 @@ module bmb_kvapp
     end
   end
 
-  // Page bases. kv_base is 4 KB aligned and scale_base 64 byte aligned, so the
-  // offsets inside a page or scale line are ORed in.
+  // Page bases. kv_base is 4 KB aligned and scale_base 64 byte aligned (128 for
+  // INT4), so the offsets inside a page or scale line are ORed in.
   page_t page_number[PAGES];
+  addr_t page_offset[PAGES];
+  addr_t line_offset[PAGES];
   addr_t page_base  [PAGES];
   addr_t scale_line [PAGES];
 
@@ -185,66 +207,104 @@ module bmb_kvapp
 
   always_comb begin
     for (int p = 0; p < PAGES; p++) begin
-      page_base[p] = cmd_r.kv_base + (addr_t'(page_number[p])
-          << (cmd_r.d128 ? PAGE_SHIFT_D128 : PAGE_SHIFT_D64));
-      scale_line[p] = cmd_r.scale_base + (addr_t'(page_number[p]) << SCALE_LINE_SHIFT);
+      unique case ({
+        cmd_r.int4, cmd_r.d128
+      })
+        2'b00:   page_offset[p] = addr_t'(page_number[p]) << PAGE_SHIFT_D64;
+        2'b01:   page_offset[p] = addr_t'(page_number[p]) << PAGE_SHIFT_D128;
+        2'b10:   page_offset[p] = addr_t'(page_number[p]) << INT4_PAGE_SHIFT_D64;
+        default: page_offset[p] = addr_t'(page_number[p]) << INT4_PAGE_SHIFT_D128;
+      endcase
+      if (cmd_r.int4) begin
+        line_offset[p] = addr_t'(page_number[p]) << INT4_SIDE_ALIGN_W;
+      end else begin
+        line_offset[p] = addr_t'(page_number[p]) << SCALE_LINE_SHIFT;
+      end
+      page_base[p]  = cmd_r.kv_base + page_offset[p];
+      scale_line[p] = cmd_r.scale_base + line_offset[p];
     end
   end
 
   // Write side
-  wr_state_e                     wr_state_r;
-  qid_t                          wr_qid_r;
-  logic                          wr_cmd_aborted_r;
-  logic                          wr_d128_r;
-  logic      [TOKEN_INDEX_W-1:0] wr_tokens_m1_r;
-  addr_t                         wr_page_base_r [PAGES];
-  addr_t                         wr_scale_line_r[PAGES];
-  logic      [     WR_TAG_W-1:0] wr_tag_r       [PAGES];
-  logic      [TOKEN_INDEX_W-1:0] wr_token_r;
-  logic                          wr_value_r;
-  logic      [      TOKEN_W-1:0] wr_slot_r;
-  logic                          wr_page_r;
-  logic      [       BF16_W-1:0] wr_scale_r;
-  logic                          wr_last_row;
-  logic                          wr_clear;
-  logic                          wr_aborted;
-  logic                          wr_req_held_r;
-  logic                          wr_drop;
-  logic                          wr_row_done;
-  logic                          beat_valid_r;
-  logic      [   AXI_DATA_W-1:0] beat_data_r;
-  logic                          beat_last_r;
-  logic                          beat_take;
-  logic                          beat_pop;
-  addr_t                         row_offset;
-  addr_t                         row_addr;
-  addr_t                         scale_addr;
+  wr_state_e                      wr_state_r;
+  qid_t                           wr_qid_r;
+  logic                           wr_cmd_aborted_r;
+  logic                           wr_d128_r;
+  logic                           wr_int4_r;
+  logic      [ TOKEN_INDEX_W-1:0] wr_tokens_m1_r;
+  addr_t                          wr_page_base_r   [PAGES];
+  addr_t                          wr_scale_line_r  [PAGES];
+  logic      [      WR_TAG_W-1:0] wr_tag_r         [PAGES];
+  logic      [ TOKEN_INDEX_W-1:0] wr_token_r;
+  logic                           wr_value_r;
+  logic      [       TOKEN_W-1:0] wr_slot_r;
+  logic                           wr_page_r;
+  logic      [        BF16_W-1:0] wr_scale_r;
+  logic      [SUBSCALE_ROW_W-1:0] wr_subscale_r;
+  logic                           wr_last_row;
+  logic                           wr_clear;
+  logic                           wr_aborted;
+  logic                           wr_req_held_r;
+  logic                           wr_drop;
+  logic                           wr_row_done;
+  logic                           beat_valid_r;
+  logic      [    AXI_DATA_W-1:0] beat_data_r;
+  logic                           beat_last_r;
+  logic      [        BF16_W-1:0] beat_scale_r;
+  logic      [SUBSCALE_ROW_W-1:0] beat_subscale_r;
+  logic                           beat_take;
+  logic                           beat_pop;
+  addr_t                          row_offset;
+  addr_t                          row_addr;
+  addr_t                          scale_addr;
+  addr_t                          subscale_addr;
+  logic      [    WITHDRAW_W-1:0] drop_count;
 
   assign wr_last_row = wr_token_r == wr_tokens_m1_r && wr_value_r;
   assign wr_clear = war_clear_r[wr_qid_r];
   assign wr_aborted = wr_cmd_aborted_r || abort_r[wr_qid_r];
 
   // A request already shown to wdma stays up until taken, so only a burst not yet
-  // requested can be dropped
+  // requested can be dropped, and with it every later burst of the row
   assign wr_drop = wr_active_r && wr_aborted && !wr_req_held_r &&
-      (wr_state_r == WR_ROW_REQ || wr_state_r == WR_SCALE_REQ);
+      (wr_state_r == WR_ROW_REQ || wr_state_r == WR_SCALE_REQ || wr_state_r == WR_SUB_REQ);
+
+  always_comb begin
+    unique case (wr_state_r)
+      WR_ROW_REQ:   drop_count = wr_int4_r ? INT4_ROW_WITHDRAW : ROW_WITHDRAW;
+      WR_SCALE_REQ: drop_count = wr_int4_r ? INT4_SCALE_WITHDRAW : SCALE_WITHDRAW;
+      default:      drop_count = SUBSCALE_WITHDRAW;
+    endcase
+  end
 
   always_comb begin
     unique case (wr_state_r)
       WR_ROW_DROP:   wr_row_done = beat_valid_r && beat_last_r;
       WR_SCALE_REQ:  wr_row_done = wr_drop;
-      WR_SCALE_BEAT: wr_row_done = i_wr_beat_ready;
+      WR_SCALE_BEAT: wr_row_done = i_wr_beat_ready && !wr_int4_r;
+      WR_SUB_REQ:    wr_row_done = wr_drop;
+      WR_SUB_BEAT:   wr_row_done = i_wr_beat_ready;
       default:       wr_row_done = 1'b0;
     endcase
   end
 
   assign wr_finish = wr_active_r && wr_row_done && wr_last_row;
 
-  assign row_offset = wr_d128_r
-      ? addr_t'({wr_value_r, wr_slot_r}) << ROW_SHIFT_D128
-      : addr_t'({wr_value_r, wr_slot_r}) << ROW_SHIFT_D64;
+  always_comb begin
+    if (wr_int4_r) begin
+      row_offset = wr_d128_r
+          ? addr_t'({wr_value_r, wr_slot_r}) << INT4_ROW_SHIFT_D128
+          : addr_t'({wr_value_r, wr_slot_r}) << INT4_ROW_SHIFT_D64;
+    end else begin
+      row_offset = wr_d128_r
+          ? addr_t'({wr_value_r, wr_slot_r}) << ROW_SHIFT_D128
+          : addr_t'({wr_value_r, wr_slot_r}) << ROW_SHIFT_D64;
+    end
+  end
+
   assign row_addr = wr_page_base_r[wr_page_r] | row_offset;
   assign scale_addr = wr_scale_line_r[wr_page_r] | (addr_t'(wr_value_r) << SCALE_HALF_SHIFT);
+  assign subscale_addr = scale_addr | addr_t'(SUBSCALE_K_OFF);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,6 +313,7 @@ module bmb_kvapp
       wr_qid_r <= '0;
       wr_cmd_aborted_r <= 1'b0;
       wr_d128_r <= 1'b0;
+      wr_int4_r <= 1'b0;
       wr_tokens_m1_r <= '0;
       wr_token_r <= '0;
       wr_value_r <= 1'b0;
@@ -269,6 +330,7 @@ module bmb_kvapp
       wr_qid_r <= cmd_r.qid;
       wr_cmd_aborted_r <= cmd_r.aborted;
       wr_d128_r <= cmd_r.d128;
+      wr_int4_r <= cmd_r.int4;
       wr_tokens_m1_r <= cmd_r.tokens_m1;
       wr_token_r <= '0;
       wr_value_r <= 1'b0;
@@ -295,6 +357,16 @@ module bmb_kvapp
         WR_SCALE_REQ: begin
           if (o_wr_req_valid && i_wr_req_ready) begin
             wr_state_r <= WR_SCALE_BEAT;
+          end
+        end
+        WR_SCALE_BEAT: begin
+          if (i_wr_beat_ready) begin
+            wr_state_r <= WR_SUB_REQ;
+          end
+        end
+        WR_SUB_REQ: begin
+          if (o_wr_req_valid && i_wr_req_ready) begin
+            wr_state_r <= WR_SUB_BEAT;
           end
         end
         default: begin
@@ -326,7 +398,7 @@ module bmb_kvapp
     end
   end
 
-  // Withdraws, one per dropped row (row and scale) or dropped scale
+  // Withdraws, one for each dropped burst and the bursts of its row that would follow
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_withdraw_valid <= 1'b0;
@@ -335,12 +407,12 @@ module bmb_kvapp
     end else begin
       o_withdraw_valid <= wr_drop;
       o_withdraw_tag   <= wr_tag_r[wr_page_r];
-      o_withdraw_count <= wr_state_r == WR_ROW_REQ ? ROW_WITHDRAW : SCALE_WITHDRAW;
+      o_withdraw_count <= drop_count;
     end
   end
 
-  // Beat register, one quantized beat. The quantizer makes one beat every two cycles,
-  // so a register that is refilled only once it has emptied keeps up with it.
+  // Beat register, one quantized beat. The quantizer makes one beat every two cycles
+  // (four for INT4), so a register that is refilled only once it has emptied keeps up.
   assign beat_take = i_beat_valid && !beat_valid_r;
   assign beat_pop = beat_valid_r && wr_active_r &&
       (wr_state_r == WR_ROW_BEATS && i_wr_beat_ready || wr_state_r == WR_ROW_DROP);
@@ -359,17 +431,19 @@ module bmb_kvapp
     if (beat_take) begin
       beat_data_r <= i_beat.data;
       beat_last_r <= i_beat.last;
+      beat_scale_r <= i_beat.scale;
+      beat_subscale_r <= i_beat.subscale;
     end
   end
 
   assign o_beat_ready = !beat_valid_r;
 
-  // The scale is taken as the row's last beat comes in. A row has at least two beats
-  // and the register holds one, so the next row's last beat arrives only after this
-  // row's scale write.
+  // The scales are taken as the row's last beat leaves. An INT4 row at D = 64 is a
+  // single beat, so the next row's beat can arrive before this row's scale writes.
   always_ff @(posedge i_clk) begin
-    if (beat_take && i_beat.last) begin
-      wr_scale_r <= i_beat.scale;
+    if (beat_pop && beat_last_r) begin
+      wr_scale_r <= beat_scale_r;
+      wr_subscale_r <= beat_subscale_r;
     end
   end
 
@@ -377,8 +451,12 @@ module bmb_kvapp
   // held on a burst whose data is still in the quantizer.
   always_comb begin
     o_wr_req_valid = 1'b0;
-    o_wr_req.addr = row_addr;
-    o_wr_req.len = wr_d128_r ? ROW_LEN_D128 : ROW_LEN_D64;
+    o_wr_req.addr  = row_addr;
+    if (wr_int4_r) begin
+      o_wr_req.len = wr_d128_r ? INT4_ROW_LEN_D128 : INT4_ROW_LEN_D64;
+    end else begin
+      o_wr_req.len = wr_d128_r ? ROW_LEN_D128 : ROW_LEN_D64;
+    end
     o_wr_req.qid = wr_qid_r;
     o_wr_req.tag = wr_tag_r[wr_page_r];
     o_wr_beat_valid = 1'b0;
@@ -404,7 +482,23 @@ module bmb_kvapp
         o_wr_beat.strb  = SCALE_STRB << {wr_slot_r, 1'b0};
         o_wr_beat.last  = 1'b1;
       end
-      // Unreachable, wr_state_r only holds the five listed states
+      WR_SUB_REQ: begin
+        o_wr_req_valid = wr_active_r && !wr_drop && wr_clear;
+        o_wr_req.addr  = subscale_addr;
+        o_wr_req.len   = '0;
+      end
+      WR_SUB_BEAT: begin
+        o_wr_beat_valid = wr_active_r;
+        o_wr_beat.last  = 1'b1;
+        if (wr_d128_r) begin
+          o_wr_beat.data = {(AXI_STRB_W / SUBSCALE_BYTES_D128) {wr_subscale_r}};
+          o_wr_beat.strb = SUBSCALE_STRB_D128 << {wr_slot_r, 1'b0};
+        end else begin
+          o_wr_beat.data = {(AXI_STRB_W / SUBSCALE_BYTES_D64) {wr_subscale_r[7:0]}};
+          o_wr_beat.strb = SUBSCALE_STRB_D64 << wr_slot_r;
+        end
+      end
+      // Unreachable, wr_state_r only holds the seven listed states
       /* verilator coverage_off */
       default: begin
       end
@@ -460,18 +554,44 @@ module bmb_kvapp
   a_cmd_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !i_cmd.desc_end |->
-      i_cmd.kv_base[PAGE_SHIFT_D128-1:0] == '0 && i_cmd.scale_base[SCALE_LINE_SHIFT-1:0] == '0)
+      i_cmd.kv_base[PAGE_SHIFT_D128-1:0] == '0 && i_cmd.scale_base[SCALE_LINE_SHIFT-1:0] == '0
+      && !(i_cmd.int4 && i_cmd.scale_base[INT4_SIDE_ALIGN_W-1:0] != '0))
   else $error("bmb_kvapp: kv_base or scale_base misaligned");
+
+  a_cmd_one_format :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && !i_cmd.desc_end |-> !(i_cmd.int4 && i_cmd.fp8))
+  else $error("bmb_kvapp: chunk is both INT4 and FP8");
 
   a_chunk_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !i_cmd.desc_end && i_cmd.d128 |-> i_cmd.tokens_m1 < 3'd4)
   else $error("bmb_kvapp: D128 chunk of more than 4 tokens");
 
+  logic [TOKEN_INDEX_W-1:0] last_beat;
+
+  always_comb begin
+    if (wr_int4_r) begin
+      last_beat = wr_d128_r ? INT4_LAST_BEAT_D128 : INT4_LAST_BEAT_D64;
+    end else begin
+      last_beat = wr_d128_r ? LAST_BEAT_D128 : LAST_BEAT_D64;
+    end
+  end
+
   a_row_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_pop |-> beat_last_r == (beat_count_r == (wr_d128_r ? LAST_BEAT_D128 : LAST_BEAT_D64)))
+      beat_pop |-> beat_last_r == (beat_count_r == last_beat))
   else $error("bmb_kvapp: quantizer row of the wrong length");
+
+  a_subscale_only_int4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_pop && !wr_int4_r |-> beat_subscale_r == '0)
+  else $error("bmb_kvapp: INT8 or FP8 row beat carries sub-scales");
+
+  a_int4_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_active_r && (wr_state_r == WR_SUB_REQ || wr_state_r == WR_SUB_BEAT) |-> wr_int4_r)
+  else $error("bmb_kvapp: sub-scale write of an INT8 or FP8 row");
 
   a_beat_in_row_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -487,9 +607,11 @@ module bmb_kvapp
 
   a_scale_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_take && i_beat.last |->
-      !(wr_active_r && (wr_state_r == WR_SCALE_REQ || wr_state_r == WR_SCALE_BEAT)))
-  else $error("bmb_kvapp: row scale replaced before its scale write");
+      wr_active_r && wr_state_r inside {WR_SCALE_REQ, WR_SCALE_BEAT, WR_SUB_REQ, WR_SUB_BEAT}
+      |=> $stable(
+      {wr_scale_r, wr_subscale_r}
+  ))
+  else $error("bmb_kvapp: row scales replaced before their writes");
 
   // The registered flags never let a request through that the live ones would stop
   a_req_slot_ready :
@@ -506,12 +628,12 @@ module bmb_kvapp
       i_beat_valid && o_beat_ready |-> i_beat.q_mant == '0 && i_beat.q_exp == '0)
   else $error("bmb_kvapp: beat carries a Q scale, so it belongs to the Q loader");
 
-  // Every burst of a chunk is either requested or withdrawn, four per token
+  // Every burst of a chunk is either requested or withdrawn, four per token (six for INT4)
   logic [PEND_COUNT_W-1:0] chunk_bursts_r;
   logic [PEND_COUNT_W-1:0] chunk_bursts_nxt;
 
   assign chunk_bursts_nxt = chunk_bursts_r + PEND_COUNT_W'(o_wr_req_valid && i_wr_req_ready) +
-      (wr_drop ? PEND_COUNT_W'(wr_state_r == WR_ROW_REQ ? ROW_WITHDRAW : SCALE_WITHDRAW) : '0);
+      (wr_drop ? PEND_COUNT_W'(drop_count) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || handoff) begin
@@ -523,7 +645,7 @@ module bmb_kvapp
 
   a_chunk_accounted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_finish |-> chunk_bursts_nxt == PEND_COUNT_W'({wr_tokens_m1_r, 2'b00}) + PEND_COUNT_W'(4))
+      wr_finish |-> chunk_bursts_nxt == (PEND_COUNT_W'(wr_tokens_m1_r) + 1'b1) * PEND_COUNT_W'(wr_int4_r ? 6 : 4))
   else $error("bmb_kvapp: chunk issued and withdrew %0d bursts", chunk_bursts_nxt);
 
   a_no_write_when_aborted :
@@ -532,8 +654,7 @@ module bmb_kvapp
   else $error("bmb_kvapp: new write burst for aborted qid %0d", wr_qid_r);
 
   a_withdraw_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_withdraw_valid |-> o_withdraw_count == ROW_WITHDRAW || o_withdraw_count == SCALE_WITHDRAW)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_withdraw_valid |-> o_withdraw_count != '0)
   else $error("bmb_kvapp: withdraw of %0d", o_withdraw_count);
 
   a_withdraw_before_end :
@@ -546,7 +667,9 @@ module bmb_kvapp
 
   a_app_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(i_beat))
+      i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
+      i_beat
+  ))
   else $error("bmb_kvapp: quantized beat dropped or changed while waiting");
 `endif
 
