@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Writes the row vectors of tb_bmb_quant, with expected values from the reference model
-and, for FP8 rows, from the E4M3 rule of Numerics written out here."""
+and, for FP8 and INT4 rows, from the rules of Numerics written out here."""
 import argparse
 import math
 import pathlib
@@ -25,11 +25,14 @@ QM_LSB = SCALE_LSB + 16
 QE_LSB = QM_LSB + 16
 R_LSB = QE_LSB + 16
 HEAD_LSB = R_LSB + 4 * MAX_D
-RECORD_BITS = HEAD_LSB + 4
+KIND_LSB = HEAD_LSB + 4
+SUB_LSB = KIND_LSB + 4
+RECORD_BITS = SUB_LSB + 16
 HEAD_VALID = 0x8
 HEAD_D128 = 0x4
 HEAD_QFOLD = 0x2
 HEAD_FP8 = 0x1
+KIND_INT4 = 0x1
 
 # Append chunks the testbench runs first: (tokens, D); the testbench picks the positions
 DIRECTED_CHUNKS = [(1, 64), (4, 64), (1, 128), (4, 128), (8, 64)]
@@ -294,6 +297,225 @@ def fp8_rows(rng, d):
     return rows
 
 
+# INT4 rows, written from Numerics, INT4 encode. The sub-scales and the scale are taken
+# straight from the values and checked against the table forms of Numerics.
+INT4_GROUP = 32
+INT4_RANDOM_ROWS = 40
+
+
+def int4_tables():
+    r4 = [math.floor(Fraction(2**21 * 105, 128 + f) + Fraction(1, 2)) for f in range(128)]
+    g_recip = [0] + [math.floor(Fraction(2**20, g) + Fraction(1, 2)) for g in range(1, 16)]
+    return r4, g_recip
+
+
+INT4_R4, INT4_G = int4_tables()
+
+
+def rne_shift(value, shift):
+    return rne(Fraction(value, 2**shift))
+
+
+def int4_scale(peak):
+    """A / 105 rounded to nearest even in BF16, straight from the value."""
+    value = bf16_value(peak) / 105
+    exponent = math.floor(math.log2(value))
+    while Fraction(2) ** exponent > value:
+        exponent -= 1
+    while Fraction(2) ** (exponent + 1) <= value:
+        exponent += 1
+    mant = rne(value / Fraction(2) ** exponent * 128)
+    if mant == 256:
+        mant, exponent = 128, exponent + 1
+    ef = exponent + 127
+    return 0 if ef <= 0 else (ef << 7) | (mant - 128)
+
+
+def int4_scale_table(peak):
+    _, ea, fa = fields(peak)
+    value = Fraction(128 + fa, 105)
+    step = 1 if value >= 2 else 0
+    mant = rne(value / 2**step * 128)
+    if mant == 256:
+        mant, step = 128, step + 1
+    ef = ea - 7 + step
+    return 0 if ef <= 0 else (ef << 7) | (mant - 128)
+
+
+def int4_count(peak, group_peak):
+    """g by the count of Numerics, for the check of the exact ceiling."""
+    _, ea, fa = fields(peak)
+    _, ej, fj = fields(group_peak)
+    mj = 128 + fj if ej else 0
+    return sum(1 for k in range(15) if k * (128 + fa) * 2 ** (ea - ej) < 15 * mj)
+
+
+def quantize_int4(row, d, events):
+    """(nibble values, scale, sub-scales) of a K or V row."""
+    keys = [fields(bits)[1] << 7 | fields(bits)[2] for bits in row[:d]]
+    top = max(keys)
+    groups = d // INT4_GROUP
+    if top == 0:
+        events["zero_row"] += 1
+        return [0] * d, 0, [0] * groups
+    scale = int4_scale(top)
+    if scale != int4_scale_table(top):
+        raise SystemExit(f"gen_vectors: INT4 scale table disagrees for absmax {top:04x}")
+    peak_value = bf16_value(top)
+    _, ea, fa = fields(top)
+    out = []
+    subscales = []
+    for j in range(groups):
+        members = row[INT4_GROUP * j:INT4_GROUP * (j + 1)]
+        group_peak = max(keys[INT4_GROUP * j:INT4_GROUP * (j + 1)])
+        g = math.ceil(15 * bf16_value(group_peak) / peak_value)
+        if g != int4_count(top, group_peak):
+            raise SystemExit(f"gen_vectors: INT4 count disagrees for {group_peak:04x} under {top:04x}")
+        events["subscale"].add((d, g))
+        events["exact_group"] += g > 0 and 15 * bf16_value(group_peak) == g * peak_value
+        subscales.append(g)
+        recip = (INT4_R4[fa] * INT4_G[g] + 2**19) >> 20
+        for bits in members:
+            sign, ex, frac = fields(bits)
+            if g == 0 or ex == 0:
+                out.append(0)
+                continue
+            y = (128 + frac) * recip
+            mag = min(7, rne_shift(y, 21 + ea - ex))
+            exact = abs(bf16_value(bits)) * 105 / (peak_value * g)
+            if exact > 7:
+                raise SystemExit(f"gen_vectors: INT4 element {bits:04x} above 7 under {top:04x}")
+            if mag != rne(exact):
+                # The table product decides ties and values within its own error of one
+                if abs(exact - math.floor(exact) - Fraction(1, 2)) > Fraction(1, 2**14):
+                    raise SystemExit(f"gen_vectors: INT4 element {bits:04x} of absmax {top:04x}"
+                                     f" gives {mag}, nearest {rne(exact)}")
+                events["table_decided"] += 1
+            if (exact - Fraction(1, 2)).denominator == 1:
+                events["tie"] += 1
+            events["seven"] += mag == 7
+            out.append(-mag if sign else mag)
+    return out, scale, subscales
+
+
+def int4_rows(rng, d):
+    rows = []
+    groups = d // INT4_GROUP
+
+    # Every absmax mantissa, over random rows
+    for fraction in range(128):
+        exponent = rng.randint(1, MAX_EXPONENT)
+        rows.append(with_peak(rng, row_below(rng, d, exponent, fraction, rng.choice([2, 4, 9, 12])),
+                              exponent, fraction))
+    for _ in range(INT4_RANDOM_ROWS):
+        exponent = rng.randint(1, MAX_EXPONENT)
+        fraction = rng.getrandbits(7)
+        rows.append(with_peak(rng, row_below(rng, d, exponent, fraction, rng.choice([1, 3, 6, 30])),
+                              exponent, fraction))
+
+    # Groups far below the absmax, so every sub-scale from 1 to 15 comes up
+    for _ in range(24):
+        exponent = rng.randint(10, MAX_EXPONENT)
+        fraction = rng.getrandbits(7)
+        row = []
+        for _ in range(groups):
+            drop = rng.randint(0, 5)
+            row += row_below(rng, INT4_GROUP, exponent - drop, rng.getrandbits(7), 3)
+        rows.append(with_peak(rng, row, exponent, fraction))
+
+    # All-zero rows: zeros of both signs and subnormals, which flush
+    rows.append([0] * d)
+    rows.append([0x8000] * d)
+    rows.append([bf16(rng.getrandbits(1), 0, rng.getrandbits(7)) for _ in range(d)])
+
+    # All-zero groups beside normal ones
+    for _ in range(8):
+        exponent = rng.randint(1, MAX_EXPONENT)
+        fraction = rng.getrandbits(7)
+        row = with_peak(rng, row_below(rng, d, exponent, fraction, 6), exponent, fraction)
+        zero_groups = rng.sample(range(groups), rng.randint(1, groups - 1))
+        for j in zero_groups:
+            for i in range(INT4_GROUP * j, INT4_GROUP * (j + 1)):
+                row[i] = rng.choice([0, 0x8000, bf16(rng.getrandbits(1), 0, rng.getrandbits(7))])
+        if max(bits & 0x7F80 for bits in row) == 0:
+            continue
+        rows.append(row)
+
+    # Groups whose absmax is exactly k A / 15, or one BF16 step either side of it, under
+    # A = 15 x 2^e, where every k A / 15 is a BF16 value
+    for k_first in range(1, 16, groups):
+        for side in (0, 1, -1):
+            e = rng.randint(10, MAX_EXPONENT - 4)
+            row = []
+            for j in range(groups):
+                k = min(15, k_first + j)
+                value = Fraction(k) * Fraction(2) ** (e - 127)
+                bits = bf16_of(value) + (side if k < 15 or side < 0 else 0)
+                members = row_below(rng, INT4_GROUP, (bits >> 7) & 0xFF, bits & 0x7F, 3)
+                members[rng.randrange(INT4_GROUP)] = bits | (rng.getrandbits(1) << 15)
+                row += members
+            a_bits = bf16_of(Fraction(15) * Fraction(2) ** (e - 127))
+            row[rng.randrange(d)] = a_bits | (rng.getrandbits(1) << 15)
+            rows.append(row)
+
+    # Ties. Under A = 15 x 2^e a group of absmax g x 2^e has sub-scale g, and the element
+    # (2n + 1) g / 14 x 2^e sits exactly on n + 1/2. With g = 7 or 14 the table product is
+    # exact and the tie goes to even, and with other g the tie at 3.5 is decided by it.
+    for _ in range(6):
+        e = rng.randint(10, MAX_EXPONENT - 4)
+        unit = Fraction(2) ** (e - 127)
+        row = []
+        for j in range(groups):
+            g_peak = rng.choice([7, 14, 7, 1, 2, 5])
+            members = []
+            for _ in range(INT4_GROUP):
+                if g_peak % 7 == 0:
+                    half = Fraction(2 * rng.randint(0, 6) + 1, 14) * g_peak
+                else:
+                    half = Fraction(g_peak, 2)
+                members.append(bf16_of(half * unit) | (rng.getrandbits(1) << 15))
+            members[rng.randrange(INT4_GROUP)] = bf16_of(g_peak * unit)
+            row += members
+        row[rng.randrange(d)] = bf16_of(15 * unit) | (rng.getrandbits(1) << 15)
+        rows.append(row)
+
+    # The absmax several times with both signs, and negative maxima
+    for _ in range(4):
+        exponent = rng.randint(1, MAX_EXPONENT)
+        fraction = rng.getrandbits(7)
+        row = row_below(rng, d, exponent, fraction, 5)
+        for spot in rng.sample(range(d), 5):
+            row[spot] = bf16(rng.getrandbits(1), exponent, fraction)
+        rows.append(row)
+        rows.append(with_peak(rng, row_below(rng, d, exponent, fraction, 3), exponent, fraction, sign=1))
+
+    # Small absmax, where the scale flushes to zero, and the top exponent
+    for exponent in (1, 6, 7, 8, 254):
+        for fraction in (0, 81, 82, 127):
+            rows.append(with_peak(rng, row_below(rng, d, exponent, fraction, 10), exponent, fraction))
+
+    # Elements 7 to 10 binades below the absmax, where the last nonzero values sit
+    for _ in range(4):
+        exponent = rng.randint(12, MAX_EXPONENT)
+        row = [bf16(rng.getrandbits(1), exponent - rng.choice([7, 8, 9, 10]), rng.randint(64, 127))
+               for _ in range(d)]
+        rows.append(with_peak(rng, row, exponent, rng.randint(0, 10)))
+
+    rng.shuffle(rows)
+    return rows
+
+
+def bf16_of(value):
+    """BF16 bits of a positive value that BF16 holds exactly."""
+    exponent = value.numerator.bit_length() - value.denominator.bit_length()
+    if Fraction(2) ** exponent > value:
+        exponent -= 1
+    mant = value / Fraction(2) ** exponent * 128
+    if mant.denominator != 1 or not 128 <= mant < 256:
+        raise SystemExit(f"gen_vectors: {value} is not a BF16 value")
+    return ((exponent + 127) << 7) | (int(mant) - 128)
+
+
 def residual_of(model, peak, bits):
     """dr of one element before the sign and the clamp, for choosing stimulus."""
     ea, fa = (peak >> 7) & 0xFF, peak & 0x7F
@@ -344,8 +566,12 @@ def residual_rows(rng, model, d):
     return rows
 
 
-def record(model, row, d, q_fold, fp8=False, events=None):
-    if fp8:
+def record(model, row, d, q_fold, fp8=False, events=None, int4=False):
+    subscales = []
+    if int4:
+        q_list, scale, subscales = quantize_int4(row, d, events)
+        r_list = []
+    elif fp8:
         q_list, scale, row_events = quantize_fp8(row, d)
         r_list = []
         if events is not None:
@@ -372,6 +598,10 @@ def record(model, row, d, q_fold, fp8=False, events=None):
     head = HEAD_VALID | (HEAD_D128 if d == 128 else 0) | (HEAD_QFOLD if q_fold else 0)
     head |= HEAD_FP8 if fp8 else 0
     value |= head << HEAD_LSB
+    if int4:
+        value |= KIND_INT4 << KIND_LSB
+        for j, g in enumerate(subscales):
+            value |= g << (SUB_LSB + 4 * j)
     return f"{value:0{RECORD_BITS // 4}x}"
 
 
@@ -432,22 +662,51 @@ def main():
             if fp8_list[d]:
                 lines.append(record(model, fp8_list[d].pop(), d, False, True, events))
 
-    # Every absmax mantissa must reach each of the four row kinds, and FP8 rows of each D
+    # INT4 K/V rows last, in chunks of their own
+    int4_rng = random.Random(args.seed + 3)
+    int4_events = {"zero_row": 0, "subscale": set(), "exact_group": 0, "table_decided": 0,
+                   "tie": 0, "seven": 0}
+    int4_list = {d: int4_rows(int4_rng, d) for d in (64, 128)}
+    for d in int4_list:
+        if len(int4_list[d]) % 2:
+            int4_list[d].append(int4_list[d][0])
+    while int4_list[64] or int4_list[128]:
+        d = int4_rng.choice([size for size in (64, 128) if int4_list[size]])
+        for _ in range(2 * int4_rng.randint(1, 8)):
+            if int4_list[d]:
+                lines.append(record(model, int4_list[d].pop(), d, False, events=int4_events,
+                                    int4=True))
+
+    # Every absmax mantissa must reach each of the four row kinds, and FP8 and INT4 rows
+    # of each D
     seen = set()
     fp8_seen = set()
+    int4_seen = set()
     for line in lines:
         value = int(line, 16)
         head = value >> HEAD_LSB
         xs = [(value >> (X_LSB + 16 * i)) & 0x7FFF for i in range(MAX_D)]
         peak = max(x if x >> 7 else 0 for x in xs)
-        if peak and head & HEAD_FP8:
+        if peak and (value >> KIND_LSB) & KIND_INT4:
+            int4_seen.add((bool(head & HEAD_D128), peak & 0x7F))
+        elif peak and head & HEAD_FP8:
             fp8_seen.add((bool(head & HEAD_D128), peak & 0x7F))
         elif peak:
             seen.add((bool(head & HEAD_D128), bool(head & HEAD_QFOLD), peak & 0x7F))
-    if len(seen) != 4 * 128 or len(fp8_seen) != 2 * 128:
-        print(f"gen_vectors: only {len(seen)} of 512 and {len(fp8_seen)} of 256 FP8 absmax"
-              " mantissa cases present")
+    if len(seen) != 4 * 128 or len(fp8_seen) != 2 * 128 or len(int4_seen) != 2 * 128:
+        print(f"gen_vectors: only {len(seen)} of 512, {len(fp8_seen)} of 256 FP8 and"
+              f" {len(int4_seen)} of 256 INT4 absmax mantissa cases present")
         return 1
+
+    # INT4 rows must meet every sub-scale at each D, groups at exactly k A / 15, ties
+    # and zero rows
+    if len(int4_events["subscale"]) != 2 * 16:
+        print(f"gen_vectors: only {len(int4_events['subscale'])} of 32 INT4 sub-scale cases present")
+        return 1
+    for name in ("zero_row", "exact_group", "table_decided", "tie", "seven"):
+        if int4_events[name] < 6:
+            print(f"gen_vectors: only {int4_events[name]} INT4 cases of kind {name}")
+            return 1
 
     # The FP8 rows must meet ties, subnormal results, carries and negatives that round to zero
     for name in ("tie", "subnormal", "carry", "negative_zero"):
@@ -479,6 +738,9 @@ def main():
     print(f"gen_vectors: {len(lines)} rows written, FP8 elements with ties {events['tie']},"
           f" subnormal results {events['subnormal']}, carries {events['carry']}, negatives"
           f" rounded to zero {events['negative_zero']}, differing from ml_dtypes {events['mismatch']}")
+    print(f"gen_vectors: INT4 zero rows {int4_events['zero_row']}, groups at k A / 15"
+          f" {int4_events['exact_group']}, exact ties {int4_events['tie']}, elements the table"
+          f" product decided {int4_events['table_decided']}")
     return 0
 
 

@@ -12,7 +12,9 @@ module tb_bmb_quant;
   localparam int QE_LSB = QM_LSB + 16;
   localparam int R_LSB = QE_LSB + 16;
   localparam int HEAD_LSB = R_LSB + 4 * MAX_D;
-  localparam int RECORD_BITS = HEAD_LSB + 4;
+  localparam int KIND_LSB = HEAD_LSB + 4;
+  localparam int SUB_LSB = KIND_LSB + 4;
+  localparam int RECORD_BITS = SUB_LSB + 16;
   localparam int MAX_RECORDS = 4096;
 
   localparam int WATCHDOG_CYCLES = 200000;
@@ -61,6 +63,10 @@ module tb_bmb_quant;
 
   function automatic bit rec_fp8(input int n);
     return records[n][HEAD_LSB];
+  endfunction
+
+  function automatic bit rec_int4(input int n);
+    return records[n][KIND_LSB];
   endfunction
 
   function automatic logic [15:0] rec_x(input int n, input int i);
@@ -436,6 +442,7 @@ module tb_bmb_quant;
   int     ends_checked = 0;
   int     kv_rows_sent = 0;
   int     fp8_rows_sent = 0;
+  int     int4_rows_sent = 0;
   int     crossing_chunks = 0;
   bit     kv_done = 1'b0;
 
@@ -446,20 +453,26 @@ module tb_bmb_quant;
     bit second = (int'(cmd.pos[3:0]) + j) >= 16;
     longint unsigned page = second ? 64'(cmd.page1) : 64'(cmd.page0);
     longint unsigned token_slot = position & 15;
-    longint unsigned page_addr = 64'(cmd.kv_base) + page * 32 * d;
-    longint unsigned line = 64'(cmd.scale_base) + 64 * page;
+    longint unsigned page_bytes = cmd.int4 ? 16 * d : 32 * d;
+    longint unsigned row_bytes = cmd.int4 ? d / 2 : d;
+    longint unsigned page_addr = 64'(cmd.kv_base) + page * page_bytes;
+    longint unsigned line = 64'(cmd.scale_base) + (cmd.int4 ? 128 : 64) * page;
     write_t w;
 
     for (int v = 0; v < 2; v++) begin
       int n = (v != 0) ? v_rec : k_rec;
       w = '0;
-      w.addr = ADDR_BITS'(page_addr + (v != 0 ? 16 * d : 0) + token_slot * d);
-      w.len = 4'(d / 32 - 1);
+      w.addr = ADDR_BITS'(page_addr + (v != 0 ? 16 * row_bytes : 0) + token_slot * row_bytes);
+      w.len = 4'(row_bytes / 32 - 1);
       w.qid = cmd.qid;
       w.tag = second ? cmd.tag1 : cmd.tag0;
       w.chunk = chunk;
       for (int i = 0; i < int'(d); i++) begin
-        w.data[8*i+:8] = rec_q(n, i);
+        if (cmd.int4) begin
+          w.data[4*i+:4] = rec_q(n, i) [3:0];
+        end else begin
+          w.data[8*i+:8] = rec_q(n, i);
+        end
       end
       for (int b = 0; b <= int'(w.len); b++) begin
         w.strb[32*b+:32] = '1;
@@ -475,6 +488,24 @@ module tb_bmb_quant;
       w.strb[31:0] = 32'h3 << ((2 * token_slot) & 31);
       w.data[8*int'((2*token_slot)&31)+:16] = rec_field(n, SCALE_LSB);
       expected_writes.push_back(w);
+
+      // Sub-scales of an INT4 token: D/64 bytes in the K or V block of the side entry
+      if (cmd.int4) begin
+        w = '0;
+        w.addr = ADDR_BITS'(line + (v != 0 ? 96 : 64));
+        w.len = '0;
+        w.qid = cmd.qid;
+        w.tag = second ? cmd.tag1 : cmd.tag0;
+        w.chunk = chunk;
+        if (cmd.d128) begin
+          w.strb[31:0] = 32'h3 << (2 * token_slot);
+          w.data[16*token_slot+:16] = rec_field(n, SUB_LSB);
+        end else begin
+          w.strb[31:0] = 32'h1 << token_slot;
+          w.data[8*token_slot+:8] = rec_field(n, SUB_LSB) & 16'hff;
+        end
+        expected_writes.push_back(w);
+      end
     end
   endfunction
 
@@ -493,6 +524,7 @@ module tb_bmb_quant;
         automatic int slot = KV_SLOT_FIRST + slot_turn;
         automatic bit d128 = rec_d128(kv_list[next]);
         automatic bit fp8 = rec_fp8(kv_list[next]);
+        automatic bit int4 = rec_int4(kv_list[next]);
         automatic int limit = d128 ? 4 : 8;
         automatic int low;
 
@@ -512,7 +544,9 @@ module tb_bmb_quant;
             kv_list[next+2*tokens]
         ) == d128 && rec_fp8(
             kv_list[next+2*tokens]
-        ) == fp8) begin
+        ) == fp8 && rec_int4(
+            kv_list[next+2*tokens]
+        ) == int4) begin
           tokens++;
         end
         if (chunks_sent < DIRECTED && tokens != limit) begin
@@ -526,8 +560,12 @@ module tb_bmb_quant;
         cmd.pos = {12'($urandom_range(4095)), 16'($urandom), 4'(low)} & 32'h0fff_ffff;
         cmd.d128 = d128;
         cmd.fp8 = fp8;
+        cmd.int4 = int4;
         cmd.kv_base = {8'($urandom_range(127)), 20'($urandom), 12'h000};
         cmd.scale_base = {8'($urandom_range(127)), 26'($urandom), 6'h00};
+        if (int4) begin
+          cmd.scale_base[6] = 1'b0;
+        end
         cmd.page0 = page_t'($urandom_range(1 << 20));
         cmd.page1 = page_t'($urandom_range(1 << 20));
         cmd.tag0 = WR_TAG_W'($urandom);
@@ -547,6 +585,7 @@ module tb_bmb_quant;
         next += 2 * tokens;
         kv_rows_sent += 2 * tokens;
         if (fp8) fp8_rows_sent += 2 * tokens;
+        if (int4) int4_rows_sent += 2 * tokens;
         slot_ready[slot] = 1'b1;
         expected_releases++;
         slot_turn = (slot_turn + 1) % 4;
@@ -790,6 +829,7 @@ module tb_bmb_quant;
     end
     if (crossing_chunks < DIRECTED) fail("too few chunks cross a page");
     if (fp8_rows_sent == 0) fail("no FP8 K/V rows were sent");
+    if (int4_rows_sent == 0) fail("no INT4 K/V rows were sent");
     if (zero_rows == 0 || power_rows == 0) begin
       fail($sformatf(
            "coverage hole: %0d zero Q rows, %0d with a power-of-two absmax", zero_rows, power_rows
@@ -806,8 +846,9 @@ module tb_bmb_quant;
     end
 
     $display(
-        "tb_bmb_quant: %0d rows, %0d Q tiles, %0d Q rows, %0d K/V rows (%0d FP8) in %0d chunks (%0d crossing a page), %0d writes, %0d done pulses",
-        total, qtiles_checked, q_rows_checked, kv_rows_sent, fp8_rows_sent, chunks_sent,
+        "tb_bmb_quant: %0d rows, %0d Q tiles, %0d Q rows, %0d K/V rows (%0d FP8, %0d INT4) in %0d chunks (%0d crossing a page), %0d writes, %0d done pulses",
+        total, qtiles_checked, q_rows_checked, kv_rows_sent, fp8_rows_sent, int4_rows_sent,
+        chunks_sent,
         crossing_chunks, writes_checked, ends_checked);
     $display(
         "tb_bmb_quant: %0d cycles, %0d with both clients waiting, %0d append beat stalls, %0d Q buffer waits",
