@@ -304,7 +304,8 @@ module bmb_kvapp
 
   assign row_addr = wr_page_base_r[wr_page_r] | row_offset;
   assign scale_addr = wr_scale_line_r[wr_page_r] | (addr_t'(wr_value_r) << SCALE_HALF_SHIFT);
-  assign subscale_addr = scale_addr | addr_t'(SUBSCALE_K_OFF);
+  assign subscale_addr = wr_scale_line_r[wr_page_r] |
+      (wr_value_r ? addr_t'(SUBSCALE_V_OFF) : addr_t'(SUBSCALE_K_OFF));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
