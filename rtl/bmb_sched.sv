@@ -119,6 +119,7 @@ module bmb_sched
   logic [PEND_INDEX_W-1:0] pend_add_index;
   logic [PEND_PAGE_W-1:0] pend_add_page;
   logic [PEND_ADD_W-1:0] pend_add_count;
+  logic pend_add_int4;
 
   // Segments and abort flags
   logic seg_push_valid;
@@ -214,6 +215,7 @@ module bmb_sched
       .o_pend_add_index (pend_add_index),
       .o_pend_add_page  (pend_add_page),
       .o_pend_add_count (pend_add_count),
+      .o_pend_add_int4  (pend_add_int4),
       .o_alloc_valid    (o_alloc_valid),
       .i_alloc_ready    (i_alloc_ready),
       .o_alloc_users    (o_alloc_users),
@@ -268,6 +270,7 @@ module bmb_sched
       .i_add_index     (pend_add_index),
       .i_add_page      (pend_add_page),
       .i_add_count     (pend_add_count),
+      .i_add_int4      (pend_add_int4),
       .i_wr_resp_valid (i_wr_resp_valid),
       .i_wr_resp       (i_wr_resp),
       .i_withdraw_valid(i_withdraw_valid),

@@ -1,9 +1,10 @@
 // Read issue: splits the sequencer's segments into bursts for bmb_rdma, one request per cycle.
 // Data bursts end at every 512-byte boundary, which keeps them to 16 beats inside a 4 KB page,
-// and a page segment ends with its 2-beat scale burst. Page segments that still wait on appends
-// are parked, and the park head goes first once the table entries in its mask have drained.
-// Before each burst we check the abort flag of the entry, and on abort the rest of the segment is
-// dropped and the slot cancelled with the bursts issued.
+// and a page segment ends with its INT4 sub-scale burst, if it has one, and its 2-beat scale
+// burst. Page segments that still wait on appends are parked, and the park head goes first
+// once the table entries in its mask have drained. Before each burst we check the abort flag
+// of the entry, and on abort the rest of the segment is dropped and the slot cancelled with
+// the bursts issued.
 module bmb_sched_burst
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -41,6 +42,12 @@ module bmb_sched_burst
   localparam int BUSY_W = $clog2(PARK_DEPTH + SEG_DEPTH + 2);
   localparam int PAGE_BEATS = 64;
 
+  typedef enum logic [1:0] {
+    PH_DATA,
+    PH_SUB,
+    PH_SCALE
+  } phase_e;
+
   logic [QUEUE_DEPTH-1:0] aborted_r;
 
   // Segment FIFO
@@ -65,13 +72,16 @@ module bmb_sched_burst
   // Burst stage
   logic active_r;
   logic held_r;
-  logic scale_phase_r;
+  phase_e phase_r;
   logic [BEAT_ADDR_W-1:0] beat_addr_r;
   logic [SEG_BEATS_W-1:0] left_m1_r;
   word_addr_t word_r;
   slot_t slot_r;
   qid_t qid_r;
   logic scale_r;
+  logic sub_r;
+  logic sub_v_r;
+  logic sub_two_r;
   logic [SCALE_LINE_W-1:0] scale_line_r;
   logic [SLOT_BURSTS_W-1:0] issued_r;
 
@@ -136,11 +146,15 @@ module bmb_sched_burst
 
   always_comb begin
     park_seg = '0;
-    park_seg.beat_addr = {park_leave.page_addr, 6'd0};
-    park_seg.beats_m1 = SEG_BEATS_W'(PAGE_BEATS - 1);
+    park_seg.beat_addr = {park_leave.page_addr, 5'd0};
+    park_seg.beats_m1 = park_leave.half ? SEG_BEATS_W'(PAGE_BEATS / 2 - 1) :
+        SEG_BEATS_W'(PAGE_BEATS - 1);
     park_seg.slot = park_leave.slot;
     park_seg.qid = park_leave.qid;
     park_seg.scale = park_leave.scale;
+    park_seg.sub = park_leave.sub;
+    park_seg.sub_v = park_leave.sub_v;
+    park_seg.sub_two = park_leave.sub_two;
     park_seg.scale_line = park_leave.scale_line;
   end
 
@@ -168,10 +182,14 @@ module bmb_sched_burst
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < PARK_DEPTH; k++) begin
       if (park_push && park_kept == PARK_COUNT_W'(k)) begin
-        park_r[k].page_addr <= i_seg.beat_addr[BEAT_ADDR_W-1:6];
+        park_r[k].page_addr <= i_seg.beat_addr[BEAT_ADDR_W-1:5];
+        park_r[k].half <= !i_seg.beats_m1[SEG_BEATS_W-1];
         park_r[k].slot <= i_seg.slot;
         park_r[k].qid <= i_seg.qid;
         park_r[k].scale <= i_seg.scale;
+        park_r[k].sub <= i_seg.sub;
+        park_r[k].sub_v <= i_seg.sub_v;
+        park_r[k].sub_two <= i_seg.sub_two;
         park_r[k].scale_line <= i_seg.scale_line;
         park_r[k].mask <= i_seg_mask;
       end else if (park_pop && PARK_INDEX_W'(k) >= leave_index && k < PARK_DEPTH - 1) begin
@@ -192,24 +210,34 @@ module bmb_sched_burst
     o_rd_req = '0;
     o_rd_req.qid = qid_r;
     o_rd_req.dest_index = 4'(slot_r);
-    if (scale_phase_r) begin
-      o_rd_req.addr = {scale_line_r, 6'd0};
-      o_rd_req.len = BURST_LEN_W'(1);
-      o_rd_req.dest = DEST_SCALE;
-      o_rd_req.dest_word = word_addr_t'({slot_r, 1'b0});
-    end else begin
-      o_rd_req.addr = {beat_addr_r, 5'd0};
-      o_rd_req.len = len_m1;
-      o_rd_req.dest = DEST_SLOT;
-      o_rd_req.dest_word = word_r;
-    end
+    case (phase_r)
+      PH_SCALE: begin
+        o_rd_req.addr = {scale_line_r, 6'd0};
+        o_rd_req.len = BURST_LEN_W'(1);
+        o_rd_req.dest = DEST_SCALE;
+        o_rd_req.dest_word = word_addr_t'({slot_r, 1'b0});
+      end
+      PH_SUB: begin
+        o_rd_req.addr = {sub_beat_addr(scale_line_r, sub_v_r), 5'd0};
+        o_rd_req.len = BURST_LEN_W'(sub_two_r);
+        o_rd_req.dest = DEST_SLOT;
+        o_rd_req.dest_word = word_addr_t'(SUBSCALE_WORD);
+      end
+      default: begin
+        o_rd_req.addr = {beat_addr_r, 5'd0};
+        o_rd_req.len = len_m1;
+        o_rd_req.dest = DEST_SLOT;
+        o_rd_req.dest_word = word_r;
+      end
+    endcase
   end
 
   // A request already shown stays until it is taken, so the flag is checked only before it
   assign abort = active_r && !held_r && aborted_r[qid_r];
   assign o_rd_req_valid = active_r && !abort;
   assign accept = o_rd_req_valid && i_rd_req_ready;
-  assign finish = abort || (accept && (scale_phase_r || (data_last && !scale_r)));
+  assign finish = abort || (accept && (phase_r == PH_SCALE || (phase_r == PH_SUB && !scale_r) ||
+      (phase_r == PH_DATA && data_last && !sub_r && !scale_r)));
 
   assign o_cancel_valid = abort;
   assign o_cancel_slot = slot_r;
@@ -219,20 +247,21 @@ module bmb_sched_burst
     if (!i_rst_n) begin
       active_r <= 1'b0;
       held_r <= 1'b0;
-      scale_phase_r <= 1'b0;
+      phase_r <= PH_DATA;
       issued_r <= '0;
     end else begin
       held_r <= o_rd_req_valid && !i_rd_req_ready;
       if (load) begin
         active_r <= 1'b1;
-        scale_phase_r <= 1'b0;
+        phase_r <= PH_DATA;
         issued_r <= '0;
       end else if (finish) begin
         active_r <= 1'b0;
-        scale_phase_r <= 1'b0;
+        phase_r <= PH_DATA;
       end else if (accept) begin
         issued_r <= issued_r + SLOT_BURSTS_W'(1);
-        if (data_last) scale_phase_r <= 1'b1;
+        if (phase_r == PH_SUB) phase_r <= PH_SCALE;
+        else if (data_last) phase_r <= sub_r ? PH_SUB : PH_SCALE;
       end
     end
   end
@@ -245,8 +274,11 @@ module bmb_sched_burst
       slot_r <= next_seg.slot;
       qid_r <= next_seg.qid;
       scale_r <= next_seg.scale;
+      sub_r <= next_seg.sub;
+      sub_v_r <= next_seg.sub_v;
+      sub_two_r <= next_seg.sub_two;
       scale_line_r <= next_seg.scale_line;
-    end else if (accept && !scale_phase_r && !data_last) begin
+    end else if (accept && phase_r == PH_DATA && !data_last) begin
       beat_addr_r <= beat_addr_r + BEAT_ADDR_W'(len_m1) + BEAT_ADDR_W'(1);
       left_m1_r <= left_m1_r - SEG_BEATS_W'(len_m1) - SEG_BEATS_W'(1);
       word_r <= word_r + word_addr_t'(len_m1) + word_addr_t'(1);
@@ -303,8 +335,22 @@ module bmb_sched_burst
 
   a_park_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      park_push |-> i_seg.beat_addr[5:0] == '0 && i_seg.beats_m1 == SEG_BEATS_W'(PAGE_BEATS - 1))
+      park_push |-> i_seg.beat_addr[4:0] == '0 &&
+      (i_seg.beats_m1 == SEG_BEATS_W'(PAGE_BEATS / 2 - 1) ||
+      i_seg.beats_m1 == SEG_BEATS_W'(PAGE_BEATS - 1) && !i_seg.beat_addr[5]))
   else $error("bmb_sched_burst: parked segment is not a page half");
+
+  // Sub-scale bursts come from an even scale line and carry the K and V blocks whole
+  a_sub_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req_valid && phase_r == PH_SUB |-> !scale_line_r[0] && !(sub_two_r && sub_v_r) &&
+      o_rd_req.addr[6:5] == {1'b1, sub_v_r})
+  else $error("bmb_sched_burst: sub-scale burst at %h", o_rd_req.addr);
+
+  a_phase_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r |-> (phase_r != PH_SUB || sub_r) && (phase_r != PH_SCALE || scale_r))
+  else $error("bmb_sched_burst: phase %0d for a segment without it", phase_r);
 
   a_park_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(park_count_r) <= PARK_DEPTH)

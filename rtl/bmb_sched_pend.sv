@@ -1,8 +1,9 @@
 // Pending-append table: outstanding append writes per physical page and descriptor.
-// An entry is live while its count is non-zero. The sequencer adds 4 per appended token
-// before the chunk goes to bmb_kvapp, and kvapp B responses and withdraws take counts off
-// the entry named by their tag. The page compare against the staged translation is
-// registered, so a lookup is usable only while o_fresh says neither side has changed.
+// An entry is live while its count is non-zero. The sequencer adds 4 per appended token, 6
+// per INT4 token, before the chunk goes to bmb_kvapp, and kvapp B responses and withdraws
+// take counts off the entry named by their tag. The page compare against the staged
+// translation is registered, so a lookup is usable only while o_fresh says neither side has
+// changed.
 module bmb_sched_pend
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -32,6 +33,7 @@ module bmb_sched_pend
     input logic [PEND_INDEX_W-1:0] i_add_index,
     input logic [ PEND_PAGE_W-1:0] i_add_page,
     input logic [  PEND_ADD_W-1:0] i_add_count,
+    input logic                    i_add_int4,
 
     // Write responses, errors are left to cmdq
     input logic     i_wr_resp_valid,
@@ -184,21 +186,51 @@ module bmb_sched_pend
         count_r[withdraw_index]
     );
 
+  // Format of each entry, for the count checks
+  logic [PEND_ENTRIES-1:0] int4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int4_r <= '0;
+    end else if (i_add_valid) begin
+      int4_r[i_add_index] <= i_add_int4;
+    end
+  end
+
+  function automatic int count_max(input logic int4);
+    return int4 ? PEND_COUNT_MAX_INT4 : PEND_COUNT_MAX;
+  endfunction
+
   a_add_keeps_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_add_valid && count_r[i_add_index] != '0 |->
-      page_r[i_add_index] == i_add_page && qid_r[i_add_index] == i_own_qid)
+      page_r[i_add_index] == i_add_page && qid_r[i_add_index] == i_own_qid &&
+      int4_r[i_add_index] == i_add_int4)
   else $error("bmb_sched_pend: add of another page or entry to live entry %0d", i_add_index);
 
   // The sequencer turns away any add that would pass the limit
   a_add_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_add_valid |-> 9'(count_r[i_add_index]) + 9'(i_add_count) <= 9'(PEND_COUNT_MAX))
+      i_add_valid |-> 32'(count_r[i_add_index]) + 32'(i_add_count) <= count_max(i_add_int4))
   else $error("bmb_sched_pend: add overflows entry %0d", i_add_index);
 
   a_add_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> i_add_count != '0)
   else $error("bmb_sched_pend: add of zero");
+
+  // Whole tokens only: six writes each for INT4, four otherwise
+  a_add_tokens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_add_valid |-> (i_add_int4 ? 32'(i_add_count) % 6 == 0 && i_add_count <= PEND_ADD_W'(48) :
+      i_add_count[1:0] == '0 && i_add_count <= PEND_ADD_W'(32)))
+  else $error("bmb_sched_pend: add of %0d for int4 %0d", i_add_count, i_add_int4);
+
+  for (genvar i = 0; i < PEND_ENTRIES; i++) begin : g_count
+    a_count_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(count_r[i]) <= count_max(int4_r[i]))
+    else $error("bmb_sched_pend: entry %0d holds %0d, int4 %0d", i, count_r[i], int4_r[i]);
+  end
 
   a_hit_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_r |-> $onehot0(hit))

@@ -10,15 +10,17 @@ package bmb_sched_pkg;
   localparam int LPAGE_W = 11;
 
   // Pending-append table. The key is the page number within the 40-bit address space, 29
-  // bits at D = 64 and 28 at D = 128, so two pages of one head size share a key only when
-  // they share memory.
+  // bits at D = 64 and 28 at D = 128, one more for INT4 pages of half the size, so two pages
+  // of one head size and format share a key only when they share memory. An entry counts
+  // four writes per token, six for INT4, and holds at most 16 tokens either way.
   localparam int PEND_ENTRIES = 16;
   localparam int PEND_INDEX_W = 4;
   localparam int PEND_COUNT_MAX = 64;
+  localparam int PEND_COUNT_MAX_INT4 = 96;
   localparam int PEND_COUNT_W = 7;
   localparam int PEND_ADD_W = 6;
   localparam int WITHDRAW_W = 2;
-  localparam int PEND_PAGE_W = AXI_ADDR_W - 11;
+  localparam int PEND_PAGE_W = AXI_ADDR_W - 10;
 
   // Park queue for page segments that wait on appends
   localparam int PARK_DEPTH = 4;
@@ -42,6 +44,7 @@ package bmb_sched_pkg;
     logic malformed;
     logic d128;
     logic fp8;
+    logic int4;
     logic causal;
     logic [GROUP_W-1:0] group;
     pos_t ctx_len;
@@ -83,43 +86,69 @@ package bmb_sched_pkg;
     logic [REC_PAYLOAD_W-1:0] payload;
   } rec_t;
 
-  // One slot's worth of contiguous reads, plus the page's scale line when scale is set
+  // One slot's worth of contiguous reads, plus the page's scale line when scale is set. An
+  // INT4 page segment also reads sub-scales from its side entry (scale_line, always even
+  // there) into slot word 32: the K block (sub_v clear) or the V block, one beat, or both
+  // blocks in two beats when sub_two is set.
   typedef struct packed {
     logic [BEAT_ADDR_W-1:0] beat_addr;
     logic [SEG_BEATS_W-1:0] beats_m1;
     slot_t slot;
     qid_t qid;
     logic scale;
+    logic sub;
+    logic sub_v;
+    logic sub_two;
     logic [SCALE_LINE_W-1:0] scale_line;
   } segment_t;
 
-  // A parked page segment. Page segments are 64 beats from a 2 KB boundary, so the address
-  // is kept in 2 KB units, and mask names the table entries that still block it.
-  localparam int PAGE_ADDR_W = AXI_ADDR_W - 11;
+  // A parked page segment. Page segments are 64 beats from a 2 KB boundary, or 32 beats from
+  // a 1 KB boundary for INT4 (half set), so the address is kept in 1 KB units, and mask names
+  // the table entries that still block it.
+  localparam int PAGE_ADDR_W = AXI_ADDR_W - 10;
 
   typedef struct packed {
     logic [PAGE_ADDR_W-1:0] page_addr;
+    logic half;
     slot_t slot;
     qid_t qid;
     logic scale;
+    logic sub;
+    logic sub_v;
+    logic sub_two;
     logic [SCALE_LINE_W-1:0] scale_line;
     logic [PEND_ENTRIES-1:0] mask;
   } park_t;
 
   // Bursts of a segment split at 512-byte boundaries, which also keeps them inside 4 KB
   function automatic logic [SLOT_BURSTS_W-1:0] segment_bursts(
-      input logic [3:0] beat_offset, input logic [SEG_BEATS_W-1:0] beats_m1, input logic scale);
+      input logic [3:0] beat_offset, input logic [SEG_BEATS_W-1:0] beats_m1, input logic scale,
+      input logic sub);
     logic [SEG_BEATS_W:0] last_beat;
     last_beat = {1'b0, beats_m1} + (SEG_BEATS_W + 1)'(beat_offset);
-    return SLOT_BURSTS_W'(last_beat >> 4) + SLOT_BURSTS_W'(1) + SLOT_BURSTS_W'(scale);
+    return SLOT_BURSTS_W'(last_beat >> 4) + SLOT_BURSTS_W'(1) + SLOT_BURSTS_W'(scale) +
+        SLOT_BURSTS_W'(sub);
   endfunction
 
-  // Table key of a page. Bit 28 is cleared at D = 128, where it lies beyond the 40-bit
-  // address. The key stays a page number rather than an address granule, because the
-  // testbench and the read ordering treat a D = 64 and a D = 128 page of one number as one.
+  // Beat address of a sub-scale burst: beat 2 of the side entry for K, beat 3 for V
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [PEND_PAGE_W-1:0] pend_key(input page_t page, input logic d128);
-    return {page[PEND_PAGE_W-1] && !d128, page[PEND_PAGE_W-2:0]};
+  function automatic logic [BEAT_ADDR_W-1:0] sub_beat_addr(
+      input logic [SCALE_LINE_W-1:0] scale_line, input logic sub_v);
+    return {scale_line[SCALE_LINE_W-1:1], 1'b1, sub_v};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Table key of a page. The top bit is kept for INT4 at D = 64 only, and bit 28 is cleared
+  // for INT8 and FP8 at D = 128, where they lie beyond the 40-bit address. The key stays a
+  // page number rather than an address granule, because the testbench and the read ordering
+  // treat a D = 64 and a D = 128 page of one number as one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PEND_PAGE_W-1:0] pend_key(input page_t page, input logic d128,
+                                                      input logic int4);
+    return {
+      page[PEND_PAGE_W-1] && int4 && !d128, page[PEND_PAGE_W-2] && (int4 || !d128),
+      page[PEND_PAGE_W-3:0]
+    };
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -170,6 +199,7 @@ package bmb_sched_pkg;
     logic [COUNT_W-1:0] pos;
     logic d128;
     logic fp8;
+    logic int4;
     logic [AXI_ADDR_W-1:KV_ALIGN_W] kv_base;
     logic [AXI_ADDR_W-1:SCALE_ALIGN_W] scale_base;
     page_t page0;
@@ -224,6 +254,7 @@ package bmb_sched_pkg;
     entry.pos = cmd.pos[COUNT_W-1:0];
     entry.d128 = cmd.d128;
     entry.fp8 = cmd.fp8;
+    entry.int4 = cmd.int4;
     entry.kv_base = cmd.kv_base[AXI_ADDR_W-1:KV_ALIGN_W];
     entry.scale_base = cmd.scale_base[AXI_ADDR_W-1:SCALE_ALIGN_W];
     entry.page0 = cmd.page0;
@@ -278,6 +309,7 @@ package bmb_sched_pkg;
     cmd.pos = pos_t'(entry.pos);
     cmd.d128 = entry.d128;
     cmd.fp8 = entry.fp8;
+    cmd.int4 = entry.int4;
     cmd.kv_base = {entry.kv_base, KV_ALIGN_W'(0)};
     cmd.scale_base = {entry.scale_base, SCALE_ALIGN_W'(0)};
     cmd.page0 = entry.page0;

@@ -151,7 +151,10 @@ module bmb_sched_plan
   always_comb begin
     malformed = 1'b0;
     if (desc.flags[7:DESC_FLAG_KV_FORMAT+KV_FORMAT_W] != '0) malformed = 1'b1;
-    if (kv_format != KV_FORMAT_INT8 && kv_format != KV_FORMAT_FP8) malformed = 1'b1;
+    if (kv_format != KV_FORMAT_INT8 && kv_format != KV_FORMAT_FP8 &&
+        kv_format != KV_FORMAT_INT4) begin
+      malformed = 1'b1;
+    end
     if (desc.group == '0 || desc.group > 8'd16) malformed = 1'b1;
     if (desc.ctx_len == '0 || desc.ctx_len > pos_t'(MAX_CONTEXT)) malformed = 1'b1;
     if (pos_t'(desc.app_count) > desc.ctx_len) malformed = 1'b1;
@@ -160,6 +163,7 @@ module bmb_sched_plan
     end
     if (desc.bt_ptr[4:0] != '0 || desc.app_ptr[4:0] != '0) malformed = 1'b1;
     if (desc.kv_base[11:0] != '0 || desc.scale_base[5:0] != '0) malformed = 1'b1;
+    if (kv_format == KV_FORMAT_INT4 && desc.scale_base[INT4_SIDE_ALIGN_W-1]) malformed = 1'b1;
   end
 
   assign app_pos = COUNT_W'(desc.ctx_len) - desc.app_count;
@@ -211,6 +215,7 @@ module bmb_sched_plan
     desc_rec.malformed = malformed;
     desc_rec.d128 = d128;
     desc_rec.fp8 = kv_format == KV_FORMAT_FP8;
+    desc_rec.int4 = kv_format == KV_FORMAT_INT4;
     desc_rec.causal = causal;
     desc_rec.group = group;
     desc_rec.ctx_len = desc.ctx_len;

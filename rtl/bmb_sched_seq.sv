@@ -47,6 +47,7 @@ module bmb_sched_seq
     output logic [PEND_INDEX_W-1:0] o_pend_add_index,
     output logic [ PEND_PAGE_W-1:0] o_pend_add_page,
     output logic [  PEND_ADD_W-1:0] o_pend_add_count,
+    output logic                    o_pend_add_int4,
 
     // Slot allocation
     output logic                      o_alloc_valid,
@@ -103,6 +104,7 @@ module bmb_sched_seq
   typedef struct packed {
     slot_t slot;
     logic [BEAT_ADDR_W-1:0] base;
+    logic [SCALE_LINE_W-1:0] scale_line;
     logic [PEND_ENTRIES-1:0] mask;
     logic bank;
     logic first;
@@ -148,6 +150,8 @@ module bmb_sched_seq
   logic enter_hold;
   logic [3:0] chunk_tokens;
   logic [3:0] add_tokens;
+  logic [7:0] add_count;
+  logic [7:0] add_room;
   logic chunk_skip;
   logic chunk_fold;
   logic fold_known;
@@ -179,7 +183,10 @@ module bmb_sched_seq
   page_ctx_t late;
   page_ctx_t fetch_ctx;
   logic [PEND_ENTRIES-1:0] late_block;
+  logic [BEAT_ADDR_W-1:0] page_offset;
   logic [BEAT_ADDR_W-1:0] page_base;
+  logic [SEG_BEATS_W:0] page_beats;
+  logic [SEG_BEATS_W-1:0] page_beats_m1;
   logic [SCALE_LINE_W-1:0] scale_line;
 
   // Step control
@@ -270,7 +277,7 @@ module bmb_sched_seq
 
   // The key depends on desc_r.d128, so a new descriptor makes the compare stale as a new
   // translation does.
-  assign o_lookup_page = pend_key(xlat_page_r, desc_r.d128);
+  assign o_lookup_page = pend_key(xlat_page_r, desc_r.d128, desc_r.int4);
   assign o_lookup_load = xlat_load || (fire && state_r == S_FIRST && i_rec.kind == REC_DESC);
   assign o_own_qid = desc_r.qid;
 
@@ -284,14 +291,18 @@ module bmb_sched_seq
   assign chunk_skip = desc_abort_r || (rec_chunk.new_page && xlat_bad);
 
   // Append page checks. A new page whose number repeats the page before it in the append,
-  // or an add that would take its entry past PEND_COUNT_MAX, aborts with PAGE_ALIAS. Both
-  // chunk steps find the page and entry before them in phys1_r and tag1_r.
+  // or an add that would take its entry past its limit (16 tokens), aborts with PAGE_ALIAS.
+  // Both chunk steps find the page and entry before them in phys1_r and tag1_r. The room is
+  // worked out from the record alone, so the table's late counts only meet a compare.
   assign add_tokens = (state_r == S_CHUNK_PAGE1) ? chunk_tokens - rec_chunk.page0_tokens :
       rec_chunk.page0_tokens;
+  assign add_count = desc_r.int4 ? {2'd0, add_tokens, 2'd0} + {3'd0, add_tokens, 1'd0} :
+      {2'd0, add_tokens, 2'd0};
+  assign add_room = (desc_r.int4 ? 8'(PEND_COUNT_MAX_INT4) : 8'(PEND_COUNT_MAX)) - add_count;
   assign page_repeat = xlat_page_r == phys1_r;
   assign o_pend_tag_index = tag1_r;
-  assign hit_full = 8'(i_pend_hit_count) + 8'({add_tokens, 2'd0}) > 8'(PEND_COUNT_MAX);
-  assign tag_full = 8'(i_pend_tag_count) + 8'({add_tokens, 2'd0}) > 8'(PEND_COUNT_MAX);
+  assign hit_full = 8'(i_pend_hit_count) > add_room;
+  assign tag_full = 8'(i_pend_tag_count) > add_room;
   assign chunk_alias = rec_chunk.new_page ? (!rec_chunk.first && page_repeat) || hit_full :
       tag_full;
   assign fold_known = desc_abort_r || xlat_bad || page_repeat;
@@ -303,15 +314,31 @@ module bmb_sched_seq
   assign fetch_last = lpage_r == rec_tile.last_page;
   assign closing = desc_abort_r || xlat_bad;
   assign fetch_end = fetch_last || closing;
-  assign page_base = desc_r.kv_base[AXI_ADDR_W-1:5] +
-      (desc_r.d128 ? BEAT_ADDR_W'({xlat_page_r, 7'd0}) : BEAT_ADDR_W'({xlat_page_r, 6'd0}));
-  assign scale_line = desc_r.scale_base[AXI_ADDR_W-1:6] + SCALE_LINE_W'(xlat_page_r);
+
+  // Page and side-entry addresses. An INT4 page is half the size and its side entry takes
+  // two scale lines.
+  always_comb begin
+    case ({desc_r.d128, desc_r.int4})
+      2'b01:   page_offset = BEAT_ADDR_W'({xlat_page_r, 5'd0});
+      2'b10:   page_offset = BEAT_ADDR_W'({xlat_page_r, 7'd0});
+      default: page_offset = BEAT_ADDR_W'({xlat_page_r, 6'd0});
+    endcase
+  end
+
+  assign page_base = desc_r.kv_base[AXI_ADDR_W-1:5] + page_offset;
+  assign page_beats = desc_r.int4 ? (SEG_BEATS_W + 1)'(PAGE_BEATS / 2) :
+      (SEG_BEATS_W + 1)'(PAGE_BEATS);
+  assign page_beats_m1 = desc_r.int4 ? SEG_BEATS_W'(PAGE_BEATS / 2 - 1) :
+      SEG_BEATS_W'(PAGE_BEATS - 1);
+  assign scale_line = desc_r.scale_base[AXI_ADDR_W-1:6] +
+      (desc_r.int4 ? SCALE_LINE_W'({xlat_page_r, 1'b0}) : SCALE_LINE_W'(xlat_page_r));
   assign late = late_final_r ? cur_r : prev_r;
   assign late_block = late.mask & i_pend_live;
 
   always_comb begin
     fetch_ctx.slot  = i_alloc_slot;
     fetch_ctx.base  = page_base;
+    fetch_ctx.scale_line = scale_line;
     fetch_ctx.mask  = i_pend_block;
     fetch_ctx.bank  = page_bit_r;
     fetch_ctx.first = fetch_first;
@@ -324,6 +351,7 @@ module bmb_sched_seq
     empty_mac = '0;
     empty_mac.d128 = desc_r.d128;
     empty_mac.fp8 = desc_r.fp8;
+    empty_mac.int4 = desc_r.int4;
     empty_mac.rows_m1 = rec_tile.rows_m1;
     empty_mac.qbuf = tile_bit_r;
     empty_mac.tile_first = 1'b1;
@@ -378,8 +406,8 @@ module bmb_sched_seq
     o_seg_mask = '0;
 
     o_pend_add_index = enter_tag;
-    o_pend_add_page = pend_key(xlat_page_r, desc_r.d128);
-    o_pend_add_count = {add_tokens, 2'd0};
+    o_pend_add_page = pend_key(xlat_page_r, desc_r.d128, desc_r.int4);
+    o_pend_add_count = PEND_ADD_W'(add_count);
 
     o_qload = '0;
     o_qload.slot0 = tile_full ? q_slot0_r : i_alloc_slot;
@@ -391,6 +419,7 @@ module bmb_sched_seq
     o_mac = '0;
     o_mac.d128 = desc_r.d128;
     o_mac.fp8 = desc_r.fp8;
+    o_mac.int4 = desc_r.int4;
     o_mac.rows_m1 = rec_tile.rows_m1;
     o_mac.qbuf = tile_qbuf_r;
     o_mac.acc_half = tile_half_r;
@@ -430,6 +459,7 @@ module bmb_sched_seq
     o_kvapp.pos = rec_chunk.pos;
     o_kvapp.d128 = desc_r.d128;
     o_kvapp.fp8 = desc_r.fp8;
+    o_kvapp.int4 = desc_r.int4;
     o_kvapp.kv_base = desc_r.kv_base;
     o_kvapp.scale_base = desc_r.scale_base;
     o_kvapp.page0 = phys0_r;
@@ -458,7 +488,7 @@ module bmb_sched_seq
                   hold = enter_hold && (rec_chunk.first || !page_repeat);
                 end else begin
                   o_pend_add_index = tag1_r;
-                  o_pend_add_page  = pend_key(phys1_r, desc_r.d128);
+                  o_pend_add_page  = pend_key(phys1_r, desc_r.d128, desc_r.int4);
                 end
                 if (chunk_alias) begin
                   last_step   = 1'b1;
@@ -509,6 +539,7 @@ module bmb_sched_seq
               o_kvapp.desc_end = 1'b1;
               o_kvapp.qid = desc_r.qid;
               o_kvapp.fp8 = desc_r.fp8;
+              o_kvapp.int4 = desc_r.int4;
             end
 
             // Unreachable, the case lists all four record kinds
@@ -530,7 +561,7 @@ module bmb_sched_seq
         alias_found = !desc_abort_r && !xlat_bad && (page_repeat || hit_full);
         if (chunk_fold) begin
           o_pend_add_index = tag0_r;
-          o_pend_add_page = pend_key(phys0_r, desc_r.d128);
+          o_pend_add_page = pend_key(phys0_r, desc_r.d128, desc_r.int4);
           hold = tag_full || !(fold_known || i_pend_fresh);
         end else begin
           hold = enter_hold;
@@ -581,7 +612,10 @@ module bmb_sched_seq
         want_smax = 1'b1;
         o_alloc_users = SLOT_USERS_W'(2);
         o_seg.beat_addr = page_base;
+        o_seg.beats_m1 = page_beats_m1;
         o_seg.scale = 1'b1;
+        o_seg.sub = desc_r.int4;
+        o_seg.sub_two = !desc_r.d128;
         o_seg.scale_line = scale_line;
         o_seg_mask = i_pend_block;
         o_mac.qk = 1'b1;
@@ -602,7 +636,11 @@ module bmb_sched_seq
         need_seg = desc_r.d128 && !desc_abort_r;
         page_seg = 1'b1;
         blocked = late_block != '0;
-        o_seg.beat_addr = late.base + BEAT_ADDR_W'(PAGE_BEATS);
+        o_seg.beat_addr = late.base + BEAT_ADDR_W'(page_beats);
+        o_seg.beats_m1 = page_beats_m1;
+        o_seg.sub = desc_r.int4;
+        o_seg.sub_v = 1'b1;
+        o_seg.scale_line = late.scale_line;
         o_seg_mask = late_block;
         o_mac.qk = 1'b0;
         o_mac.slot = desc_r.d128 ? i_alloc_slot : late.slot;
@@ -633,7 +671,7 @@ module bmb_sched_seq
   assign alloc_wait = o_alloc_valid && !i_alloc_ready;
   assign fire = step_ready && (!need_alloc || i_alloc_ready);
   assign o_alloc_bursts = zero_bursts ? '0 :
-      segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale);
+      segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale, o_seg.sub);
 
   assign xlat_take = fire && consume_xlat;
   assign o_rec_ready = fire && last_step;
@@ -646,6 +684,7 @@ module bmb_sched_seq
   assign o_norm_valid = fire && want_norm;
   assign o_kvapp_valid = fire && want_kvapp;
   assign o_pend_add_valid = fire && want_add;
+  assign o_pend_add_int4 = desc_r.int4;
   assign o_lookup_used = fire && state_r == S_FETCH && !closing;
 
   // A page the step would use that is out of range or skipped aborts the descriptor here

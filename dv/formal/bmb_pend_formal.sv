@@ -1,8 +1,9 @@
 // Append hazard: bmb_sched_seq with its pending-append table and the park queue and burst
 // stage of bmb_sched_burst, fed legal planner records. A kvapp model turns every pushed
-// kvapp command into the writes it owes per table entry (four per token), issues them and
-// takes their B responses, or withdraws them once the descriptor is aborted. Q rows and
-// append sources sit at address bit 38, so every other slot burst is a page read.
+// kvapp command into the writes it owes per table entry (four per token, six for INT4),
+// issues them and takes their B responses, or withdraws them once the descriptor is
+// aborted. Q rows, append sources and side entries sit at address bit 38, so every other
+// slot burst is a page read.
 module bmb_pend_formal
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -15,6 +16,7 @@ module bmb_pend_formal
     input logic [        1:0] i_rec_pick,
     input logic               i_malformed,
     input logic               i_d128,
+    input logic               i_int4,
     input logic [       15:0] i_app_pos,
     input logic [        2:0] i_chunk_tokens_m1,
     input logic [LPAGE_W-1:0] i_tile_first,
@@ -75,6 +77,7 @@ module bmb_pend_formal
   logic       [PEND_INDEX_W-1:0] pend_add_index;
   logic       [ PEND_PAGE_W-1:0] pend_add_page;
   logic       [  PEND_ADD_W-1:0] pend_add_count;
+  logic                          pend_add_int4;
   logic                          alloc_valid;
   logic                          seg_valid;
   logic                          seg_park;
@@ -166,6 +169,7 @@ module bmb_pend_formal
       .o_pend_add_index (pend_add_index),
       .o_pend_add_page  (pend_add_page),
       .o_pend_add_count (pend_add_count),
+      .o_pend_add_int4  (pend_add_int4),
       .o_alloc_valid    (alloc_valid),
       .i_alloc_ready    (alloc_room_r),
       .o_alloc_users    (),
@@ -220,6 +224,7 @@ module bmb_pend_formal
       .i_add_index     (pend_add_index),
       .i_add_page      (pend_add_page),
       .i_add_count     (pend_add_count),
+      .i_add_int4      (pend_add_int4),
       .i_wr_resp_valid (wr_resp_valid),
       .i_wr_resp       (wr_resp),
       .i_withdraw_valid(withdraw_valid),
@@ -307,6 +312,7 @@ module bmb_pend_formal
   logic       [4:0] page_room;
   logic       [3:0] page0_tokens;
   logic       [QUEUE_DEPTH-1:0] d128_of_r;
+  logic       [QUEUE_DEPTH-1:0] int4_of_r;
   logic       [            4:0] appended_r;
 
   // A descriptor is loaded only while the queue has a free entry
@@ -337,6 +343,7 @@ module bmb_pend_formal
     desc_rec.qid = next_qid_r;
     desc_rec.malformed = i_malformed;
     desc_rec.d128 = i_d128;
+    desc_rec.int4 = i_int4;
     desc_rec.scale_base = addr_t'(1) << SIDE_BIT;
 
     chunk_rec = '0;
@@ -367,6 +374,7 @@ module bmb_pend_formal
       next_pos_r <= '0;
       next_qid_r <= '0;
       d128_of_r <= '0;
+      int4_of_r <= '0;
       appended_r <= '0;
     end else if (!rec_valid_r || rec_ready) begin
       rec_valid_r <= rec_load;
@@ -381,6 +389,7 @@ module bmb_pend_formal
             first_chunk_r <= 1'b1;
             next_qid_r <= next_qid_r + qid_t'(1);
             d128_of_r[next_qid_r] <= i_d128;
+            int4_of_r[next_qid_r] <= i_int4;
             appended_r <= '0;
           end
           REC_CHUNK: begin
@@ -412,6 +421,8 @@ module bmb_pend_formal
   logic  [             4:0] push_room;
   logic  [             3:0] push_tokens0;
   logic  [             3:0] push_tokens1;
+  logic  [      OWED_W-1:0] push_writes0;
+  logic  [      OWED_W-1:0] push_writes1;
   logic  [PEND_INDEX_W-1:0] push_tag0;
   logic  [PEND_INDEX_W-1:0] push_tag1;
   logic                     write_issue;
@@ -422,6 +433,10 @@ module bmb_pend_formal
   assign push_room = 5'd16 - 5'(kvapp.pos[3:0]);
   assign push_tokens0 = (5'(push_tokens) < push_room) ? push_tokens : push_room[3:0];
   assign push_tokens1 = push_tokens - push_tokens0;
+  assign push_writes0 = OWED_W'({push_tokens0, 2'b00}) +
+      (kvapp.int4 ? OWED_W'({push_tokens0, 1'b0}) : '0);
+  assign push_writes1 = OWED_W'({push_tokens1, 2'b00}) +
+      (kvapp.int4 ? OWED_W'({push_tokens1, 1'b0}) : '0);
   assign push_tag0 = kvapp.tag0[PEND_INDEX_W-1:0];
   assign push_tag1 = kvapp.tag1[PEND_INDEX_W-1:0];
 
@@ -457,12 +472,12 @@ module bmb_pend_formal
         moved = '0;
         issued = OWED_W'(write_issue && i_wr_tag == PEND_INDEX_W'(e));
         if (push && push_tag0 == PEND_INDEX_W'(e)) begin
-          moved = moved + OWED_W'({push_tokens0, 2'b00});
+          moved = moved + push_writes0;
           page_r[e] <= kvapp.page0;
           qid_r[e]  <= kvapp.qid;
         end
         if (push && push_tokens1 != '0 && push_tag1 == PEND_INDEX_W'(e)) begin
-          moved = moved + OWED_W'({push_tokens1, 2'b00});
+          moved = moved + push_writes1;
           page_r[e] <= kvapp.page1;
           qid_r[e]  <= kvapp.qid;
         end
@@ -475,14 +490,22 @@ module bmb_pend_formal
     end
   end
 
-  // Page reads leave the burst stage as slot bursts below the side region
+  // Page reads leave the burst stage as slot bursts below the side region. Pages are 2 KB
+  // at D = 64 and 4 KB at D = 128, half that for INT4.
   logic  page_read;
   page_t read_page;
   qid_t  read_qid;
 
   assign page_read = rd_valid && i_rd_ready && rd_req.dest == DEST_SLOT && !rd_req.addr[SIDE_BIT];
   assign read_qid = rd_req.qid;
-  assign read_page = d128_of_r[read_qid] ? page_t'(rd_req.addr >> 12) : page_t'(rd_req.addr >> 11);
+
+  always_comb begin
+    case ({d128_of_r[read_qid], int4_of_r[read_qid]})
+      2'b01:   read_page = page_t'(rd_req.addr >> 10);
+      2'b10:   read_page = page_t'(rd_req.addr >> 12);
+      default: read_page = page_t'(rd_req.addr >> 11);
+    endcase
+  end
 
   logic [PEND_ENTRIES-1:0] owed;
   logic [PEND_ENTRIES-1:0] owed_on_read;
@@ -495,7 +518,8 @@ module bmb_pend_formal
       owed_on_read[e] = owed[e] && page_r[e] == read_page && older_or_same(qid_r[e], read_qid, head_r);
       later_on_read[e] = owed[e] && page_r[e] == read_page && !older_or_same(qid_r[e], read_qid, head_r);
       count_ok[e] = OWED_W'(u_pend.count_r[e]) == unpushed_r[e] + to_issue_r[e] + in_flight_r[e] &&
-          (!owed[e] || (u_pend.page_r[e] == pend_key(page_r[e], d128_of_r[qid_r[e]]) &&
+          (!owed[e] || (u_pend.page_r[e] ==
+          pend_key(page_r[e], d128_of_r[qid_r[e]], int4_of_r[qid_r[e]]) &&
           u_pend.qid_r[e] == qid_r[e]));
     end
   end
@@ -583,6 +607,8 @@ module bmb_pend_formal
       c_withdraw_with_b : cover (withdraw_valid && kvapp_b && i_b_tag == i_wd_tag);
       c_retire_aborted_append : cover (retire && abort_r[head_r] && withdrawn_r[head_r]);
       c_alias_abort : cover (status_valid && status == ST_PAGE_ALIAS);
+      c_int4_read_after_park : cover (page_read && parked_r[read_qid] && int4_of_r[read_qid]);
+      c_int4_withdraw : cover (withdraw_valid && int4_of_r[qid_r[i_wd_tag]]);
     end
   end
 `else

@@ -36,6 +36,10 @@ module tb_bmb_sched;
     bit zero;
     int tile;
     int page;
+    int bursts;
+    bit sub;
+    longint sub_addr;
+    int sub_beats;
   } item_t;
 
   typedef struct {
@@ -395,20 +399,22 @@ module tb_bmb_sched;
 
   // Reference model: items and commands of one descriptor in program order
   function automatic bit is_malformed(desc_t d);
-    if (d.flags[7:4] != 0 || d.flags[3:2] > 1) return 1'b1;
+    if (d.flags[7:4] != 0 || d.flags[3:2] == 3) return 1'b1;
     if (d.group == 0 || d.group > 16) return 1'b1;
     if (d.ctx_len == 0 || d.ctx_len > 32768) return 1'b1;
     if (longint'(d.app_count) > longint'(d.ctx_len)) return 1'b1;
     if (d.q_ptr % 32 != 0 || d.out_ptr % 32 != 0 || d.lse_ptr % 32 != 0) return 1'b1;
     if (d.bt_ptr % 32 != 0 || d.app_ptr % 32 != 0) return 1'b1;
     if (d.kv_base % 4096 != 0 || d.scale_base % 64 != 0) return 1'b1;
+    if (d.flags[3:2] == 2 && d.scale_base % 128 != 0) return 1'b1;
     return 1'b0;
   endfunction
 
   function automatic int add_item(int kind, int desc, int users, longint base, int beats, bit scale,
                                   longint scale_addr, longint phys, bit zero = 1'b0, int tile = -1,
-                                  int page = -1);
+                                  int page = -1, longint sub_addr = -1, int sub_beats = 0);
     item_t it;
+    longint first_beat;
     it.kind = kind;
     it.desc = desc;
     it.users = users;
@@ -422,6 +428,13 @@ module tb_bmb_sched;
     it.zero = zero;
     it.tile = tile;
     it.page = page;
+    it.sub = sub_addr >= 0;
+    it.sub_addr = sub_addr;
+    it.sub_beats = sub_beats;
+    // Data bursts end at 512-byte lines, then the sub-scale and scale bursts
+    first_beat = base / 32;
+    it.bursts = int'((first_beat + longint'(beats) - 1) / 16 - first_beat / 16) + 1 + int'(scale) +
+        int'(it.sub);
     items.push_back(it);
     if ((kind == ITEM_PAGE || kind == ITEM_V) && !zero) descs[desc].page_items++;
     return items.size() - 1;
@@ -457,14 +470,18 @@ module tb_bmb_sched;
     bit aborted;
     longint last_p1;
     int held;
-    bit fp8;
+    bit fp8, int4;
+    int page_bytes, side_bytes;
     norm_cmd_t  nc;
     kvapp_cmd_t kc;
     d   = descs[di].d;
     fp8 = d.flags[3:2] == 2'd1;
+    int4 = d.flags[3:2] == 2'd2;
     qid = descs[di].qid;
     dim = d.flags[0] ? 128 : 64;
     g   = int'(d.group);
+    page_bytes = int4 ? 16 * dim : 32 * dim;
+    side_bytes = int4 ? 128 : 64;
     aborted = 1'b0;
     last_p1 = 0;
     held = 0;
@@ -545,6 +562,7 @@ module tb_bmb_sched;
         kc.pos = pos_t'(pos);
         kc.d128 = d.flags[0];
         kc.fp8 = fp8;
+        kc.int4 = int4;
         kc.kv_base = d.kv_base;
         kc.scale_base = d.scale_base;
         kc.page0 = page_t'(p0);
@@ -668,6 +686,7 @@ module tb_bmb_sched;
             em.c = '0;
             em.c.d128 = d.flags[0];
             em.c.fp8 = fp8;
+            em.c.int4 = int4;
             em.c.rows_m1 = row_t'(rows - 1);
             em.c.qbuf = qbuf;
             em.c.tile_first = 1'b1;
@@ -696,18 +715,21 @@ module tb_bmb_sched;
             phys_list.push_back(p);
             banks.push_back(page_counter % 2);
             page_counter++;
+            // An INT4 page reads both sub-scale blocks at D = 64, the K block at D = 128
             it = add_item(
                 ITEM_PAGE,
                 di,
                 2,
-                longint'(d.kv_base) + p * 32 * dim,
-                64,
+                longint'(d.kv_base) + p * longint'(page_bytes),
+                int4 ? 32 : 64,
                 1'b1,
-                longint'(d.scale_base) + 64 * p,
+                longint'(d.scale_base) + longint'(side_bytes) * p,
                 p,
                 closing,
                 k,
-                i
+                i,
+                int4 ? longint'(d.scale_base) + 128 * p + 64 : -1,
+                (dim == 64) ? 2 : 1
             );
             k_items.push_back(it);
             es.item = it;
@@ -731,6 +753,7 @@ module tb_bmb_sched;
             em.c.qk = 1'b1;
             em.c.d128 = d.flags[0];
             em.c.fp8 = fp8;
+            em.c.int4 = int4;
             em.c.rows_m1 = row_t'(rows - 1);
             em.c.qbuf = qbuf;
             em.c.bank = 1'(banks[i]);
@@ -755,14 +778,17 @@ module tb_bmb_sched;
                   ITEM_V,
                   di,
                   1,
-                  longint'(d.kv_base) + phys_list[j] * 4096 + 2048,
-                  64,
+                  longint'(d.kv_base) + phys_list[j] * longint'(page_bytes) +
+                      longint'(page_bytes / 2),
+                  int4 ? 32 : 64,
                   1'b0,
                   0,
                   phys_list[j],
                   aborted,
                   k,
-                  j
+                  j,
+                  int4 ? longint'(d.scale_base) + 128 * phys_list[j] + 96 : -1,
+                  1
               );
               exp_vslot.push_back('{it, k_items[j]});
               if (k == 0 && i == 1 && descs[di].abort_mode == ABORT_AT_K1) aborted = 1'b1;
@@ -774,6 +800,7 @@ module tb_bmb_sched;
             em.c.qk = 1'b0;
             em.c.d128 = d.flags[0];
             em.c.fp8 = fp8;
+            em.c.int4 = int4;
             em.c.rows_m1 = row_t'(rows - 1);
             em.c.qbuf = qbuf;
             em.c.bank = 1'(banks[j]);
@@ -801,6 +828,7 @@ module tb_bmb_sched;
       kc.desc_end = 1'b1;
       kc.qid = qid_t'(qid);
       kc.fp8 = fp8;
+      kc.int4 = int4;
       ek.item = -1;
       ek.c = kc;
       exp_kvapp.push_back(ek);
@@ -810,12 +838,12 @@ module tb_bmb_sched;
   // Descriptor construction
   function automatic void add_desc(int seq, bit d128, bit causal, int group, int q_count, int q_pos,
                                    int ctx_len, int app_count, int window, bit slow_b = 1'b0,
-                                   bit fp8 = 1'b0);
+                                   bit fp8 = 1'b0, bit int4 = 1'b0);
     tb_desc_t t;
     desc_t d;
     d = '0;
     d.seq_id = 16'(seq);
-    d.flags = {4'd0, 1'b0, fp8, causal, d128};
+    d.flags = {4'd0, int4, fp8, causal, d128};
     d.group = 8'(group);
     d.q_count = 16'(q_count);
     d.app_count = 16'(app_count);
@@ -905,7 +933,12 @@ module tb_bmb_sched;
     add_raw(d);
     d.group = 8'd1;
     d.flags = 8'h08;
+    d.scale_base = 40'h40;
     add_raw(d);
+    d.flags = 8'h09;
+    d.scale_base = 40'h1_0000_00c0;
+    add_raw(d);
+    d.scale_base = '0;
     d.flags = 8'h0c;
     add_raw(d);
     d.flags = 8'h15;
@@ -1051,6 +1084,76 @@ module tb_bmb_sched;
       win = chance(25) ? rand_range(1, 64) : 0;
       add_desc(seq, d128, causal, g, qc, qpos, ctx, app, win, chance(10), chance(50));
     end
+
+    // INT4 pages. Sixteen tokens of one page in two chunks at D = 64 and four at D = 128,
+    // with slow B responses, fill an entry to 96.
+    add_desc(80, 1'b0, 1'b1, 1, 4, 12, 16, 16, 0, 1'b1, 1'b0, 1'b1);
+    add_desc(81, 1'b1, 1'b1, 8, 2, 14, 16, 16, 0, 1'b1, 1'b0, 1'b1);
+
+    // One-token INT4 decode appends read back at once, with slow B responses
+    add_desc(82, 1'b0, 1'b1, 1, 1, 16, 17, 1, 0, 1'b1, 1'b0, 1'b1);
+    add_desc(82, 1'b0, 1'b1, 1, 1, 17, 18, 1, 0, 1'b1, 1'b0, 1'b1);
+    add_desc(83, 1'b1, 1'b1, 8, 1, 16, 17, 1, 0, 1'b1, 1'b0, 1'b1);
+    add_desc(83, 1'b1, 1'b1, 8, 1, 17, 18, 1, 0, 1'b1, 1'b0, 1'b1);
+
+    // An INT4 page that comes back with its entry at 96 is turned away at the chunk that
+    // opens it, or at the second page of a chunk, which then folds
+    map_pages(84, '{-1, -1, 0});
+    add_desc(84, 1'b0, 1'b1, 1, 1, 47, 48, 48, 0, 1'b0, 1'b0, 1'b1);
+    descs[descs.size()-1].hold_phys = seq_phys[84][0];
+    map_pages(85, '{-1, -1, -1, 1});
+    add_desc(85, 1'b0, 1'b1, 1, 1, 63, 64, 63, 0, 1'b1, 1'b0, 1'b1);
+    descs[descs.size()-1].hold_phys = seq_phys[85][1];
+
+    // INT4 pages apart only above the INT8 key: 2^29 at D = 64 and 2^28 at D = 128. The
+    // first page's B responses are held until all 96 writes to the second have gone out.
+    for (int i = 0; i < 2; i++) begin
+      longint low_page, high_page;
+      int seq;
+      seq = 86 + i;
+      low_page = phys_of(seq, 0);
+      high_page = low_page + ((i == 0) ? 64'h2000_0000 : 64'h1000_0000);
+      seq_phys[seq][1] = high_page;
+      phys_used[high_page] = 1'b1;
+      bt_word[bt_ptr_of(seq)+4] = high_page;
+      bt_first_desc[bt_ptr_of(seq)+4] = 0;
+      add_desc(seq, i == 1, 1'b1, (i == 0) ? 1 : 8, 1, 31, 32, 32, 0, 1'b0, 1'b0, 1'b1);
+      descs[descs.size()-1].d.pool_pages = page_t'(64'h2000_0000 + 20001);
+      descs[descs.size()-1].hold_phys = low_page;
+      descs[descs.size()-1].release_phys = high_page;
+    end
+
+    // INT4 aborts: an append-only descriptor after its second chunk, which withdraws six
+    // per token, and a page read cut off after two of its bursts
+    add_desc(88, 1'b0, 1'b0, 1, 0, 0, 12, 12, 0, 1'b1, 1'b0, 1'b1);
+    descs[descs.size()-1].abort_mode = ABORT_AT_CHUNK1;
+    add_desc(89, 1'b0, 1'b1, 1, 1, 95, 96, 0, 0, 1'b0, 1'b0, 1'b1);
+    descs[descs.size()-1].abort_mode = ABORT_AT_K1;
+    add_desc(90, 1'b1, 1'b1, 8, 1, 95, 96, 0, 0, 1'b0, 1'b0, 1'b1);
+    descs[descs.size()-1].abort_mode = ABORT_AT_K1;
+
+    // An INT8 side table 64 bytes off a 128-byte line stays well-formed
+    add_desc(91, 1'b1, 1'b1, 8, 1, 40, 41, 1, 0);
+    descs[descs.size()-1].d.scale_base = addr_t'(SCALE_BASE + 64);
+
+    // Random steps with INT4, INT8 and FP8 descriptors in flight together
+    seq_next = 92;
+    for (int i = 0; i < 30; i++) begin
+      int seq, ctx, app, qc, g, win, qpos, format;
+      bit d128, causal;
+      seq = seq_next + rand_range(0, 4);
+      d128 = chance(50);
+      causal = chance(70);
+      g = (rand_range(0, 3) == 0) ? rand_range(1, 16) : ((rand_range(0, 1) == 0) ? 1 : 8);
+      ctx = chance(30) ? rand_range(1, 20) : rand_range(1, 300);
+      app = chance(40) ? rand_range(0, (ctx < 40) ? ctx : 40) : 0;
+      qc = chance(10) ? 0 : rand_range(1, chance(70) ? 4 : 40);
+      qpos = ctx - qc + rand_range(-3, 3);
+      if (qpos < 0) qpos = 0;
+      win = chance(25) ? rand_range(1, 64) : 0;
+      format = chance(60) ? 2 : rand_range(0, 1);
+      add_desc(seq, d128, causal, g, qc, qpos, ctx, app, win, chance(10), format == 1, format == 2);
+    end
   endfunction
 
   // cmdq model
@@ -1075,6 +1178,7 @@ module tb_bmb_sched;
   int item_issued[$];
   bit [63:0] item_words[$];
   bit item_scale[$];
+  bit item_sub[$];
   int item_returned[$];
   bit item_cancel[$];
   int page_open[MAX_DESCS];
@@ -1120,6 +1224,11 @@ module tb_bmb_sched;
   int cov_withdraw_with_b = 0;
   int cov_key_split = 0;
   int cov_fp8_pages = 0;
+  int cov_int4_pages = 0;
+  int cov_int4_sub = 0;
+  int cov_int4_full = 0;
+  int cov_int4_key_split = 0;
+  int cov_int4_withdraw = 0;
   int cov_vslot_wait = 0;
   int cov_vslot_depth = 0;
   int cov_vslot_closing = 0;
@@ -1138,6 +1247,11 @@ module tb_bmb_sched;
   kvapp_cmd_t kvapp_cur;
   bit kvapp_active = 1'b0;
   withdraw_t withdraws[$];
+
+  // Write bursts of one appended token
+  function automatic int token_writes_of(bit int4);
+    return int4 ? 6 : 4;
+  endfunction
 
   function automatic bit slot_ready(int slot);
     return slot_busy[slot] && slot_done[slot] == slot_bursts[slot];
@@ -1205,7 +1319,15 @@ module tb_bmb_sched;
     item_issued[it]++;
     if (item_issued[it] > slot_bursts[slot])
       fail($sformatf("item %0d: more bursts than allocated", it));
-    if (r.dest == DEST_SLOT) begin
+    if (r.dest == DEST_SLOT && items[it].sub && int'(r.dest_word) >= 32) begin
+      if (addr != items[it].sub_addr || int'(r.len) != items[it].sub_beats - 1 ||
+          int'(r.dest_word) != 32 || item_sub[it]) begin
+        fail($sformatf("item %0d: bad sub-scale read %h len %0d word %0d, expected %h len %0d",
+                       it, addr, r.len, r.dest_word, items[it].sub_addr, items[it].sub_beats - 1));
+      end
+      item_sub[it] = 1'b1;
+      cov_int4_sub++;
+    end else if (r.dest == DEST_SLOT) begin
       longint off;
       off = addr - items[it].base;
       if (off != 32 * longint'(r.dest_word)) begin
@@ -1294,6 +1416,7 @@ module tb_bmb_sched;
     e = exp_mac.pop_front();
     if (e.item >= 0) e.c.slot = slot_t'(item_slot[e.item]);
     if (c != e.c) fail($sformatf("mac command %p, expected %p", c, e.c));
+    if (c.int4 && !c.no_pages) cov_int4_pages++;
     if (!c.no_pages)
       mac_use.push_back('{int'(c.slot), -1, c.release_slot, 1'b0, rand_range(0, consumer_delay), -1,
                           1'b0, c.d128 && !c.qk});
@@ -1396,11 +1519,14 @@ module tb_bmb_sched;
       int first_tokens;
       first_tokens = 16 - int'(kvapp_cur.pos) % 16;
       if (first_tokens > int'(kvapp_cur.tokens_m1) + 1) first_tokens = int'(kvapp_cur.tokens_m1) + 1;
-      withdraws.push_back('{int'(kvapp_cur.qid), int'(kvapp_cur.tag0), 4 * first_tokens, 1000});
+      withdraws.push_back('{int'(kvapp_cur.qid), int'(kvapp_cur.tag0),
+                            token_writes_of(kvapp_cur.int4) * first_tokens, 1000});
       if (first_tokens < int'(kvapp_cur.tokens_m1) + 1) begin
         withdraws.push_back('{int'(kvapp_cur.qid), int'(kvapp_cur.tag1),
-                              4 * (int'(kvapp_cur.tokens_m1) + 1 - first_tokens), 1000});
+                              token_writes_of(kvapp_cur.int4) *
+                              (int'(kvapp_cur.tokens_m1) + 1 - first_tokens), 1000});
       end
+      if (kvapp_cur.int4) cov_int4_withdraw++;
       kvapp_active = 1'b0;
       return;
     end
@@ -1409,7 +1535,7 @@ module tb_bmb_sched;
       bit second;
       pos = int'(kvapp_cur.pos) + t;
       second = pos / 16 != int'(kvapp_cur.pos) / 16;
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < token_writes_of(kvapp_cur.int4); k++) begin
         write_t w;
         w.last  = 1'b0;
         w.desc  = entry_desc[kvapp_cur.qid];
@@ -1475,6 +1601,7 @@ module tb_bmb_sched;
         if (!item_words[it][w]) fail($sformatf("item %0d: word %0d never read", it, w));
       end
       if (items[it].scale && !item_scale[it]) fail($sformatf("item %0d: scale never read", it));
+      if (items[it].sub && !item_sub[it]) fail($sformatf("item %0d: sub-scales never read", it));
     end
     if ((items[it].kind == ITEM_PAGE || items[it].kind == ITEM_V) && !items[it].zero)
       page_open[items[it].desc]--;
@@ -1563,10 +1690,24 @@ module tb_bmb_sched;
         for (int j = 0; j < bmb_sched_pkg::PEND_ENTRIES; j++) begin
           if (u_sched.u_pend.count_r[i] != 0 && u_sched.u_pend.count_r[j] != 0 &&
               u_sched.u_pend.qid_r[i] == u_sched.u_pend.qid_r[j] &&
-              (u_sched.u_pend.page_r[i] ^ u_sched.u_pend.page_r[j]) == 29'h1000_0000) begin
+              (u_sched.u_pend.page_r[i] ^ u_sched.u_pend.page_r[j]) == 30'h1000_0000) begin
             cov_key_split++;
           end
+          // Pages apart only above the INT8 key of their head size
+          if (u_sched.u_pend.count_r[i] != 0 && u_sched.u_pend.count_r[j] != 0 &&
+              u_sched.u_pend.qid_r[i] == u_sched.u_pend.qid_r[j] &&
+              u_sched.u_pend.int4_r[i] && u_sched.u_pend.int4_r[j] &&
+              (u_sched.u_pend.page_r[i] ^ u_sched.u_pend.page_r[j]) ==
+              (descs[entry_desc[u_sched.u_pend.qid_r[i]]].d.flags[0] ? 30'h1000_0000 :
+                                                                       30'h2000_0000)) begin
+            cov_int4_key_split++;
+          end
         end
+      end
+    end
+    if (rst_n) begin
+      for (int i = 0; i < bmb_sched_pkg::PEND_ENTRIES; i++) begin
+        if (u_sched.u_pend.int4_r[i] && u_sched.u_pend.count_r[i] == 96) cov_int4_full++;
       end
     end
     if (rst_n && i_retire_valid) begin
@@ -1590,12 +1731,15 @@ module tb_bmb_sched;
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
     void'(rand32());
     if (perf) begin
-      // Decode at D128 and G8 over four 4096-token sequences, latency 150 to 300 cycles
+      // Decode at D128 and G8 over four 4096-token sequences, latency 150 to 300 cycles,
+      // with INT4 pages under +int4
       ready_percent = 100;
       latency_min = 150;
       latency_max = 300;
       consumer_delay = 0;
-      for (int i = 0; i < 4; i++) add_desc(50 + i, 1'b1, 1'b1, 8, 1, 4095, 4096, 0, 0);
+      for (int i = 0; i < 4; i++) begin
+        add_desc(50 + i, 1'b1, 1'b1, 8, 1, 4095, 4096, 0, 0, 1'b0, 1'b0, $test$plusargs("int4"));
+      end
     end else begin
       build_cases();
     end
@@ -1608,6 +1752,7 @@ module tb_bmb_sched;
       item_issued.push_back(0);
       item_words.push_back('0);
       item_scale.push_back(1'b0);
+      item_sub.push_back(1'b0);
       item_returned.push_back(0);
       item_cancel.push_back(1'b0);
     end
@@ -1754,6 +1899,9 @@ module tb_bmb_sched;
           if ((o_alloc_bursts == 0) != items[it].zero) begin
             fail($sformatf("item %0d kind %0d: %0d bursts, expected empty %0d", it,
                            items[it].kind, o_alloc_bursts, items[it].zero));
+          end else if (!items[it].zero && int'(o_alloc_bursts) != items[it].bursts) begin
+            fail($sformatf("item %0d kind %0d: %0d bursts, expected %0d", it, items[it].kind,
+                           o_alloc_bursts, items[it].bursts));
           end
           if (items[it].zero) begin
             if (items[it].kind == ITEM_PAGE) cov_closing++;
@@ -1847,7 +1995,8 @@ module tb_bmb_sched;
         if (bresps[i].due > cycle) break;
         if (bresps[i].phys != descs[bresps[i].desc].hold_phys || status_seen[bresps[i].desc] ||
             page_writes.exists(descs[bresps[i].desc].release_phys) &&
-            page_writes[descs[bresps[i].desc].release_phys] == 64) begin
+            page_writes[descs[bresps[i].desc].release_phys] ==
+            16 * token_writes_of(descs[bresps[i].desc].d.flags[3:2] == 2)) begin
           b_next = i;
           break;
         end
@@ -1887,7 +2036,7 @@ module tb_bmb_sched;
         wr_pending[b.qid]--;
         key = $sformatf("%0d:%0d:%0d", b.desc, b.phys, b.token);
         token_writes[key] = (token_writes.exists(key) ? token_writes[key] : 0) + 1;
-        if (token_writes[key] % 4 == 0) begin
+        if (token_writes[key] % token_writes_of(descs[b.desc].d.flags[3:2] == 2) == 0) begin
           app_done[b.phys] = (app_done.exists(b.phys) ? app_done[b.phys] : 0) + 1;
         end
         last_progress = cycle;
@@ -2083,6 +2232,10 @@ module tb_bmb_sched;
              cov_fp8_pages, cov_vslot_wait);
     $display("tb_bmb_sched: coverage: most V slots waiting for smax %0d, empty V slots %0d",
              cov_vslot_depth, cov_vslot_closing);
+    $display("tb_bmb_sched: coverage: INT4 pages %0d, sub-scale bursts %0d, INT4 withdraws %0d",
+             cov_int4_pages, cov_int4_sub, cov_int4_withdraw);
+    $display("tb_bmb_sched: coverage: cycles an INT4 entry holds 96 %0d, INT4 key splits %0d",
+             cov_int4_full, cov_int4_key_split);
     if (perf) begin
       $display("tb_bmb_sched: read port busy %0d of %0d cycles (%0.1f%%)", beats_returned,
                last_beat_cycle - first_burst_cycle + 1,
@@ -2094,7 +2247,8 @@ module tb_bmb_sched;
         cov_withdraw_with_b == 0 || cov_alias_first == 0 || cov_alias_second == 0 ||
         cov_backstop == 0 || cov_backstop_second == 0 || cov_fold_wait == 0 ||
         cov_key_split == 0 || cov_fp8_pages == 0 || cov_vslot_wait == 0 ||
-        cov_vslot_closing == 0) begin
+        cov_vslot_closing == 0 || cov_int4_pages == 0 || cov_int4_sub == 0 ||
+        cov_int4_withdraw == 0 || cov_int4_full == 0 || cov_int4_key_split == 0) begin
       fail("a directed case was not reached");
     end
     $display("tb_bmb_sched: %0d cycles, %0d read bursts, %0d errors", cycle, sched_requests,
