@@ -252,7 +252,7 @@ A descriptor is 64 bytes at ring base + 64 x index. Fields are little-endian.
    * - 2
      - flags
      - Bit 0 D128 (head dimension 128, else 64), bit 1 CAUSAL, bits 3:2 KV_FORMAT (0 INT8,
-       1 FP8 E4M3), other bits 0
+       1 FP8 E4M3, 2 INT4, 3 reserved), other bits 0
    * - 3
      - group
      - Query heads per KV head G, 1 to 16
@@ -291,7 +291,7 @@ A descriptor is 64 bytes at ring base + 64 x index. Fields are little-endian.
      - KV pool base, 4 KB aligned
    * - 49-53
      - scale_base
-     - Scale table base, 64-byte aligned
+     - Scale table base, 64-byte aligned, 128-byte aligned for INT4
    * - 54-58
      - app_ptr
      - BF16 K and V rows to append
@@ -300,10 +300,12 @@ A descriptor is 64 bytes at ring base + 64 x index. Fields are little-endian.
      - 0
 
 Pointers are 40-bit byte addresses, 32-byte aligned unless the table says otherwise. A
-descriptor is malformed when a reserved flag bit is set, KV_FORMAT is 2 or 3, G is 0 or
-above 16, ctx_len is
-0 or above 32,768, app_count exceeds ctx_len, or a pointer is misaligned. A malformed
-descriptor reads and writes nothing and completes with status MALFORMED.
+descriptor is malformed when a reserved flag bit is set, KV_FORMAT is 3, G is 0 or above
+16, ctx_len is 0 or above 32,768, app_count exceeds ctx_len, or a pointer is misaligned.
+The alignment of scale_base depends on the format, so an INT4 descriptor whose
+scale_base is 64-byte but not 128-byte aligned is malformed, and the same scale_base is
+correct for INT8 or FP8. A malformed descriptor reads and writes nothing and completes
+with status MALFORMED.
 
 The context holds positions 0 to ctx_len - 1, and the appended tokens take the last
 app_count of them. Query token i sits at position q_pos + i, and its G query heads are
@@ -314,10 +316,11 @@ position may lie beyond the context. A row with no visible key is empty.
 Memory layouts
 --------------
 
-For head dimension D, physical page P of the pool takes 32 x D bytes at
+For head dimension D, physical page P of an INT8 or FP8 pool takes 32 x D bytes at
 kv_base + 32 x D x P. Its first half holds the K rows of its 16 tokens and the second
 half the V rows, each row D bytes in the descriptor's KV_FORMAT (INT8, or FP8 E4M3 as
-defined in Numerics).
+defined in Numerics). INT4 pages are half as large and have a larger scale entry, as
+described under INT4 pages below.
 
 .. list-table::
    :header-rows: 1
@@ -361,14 +364,24 @@ Token position t lives in logical page t / 16 and token slot t mod 16 of that pa
 numeric formats of the scales, outputs and log-sum-exp are given in the numerics
 section of the design.
 
-KV_FORMAT applies to every page a descriptor appends to or reads, and the page layout,
-block table and scale lines are the same for both formats. An element's value is its
-INT8 or E4M3 value times its token's K or V scale. The engine cannot tell the format of a
-page, so the host must read a page with the format it was written in. A descriptor that
-reads an INT8 page as FP8, or the other way round, completes OK with meaningless outputs.
-An E4M3 NaN byte in the cache (0x7F or 0xFF) is data, not an error. It is read as 0 and
-the descriptor completes with its usual status. The engine's own appends never write a
-NaN or a negative zero.
+KV_FORMAT applies to every page a descriptor appends to or reads. INT8 and FP8 share the
+page layout, block table and scale lines, and an element's value is its INT8 or E4M3
+value times its token's K or V scale. The engine cannot tell the format of a page, so
+the host must read a page with the format it was written in. A descriptor that reads an
+INT8 page as FP8, or the other way round, completes OK with meaningless outputs. A
+descriptor that reads an INT8 or FP8 page as INT4, or the other way round, also
+completes OK with meaningless outputs, and it reads other addresses than the writer
+wrote, because INT4 pages and side entries have other sizes. An E4M3 NaN byte in the
+cache (0x7F or 0xFF) is data, not an error. It is read as 0 and the descriptor completes
+with its usual status. The engine's own appends never write a NaN or a negative zero.
+
+INT4 and INT8 or FP8 pages of one pool overlap in memory. With the same kv_base and D,
+the data of INT4 page P lies in the first or second half of INT8 page P / 2, and with
+the same scale_base the side entry of INT4 page P covers the scale lines of INT8 pages
+2P and 2P + 1. The engine orders appends and reads by page number (see Ordering), not by
+address, so it keeps no order between such overlapping pages of different formats.
+A host that gives memory to a sequence of another format must first have the completion
+records of every descriptor that used it.
 
 The completion record is written as one beat with all strobes set.
 
@@ -424,6 +437,100 @@ The completion record is written as one beat with all strobes set.
      - PAGE_ALIAS
      - The block table maps two logical pages of the append to one physical page
 
+INT4 pages
+----------
+
+A descriptor with KV_FORMAT 2 keeps K and V as 4-bit two's complement integers q, two to
+a byte. Element 2i of a row is the low nibble of byte i and element 2i + 1 the high
+nibble. A row of D elements is cut into D / 32 groups of 32 consecutive elements (group c
+holds elements 32c to 32c + 31), and each group has an unsigned 4-bit sub-scale g of 0
+to 15. Each token keeps one BF16 K scale and one BF16 V scale s as in the other formats,
+and an element's value is s x g x q.
+
+Physical page P takes 16 x D bytes at kv_base + 16 x D x P, with the K rows of its 16
+tokens first and the V rows after them. Its side entry takes 128 bytes at
+scale_base + 128 x P and holds the token scales and both sub-scale blocks. Block tables,
+pool_pages and PAGE_RANGE work as for INT8, and token position t is still token slot
+t mod 16 of logical page t / 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Data
+     - Address
+     - Contents
+   * - K row of token j of page P
+     - kv_base + 16 D P + (D / 2) j
+     - D / 2 bytes, element 2i in the low nibble of byte i
+   * - V row of token j of page P
+     - kv_base + 16 D P + 8 D + (D / 2) j
+     - D / 2 bytes, as the K row
+   * - Token scales of page P
+     - scale_base + 128 P
+     - 64 bytes laid out as the INT8 scale line, BF16 K scale of token j at byte 2j,
+       V scale at byte 32 + 2j
+   * - K sub-scale block of page P
+     - scale_base + 128 P + 64
+     - 32 bytes, sub-scale of group c of token j at nibble j D / 32 + c
+   * - V sub-scale block of page P
+     - scale_base + 128 P + 96
+     - 32 bytes, as the K block
+
+Nibble n of a sub-scale block is in byte n / 2 of the block, the low nibble when n is
+even. At D = 64 the two groups of token j fill byte j (group 0 in the low nibble), and
+bytes 16 to 31 of each block are unused. The engine never writes them and ignores them
+when it reads. At D = 128 the four groups of token j fill bytes 2j and 2j + 1.
+
+For example, at D = 128 element 70 of the V row of token 5 in page 3 is the low nibble
+of byte 35 of that row, which starts at kv_base + 7,488. It is in group 2, which is
+nibble 22 of the V block, the low nibble of byte 11 at scale_base + 491, and its
+token's V scale is at scale_base + 426.
+
+The engine forms g x q as an integer of -120 to 120 and loses nothing on the way to the
+array. A nibble of 8 (q = -8) written by the host is legal and is read exactly, as
+s x g x (-8), but the engine's own appends never write it. A group whose sub-scale is 0
+reads as zeros whatever its nibbles hold. An append quantizes each row to a token scale,
+D / 32 sub-scales and D elements as Numerics defines.
+
+Each token that an INT8 or FP8 descriptor appends is written as four bursts, its K row,
+its V row and their two scales. An INT4 token is written as six, with its two sub-scale
+writes added. Each write other than the rows is one beat whose strobes select only the
+token's own bytes, so the bytes of the other tokens in the side entry are never written.
+For token j of page P:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 38 42
+
+   * - Write
+     - Address
+     - Beats and strobes
+   * - K row
+     - kv_base + 16 D P + (D / 2) j
+     - D / 64 beats, every strobe set
+   * - V row
+     - kv_base + 16 D P + 8 D + (D / 2) j
+     - D / 64 beats, every strobe set
+   * - K token scale
+     - scale_base + 128 P
+     - 1 beat, strobes of bytes 2j and 2j + 1
+   * - V token scale
+     - scale_base + 128 P + 32
+     - 1 beat, strobes of bytes 2j and 2j + 1
+   * - K sub-scales
+     - scale_base + 128 P + 64
+     - 1 beat, strobe of byte j (D = 64), or of bytes 2j and 2j + 1 (D = 128)
+   * - V sub-scales
+     - scale_base + 128 P + 96
+     - 1 beat, strobe of byte j (D = 64), or of bytes 2j and 2j + 1 (D = 128)
+
+The order of a token's six writes among themselves is not defined, and the rules of
+Ordering apply to each of them. A read of an INT4 page reads its 16 x D data bytes and
+its whole side entry, the sub-scale blocks included. An error response on any of these
+reads is a READ_ERROR of the descriptor, and one on any of the six writes a WRITE_ERROR,
+as Errors and abort describes.
+
 Ordering
 --------
 
@@ -435,7 +542,9 @@ Requests can meet on one address or resource in these cases:
 
 - An append and a read of the same page. The read of a descriptor's page is issued only
   after every append write to that page by the same or an earlier descriptor has its B
-  response, so a descriptor always reads its own appended tokens.
+  response, so a descriptor always reads its own appended tokens. For an INT4 page this
+  covers all six writes of every such token, and the page's side-entry reads wait as its
+  data reads do.
 - An append and an earlier read of the same page. An append write of a descriptor is
   issued only after every page read of the earlier queued descriptors of the same
   sequence has returned its data, so a speculative rollback that rewrites a slot never
@@ -467,12 +576,12 @@ completion record carries the status of that event:
      - Status
      - Descriptors aborted
    * - An error response (SLVERR or DECERR) to a read of the descriptor's work: a
-       K or V page burst, a scale line, Q rows, append source rows or block-table
-       beats
+       K or V page burst, a scale line, an INT4 sub-scale burst, Q rows, append source
+       rows or block-table beats
      - READ_ERROR
      - This one and every later one of its sequence
    * - An error response to a write of the descriptor: output rows, log-sum-exp
-       values, appended K or V rows or their scales
+       values, appended K or V rows, their scales or their INT4 sub-scales
      - WRITE_ERROR
      - This one and every later one of its sequence
    * - A block-table entry of a page that the descriptor appends to or reads is at or
@@ -507,9 +616,10 @@ were requested before then are issued, and their data is dropped. A request coun
 issued once the read or write master has taken it, so the reads in the read master's
 address queue and the bursts already held in the write master's buffer can still appear
 on AXI after the abort. So some of its output rows, log-sum-exp values and appended
-tokens may have been written and the rest are not. The host must treat every output of an aborted descriptor as
-unknown, and every token slot it appends to (K row, V row and their two scales) as
-unknown until it rewrites it. Nothing else in the page or its scale line is written. For a
+tokens may have been written and the rest are not. The host must treat every output of
+an aborted descriptor as unknown, and every token slot it appends to (K row, V row,
+their two scales and, for INT4, the token's sub-scale bytes) as unknown until it
+rewrites it. Nothing else in the page or its scale line or side entry is written. For a
 PAGE_RANGE entry nothing is read from or written to any page for that entry, and no
 page stands in for it. For PAGE_ALIAS found at a repeated page, no token of that page is
 written. For PAGE_ALIAS found at the count limit, the chunks that were added to the page
@@ -552,7 +662,8 @@ write side, the output writer (output rows and log-sum-exp values) and the appen
 (appended rows and their scales) can each hold one burst request, and the write master
 holds at most 64 beats of bursts that it has taken but not yet sent on W. A burst is
 taken into the write master whole, before its address is issued. An append burst is one
-K or V row (D / 32 beats) or one scale beat, and any other burst has at most 16 beats.
+K or V row (D / 32 beats, or D / 64 for INT4) or one scale or sub-scale beat, and any
+other burst has at most 16 beats.
 Descriptor fetches and completion records do not belong to a descriptor's own reads and
 writes.
 
@@ -598,10 +709,13 @@ the earlier writes to that page complete, so with such a block table the descrip
 complete with OK or with PAGE_ALIAS.
 
 For this limit, entries count as one page when they agree in their low 29 bits at
-D = 64, or in their low 28 bits at D = 128. These are the entries that address the same
-memory within the 40-bit address space, so the limit never fires for distinct pages. For
-example, at D = 64 entries 5 and 2^28 + 5 (with pool_pages above both) are two pages, and
-an append of 32 tokens across them completes with OK however slowly the writes complete.
+D = 64, or in their low 28 bits at D = 128. INT4 pages are half as large, so for an INT4
+descriptor the entries must agree in their low 30 bits at D = 64 and 29 bits at D = 128.
+These are the entries that address the same memory within the 40-bit address space, so
+the limit never fires for distinct pages. For example, at D = 64 entries 5 and 2^28 + 5
+(with pool_pages above both) are two pages, and an append of 32 tokens across them
+completes with OK however slowly the writes complete. For an INT4 descriptor at D = 64
+the same holds for entries 5 and 2^29 + 5.
 
 Aborted set
 ~~~~~~~~~~~
