@@ -11,7 +11,8 @@ so there is no clock crossing anywhere.
 
 The engine is memory bound by design. At D = 128 a page needs 130 beats on the read
 port and 128 cycles in the array, so the port sets the pace and the rest of the design
-is there to keep it busy.
+is there to keep it busy. The 4-bit format is the exception. Its pages need only 68
+beats, so the array sets their pace (INT4 KV format).
 
 Units
 -----
@@ -57,8 +58,8 @@ request.
        residual store
      - sched, kvbuf, kvapp, mac, smax
    * - bmb_mac (mac_ctrl, kvdec, mac_array, mac_score, mac_acc)
-     - Phase controller, FP8 load decoder, 16 x 32 array, two partial-score banks,
-       accumulator file
+     - Phase controller, FP8 and INT4 load decoder, 16 x 32 array, two partial-score
+       banks, accumulator file
      - sched, kvbuf, qload, smax, norm
    * - bmb_smax (smax_ctrl, smax_score, smax_row, smax_exp, smax_pquant)
      - Score scaling, masks, running maximum, four exp lanes, P quantization,
@@ -69,7 +70,7 @@ request.
      - sched, smax, mac, wdma, cmdq
    * - bmb_kvapp
      - Quantizes appended K and V rows through the shared quantizer and writes the
-       INT8 rows and their scales
+       rows in the descriptor's format, their scales and the INT4 sub-scales
      - sched, qload, kvbuf, wdma, cmdq
    * - bmb_wdma
      - AXI4 write master with a 64-beat buffer, B responses in order, per-entry write
@@ -132,7 +133,9 @@ store sizes above use, against the budget of 40 KB. The block-table lines use a 
 of their six macros, because fakeregfile_32x46 is the smallest 1R1W macro of the
 platform and one beat per word lets a line fill at the read port's rate. The descriptor store and the scale lines share one macro,
 because each used only part of it, and the 2 KB that frees pays for the residual store
-of the query rows. The Q scales and the smax row state are flops.
+of the query rows. The Q scales and the smax row state are flops. The FP8 and INT4
+formats add no store. FP8 token exponents are flops, and INT4 sub-scales land in slot
+words that an INT4 page leaves free.
 
 smax writes a P row into its RAM in one piece when the row's accumulator control comes
 out of the row stage, seven cycles after the row's last weights. Rows issue at most one
@@ -208,21 +211,21 @@ in the same period.
      - Does
    * - Append chunk
      - Translation of each new page, a pending-append entry for each page, a slot
-     - Adds 4 per token to the entries, reads the BF16 rows into the slot, pushes a
-       kvapp command
+     - Adds 4 per token (6 for INT4) to the entries, reads the BF16 rows into the slot,
+       pushes a kvapp command
    * - Q rows
      - One slot, or two at D = 128 with more than 8 rows
      - Reads the BF16 Q rows, pushes qload and norm commands, and for a tile without
        pages one smax command
    * - K (page n)
      - Translation, a slot, room in the park queue if the page has appends owed
-     - Reads the page (D = 64) or its K half (D = 128) and its scale line, or parks
-       that segment, pushes QK(n) to mac and page n to smax
+     - Reads the page (D = 64) or its K half (D = 128), its scale line and for INT4
+       its sub-scales, or parks that segment, pushes QK(n) to mac and page n to smax
    * - V (page n - 1)
      - At D = 128 a slot and room in the V slot FIFO, and room in the park queue if the
        page has appends owed
-     - Pushes PV(n - 1) to mac, and at D = 128 reads or parks the V half into the new
-       slot and pushes that slot to smax
+     - Pushes PV(n - 1) to mac, and at D = 128 reads or parks the V half (with its
+       INT4 sub-scales) into the new slot and pushes that slot to smax
    * - End
      - Room in the norm and kvapp FIFOs
      - Pushes a desc_end command to norm and to kvapp
@@ -450,15 +453,15 @@ quantizer.
    * - Page, D = 64
      - 1
      - 2: mac after the last PV load, smax after reading the scales
-     - 4 + 1 scale
+     - 4 + 1 scale, INT4 2 + 1 sub-scale + 1 scale
    * - K half, D = 128
      - 1
      - 2: mac after the last QK load, smax after reading the scales
-     - 4 + 1 scale
+     - 4 + 1 scale, INT4 2 + 1 sub-scale + 1 scale
    * - V half, D = 128
      - 1
      - 1: mac after the last PV load
-     - 4
+     - 4, INT4 2 + 1 sub-scale
    * - Q rows
      - 1, or 2 at D = 128 with more than 8 rows
      - 1: the quantizer, for qload, after the slot's last row
@@ -474,6 +477,8 @@ or 8r (D = 128, rows 8 to 15 at 8(r - 8) in the second slot). Append token j has
 row at word 8j and V row at 8j + 4 (D = 64), or 16j and 16j + 8 (D = 128). A page's scale
 line goes to words 32 + 2s (K scales) and 33 + 2s (V scales) of the descriptor and
 scale macro, where s is the page slot or K slot, by a 2-beat burst that counts toward that slot.
+An INT4 page uses half the data words and puts its sub-scales after them (INT4 KV format,
+Slot layout).
 
 Slots are allocated in program order only, and each consumer (mac, smax, the quantizer
 for qload and for kvapp) takes its commands in program order and waits only on its own
@@ -558,7 +563,8 @@ order without holding any data back.
 
 bmb_sched_burst cuts each slot segment into bursts that end at every 512-byte boundary.
 That bounds a burst to 16 beats and keeps it inside a 4 KB page. A page segment ends with
-its 2-beat scale burst. The segment FIFO between the sequencer and the burst stage is
+its 2-beat scale burst, and an INT4 segment also carries its sub-scale burst into the
+slot (INT4 KV format). The segment FIFO between the sequencer and the burst stage is
 two deep. ``o_rd_busy`` counts, per queue entry, the bursts accepted by rdma whose last
 beat has not arrived.
 
@@ -687,7 +693,8 @@ already low, because kvbuf saw the beat arrive when it set them, so each beat ta
 cycle from the readers. Only scale and descriptor beats write the macro, and both are rare
 on the R channel. Each of the 16 queue entries is fetched once and not again until it
 retires, so at most 32 descriptor beats can be on their way, and a page brings 2 scale
-beats among at least 66 R beats (64 or 128 data beats and the scale burst). A reader
+beats among at least 36 R beats (32 data beats of a D = 64 INT4 page, its sub-scale
+burst and the scale burst). A reader
 therefore waits a bounded time. The 24 read IDs give no such bound by themselves, because
 an ID is reused as soon as its burst ends. The two readers ask for word pairs (K then V
 scale, descriptor word 0 then word 1), and the odd word always follows a granted even word
@@ -779,7 +786,8 @@ bursts (K row, K scale, V row, V scale), and every B response with source SRC_KV
 one off the entry named by its tag. The scale writes are single beats with a 2-byte
 strobe. A well-formed append adds at most 16 tokens of one descriptor to one page, so a
 count stays at or below 64 (PEND_COUNT_MAX). The sequencer enforces this for any block
-table, as described under Count limit below.
+table, as described under Count limit below. An INT4 token makes six writes, so INT4
+chunks add 6 per token up to a limit of 96 (INT4 KV format).
 
 A read of a page by queue entry q is blocked by every entry with the same page whose
 queue entry is q or older than q in queue order, and by no other. Entries of later
@@ -791,8 +799,8 @@ D = 128 (``pend_key`` in bmb_sched_pkg), which are the page bits that reach a 40
 address. Two pages of one head size and one pool then share a key only when they share
 memory. We keep the key a page number rather than an address, so pages with the same
 number in two pools (two kv_base values), or a D = 64 page and a D = 128 page, also
-meet, which only adds a wait. The key depends on the head size
-of the current descriptor, so the sequencer treats a new descriptor record like a new
+meet, which only adds a wait. INT4 pages are half as large and take one more bit. The key
+depends on the head size and format of the current descriptor, so the sequencer treats a new descriptor record like a new
 translation and waits one cycle for a fresh compare.
 
 For example, descriptor A appends position 16 and reads page 1, and descriptor B of the
@@ -806,8 +814,8 @@ issue-pipeline model shows that livelock.
 kvapp gives counts back without a write in two cases, through a withdraw port
 (``i_withdraw_valid``, ``i_withdraw_tag``, ``i_withdraw_count``) that takes the count
 off the entry in the same way as B responses. A chunk of an aborted descriptor withdraws
-4 per token that it does not write, and a token whose four bursts were not all issued
-withdraws the rest. So an aborted append never leaves an entry behind, and later reads
+4 per token that it does not write (6 for INT4), and a token whose bursts were not all
+issued withdraws the rest. So an aborted append never leaves an entry behind, and later reads
 of its page do not wait forever.
 
 The write-after-read rule covers the opposite order. When a descriptor arrives, bmb_sched
@@ -857,16 +865,17 @@ aborts its descriptor with PAGE_ALIAS.
   number with ``phys1_r``. The check sits beside the PAGE_RANGE check of the same
   translation and acts the same way. A first-page step skips its chunk, and a
   second-page step folds it, so kvapp withdraws the chunk's count.
-- Full entry. An add that would take its entry above 64 is turned away with PAGE_ALIAS
-  in the same way. bmb_sched_pend hands the sequencer the two counts it may add to,
+- Full entry. An add that would take its entry above 64, or 96 for an INT4
+  descriptor, is turned away with PAGE_ALIAS in the same way. bmb_sched_pend hands the sequencer the two counts it may add to,
   listed below. This catches logical pages that come back after other pages, but only
   while enough of their writes are outstanding. An entry holds the tokens of one
   descriptor, and distinct pages of one descriptor never share a key, so it never fires
   on a correct block table.
 - Fold. A fold adds the second page's count to the first page's entry, and that add
-  could pass 64 as well. We let the fold wait while the entry has no room. The
-  descriptor is being aborted by then, so the entry holds only its own earlier tokens,
-  whose writes or withdraws drain it, and the whole chunk needs at most 32.
+  could pass the limit as well. We let the fold wait while the entry has no room under
+  the same limit. The descriptor is being aborted by then, so the entry holds only its
+  own earlier tokens, whose writes or withdraws drain it, and the whole chunk needs at
+  most 32 (48 for INT4).
 
 .. list-table::
    :header-rows: 1
@@ -1086,8 +1095,8 @@ and no data is stored twice.
    * - Unit
      - FP8 work
    * - bmb_sched
-     - KV_FORMAT check (2 and 3 are malformed), the fp8 bit in every command, and at
-       D = 128 the V slot of each page to smax
+     - KV_FORMAT check, the fp8 bit in every command, and at D = 128 the V slot of
+       each page to smax
    * - bmb_quant
      - E4M3 encode of appended K and V rows with their a / 448 scale
    * - bmb_kvbuf
@@ -1114,8 +1123,8 @@ maximum is taken and merged in the next, because the maximum tree did not fit th
 period that a unit port leaves. rdma reports a burst's done in the same cycle as its last beat, so kvbuf
 registers the done as well and counts it in the cycle of the last merge. The entries are
 therefore complete when the slot turns READY, which is a cycle later than it would be
-without the merge, for INT8 and FP8 pages alike. Beats of INT8 pages, Q rows and append rows are merged as well and
-never read.
+without the merge, for pages of every format. Beats of INT8 and INT4 pages, Q rows and
+append rows are merged as well and never read.
 
 Both read ports take the entries in the request cycle and return them from a register
 in the next cycle. A slot can be allocated again, and its entries cleared, in the cycle
@@ -1204,10 +1213,10 @@ At D = 128 the V exponents are in the page's V slot, which sched allocates in th
 after the next page's K step, so it may still be filling when the page's scores are
 ready (FP8-1). The V step pushes the slot it allocates into a four-entry FIFO in
 bmb_sched, and smax pops one entry for every page command with d128 set and no_pages
-clear, INT8 and FP8 pages alike. The last V step of a tile closed by an abort allocates
+clear, whatever its format. The last V step of a tile closed by an abort allocates
 its slot with no bursts and pushes it like any other, so no page is skipped. Each D = 128
 page puts a request into a four-entry queue in smax when it starts, and smax's V stage
-pops the stream in that order. An INT8 page only drops its entry. For an FP8 page the V
+pops the stream in that order. An INT8 or INT4 page only drops its entry. For an FP8 page the V
 stage waits for ``i_slot_ready`` of the popped slot, registered for a cycle, and then
 reads the V exponents in the next cycle the command stage leaves the port free. The
 page's first row does not issue until that read is in.
@@ -1255,6 +1264,182 @@ FIFO toward kvapp in the same cycle an INT8 beat would. Elements 20 or more bina
 the absmax enter the multiplier as zero. The row scale comes from FP8_SCALE_FRAC and
 FP8_SCALE_STEP with the exponent field EA - 9 + step. Query rows are never FP8.
 
+INT4 KV format
+--------------
+
+A descriptor with KV_FORMAT 2 appends and reads its pages as 4-bit elements with a 4-bit
+sub-scale for every group of 32 elements (Interface, INT4 pages). A group is exactly one
+slice of the array, so the decoder can turn a loaded slice into g x q, an integer of
+-120 to 120, with the one sub-scale of that slice. An INT4 page decoded this way is an
+INT8 page with the same token scales, and the array, the score banks, smax and norm run
+on it unchanged. The format travels as the int4 bit in every kvapp, mac and quantizer
+command of the descriptor, with fp8 clear. smax gets no new bit, because an INT4 page
+adds 0 to its scale exponents as an INT8 page does.
+
+A page takes the same slots and the same steps as an INT8 page of its head size, but
+only half of each slot's data words. The sub-scale blocks are read into the slot they
+belong to, in the word after the data, by ordinary slot bursts, so READY covers them and
+an error on one is a READ_ERROR of the page. No macro is added and bmb_mac_array does not
+change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - INT4 work
+   * - bmb_sched
+     - KV_FORMAT 2 and its 128-byte scale_base check, the int4 bit in the mac and kvapp
+       commands, INT4 page addresses and the sub-scale bursts, 6 pending writes per
+       token with a limit of 96, and the longer page key
+   * - bmb_quant
+     - INT4 encode of appended K and V rows: group maxima, sub-scales, 4-bit rounding
+       and the A / 105 token scale
+   * - bmb_kvapp
+     - Packed rows of D / 2 bytes and six writes per token, with the sub-scale bytes
+       under their strobes
+   * - bmb_mac_ctrl
+     - Load addresses of half-word slices, and one sub-scale word read before the
+       first load of a page's K rows and of its V rows
+   * - bmb_kvdec
+     - 256-bit sub-scale register, nibble select and g x q for 32 elements, INT8 and
+       FP8 passed through
+   * - bmb_smax
+     - Nothing. The page adds 0 to its scale exponents and does not wait for its V slot
+
+Slot layout
+~~~~~~~~~~~
+
+An INT4 row is D / 2 bytes, so one 32-byte word holds one D = 64 row or half a D = 128
+row, and the data of a page or page half fills words 0 to 31 of its slot. The sub-scale
+blocks follow at words 32 and 33 (D = 64) or 32 (D = 128). Words 34 to 63, or 33 to 63,
+are not written and not read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Slot
+     - Words
+     - Contents
+   * - Page, D = 64
+     - 0 to 15
+     - K row of token j at word j, slice 0 in bytes 0 to 15, slice 1 in bytes 16 to 31
+   * -
+     - 16 to 31
+     - V row of token j at word 16 + j, slices as for K
+   * -
+     - 32, 33
+     - K sub-scale block, V sub-scale block
+   * - K or V half, D = 128
+     - 0 to 31
+     - Row of token j at words 2j (slices 0 and 1 in the low and high 16 bytes) and
+       2j + 1 (slices 2 and 3)
+   * -
+     - 32
+     - The K sub-scale block in the K slot, the V block in the V slot
+
+Slice c of token j is therefore in word j (K) or 16 + j (V) at D = 64 and in word
+2j + c / 2 at D = 128, in the low half when c is even. Its sub-scale is nibble
+j x D / 32 + c of the block word, bits 4n + 3 to 4n for nibble n. For example, at
+D = 128 slice 3 of token 6 is the high half of word 13 of its slot, and its sub-scale is
+nibble 27, bits 111 to 108 of word 32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 14 30
+
+   * - Step
+     - Read
+     - Beats
+     - Lands in
+   * - Page, D = 64
+     - Page bytes 0 to 511 (K rows)
+     - 16
+     - Slot words 0 to 15
+   * -
+     - Page bytes 512 to 1,023 (V rows)
+     - 16
+     - Slot words 16 to 31
+   * -
+     - scale_base + 128 P + 64, both sub-scale blocks
+     - 2
+     - Slot words 32 and 33
+   * -
+     - scale_base + 128 P, token scales
+     - 2
+     - Scale line of the slot
+   * - K half, D = 128
+     - Page bytes 0 to 1,023 (K rows), two bursts
+     - 32
+     - K slot words 0 to 31
+   * -
+     - scale_base + 128 P + 64, K sub-scale block
+     - 1
+     - K slot word 32
+   * -
+     - scale_base + 128 P, token scales
+     - 2
+     - Scale line of the K slot
+   * - V half, D = 128
+     - Page bytes 1,024 to 2,047 (V rows), two bursts
+     - 32
+     - V slot words 0 to 31
+   * -
+     - scale_base + 128 P + 96, V sub-scale block
+     - 1
+     - V slot word 32
+
+A D = 64 page slot therefore expects 4 bursts (2 data, 1 sub-scale, 1 scale), a D = 128
+K slot 4 and a V slot 3, against 5, 5 and 4 for INT8. The sub-scale bursts are counted
+like data bursts, so they are cancelled, dropped and retired the same way, and the side
+entry is 128-byte aligned, so no burst crosses a 4 KB boundary.
+
+Read port and token rate
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The array loads one token's slice per cycle whatever the format, so a page still costs
+D / 2 cycles of QK (D with more than 8 rows) and D / 2 of PV, plus at most one cycle for
+each of its two sub-scale reads. The port, on the other hand, has half the data to move.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - INT4 page, R up to 8
+     - D = 64
+     - D = 128
+   * - Read beats (data, sub-scales, token scales)
+     - 32 + 2 + 2
+     - 64 + 2 + 2
+   * - Read bursts
+     - 2 + 1 + 1
+     - 4 + 2 + 1
+   * - Array cycles, with the sub-scale reads
+     - 66
+     - 130
+   * - Append, write beats per token
+     - 6
+     - 8
+
+On the target case (decode, D = 128, G = 8) an INT8 page is 130 beats against 128 array
+cycles, so the port sets the pace. An INT4 page is 68 beats against about 130 cycles, so
+the array sets it and the read port can be busy at most 68 / 130 of the time, about
+52 %. QK alone takes 64 array cycles of an INT4 page at G = 8, so no load scheme would
+reach the 90 % read-port target on 512 MACs, and the INT4 figure is a known miss of that
+target. It is measured and reported against 90 % with this bound.
+
+The check that INT4 loses no speed is its token rate. Both formats take about 130
+cycles a page on the target case, one on the port and the other in the array, so INT4
+pages must reach at least 95 % of the tokens per cycle that INT8 pages reach on the same
+case. Latency cover does not change. A page still takes two slots at D = 128 and as long
+in the array, so as many pages are in flight. The 300 cycles of read latency cover
+about 2.3 pages at 130 cycles each, or about 16 bursts at 7 a page, so about 16 of the
+24 read IDs are busy.
+
+The area that INT4 adds, in the decoder, the quantizer and the sequencer and kvapp
+control, is measured by make synth.
+
 Throughput
 ----------
 
@@ -1270,11 +1455,11 @@ score bank full and every scale read granted at once.
      - D = 64
      - D = 128
      - Source
-   * - Read beats per page (K, V, scale line)
+   * - Read beats per INT8 or FP8 page (K, V, scale line)
      - 64 + 2
      - 128 + 2
      - RTL
-   * - Read bursts per page
+   * - Read bursts per INT8 or FP8 page
      - 4 + 1
      - 8 + 1
      - RTL
@@ -1302,7 +1487,7 @@ score bank full and every scale read granted at once.
      - 8
      - 16
      - RTL
-   * - Append, write beats per token
+   * - Append, write beats per INT8 or FP8 token
      - 6
      - 10
      - RTL
@@ -1320,6 +1505,12 @@ the residual costs no array width, and the target case (G = 8) keeps its margin.
 flight, against the 9.6 KB that 300 cycles of read latency needs at 32 bytes per cycle.
 The read-port target of the specification (decode, D = 128, G = 8) is measured by the
 top-level tests, and the README gives the figure.
+
+INT4 pages turn this round. Their 68 beats at D = 128 take about 130 array cycles, so the
+array sets the pace and the port can be busy at most about 52 % of the time on the target
+case, a known miss of the read-port target. INT4 KV format, Read port and token rate,
+gives the per-page figures and the token rate that INT4 pages are checked against as
+well.
 
 At a tile boundary the last PV waits for smax to finish the tile's last page, roughly
 5R + 29 - D / 2 cycles when that is positive (about 6 cycles from the last QK row to a
