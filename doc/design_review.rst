@@ -9,9 +9,9 @@ way before their RTL, by a reviewer who had only the requirements and the change
 specification, which added RV-1 to RV-16. A code review of the RTL found RV-18 to RV-20,
 and a design review of the changes that answer them found RV-17 and RV-21 to RV-28. The
 plan of the FP8 KV format was reviewed in the same way before its RTL, which added FP8-1 to
-FP8-3. Each row
-gives the failing case as it held for the reviewed text, how the design answers it, and
-the test or run that covers it.
+FP8-3. The 4-bit format has a section of its own below. Each row gives the failing case
+as it held for the reviewed text, how the design answers it, and the test or run that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -380,3 +380,68 @@ the test or run that covers it.
      - The banks are 460 bits wide and hold 448, so no score is rounded, and the
        exponents stay in flops because the macros already total 40,848 bytes.
      - make synth: the macro count and byte total
+
+4-bit KV format
+---------------
+
+The plan of the 4-bit KV format with group scales was reviewed by one reviewer with the
+requirements, the plan and the project's documents, before design work, which added
+INT4-1 to INT4-4. The reviewer also went through the one-cycle sub-scale read per block
+and the decoder register, the slot words and burst counts, cancelled slots and error
+responses on sub-scale bursts, INT4, INT8 and FP8 descriptors in flight together, the
+read IDs and latency cover, the storage budget and the accuracy of g x q, and found no
+fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - INT4-1
+     - An INT4 token makes six write bursts, because its sub-scales sit in other beats
+       of the side entry. Counting six per token against the limit of 64, a D = 64
+       prefill of tokens 0 to 15 of one page in two chunks of 8 adds 48 and then 48
+       more before any B response returns, so the second chunk is turned away with
+       PAGE_ALIAS on a correct block table. Counting four, a one-token append drains
+       after four of its six B responses, a parked read goes out before the sub-scale
+       writes land and returns stale data with status OK, and the last two responses
+       take a freed entry below zero.
+     - High
+     - Chunks add and kvapp withdraws 6 per INT4 token, and the per-page limit for INT4
+       is 96 (16 tokens), which the fold's room check also uses (Design, Appends and
+       hazards and INT4 KV format).
+     - int4_prefill_chunks2 and int4_prefill_chunks4 (16 tokens of one page in two and
+       in four chunks) and int4_decode_append_readback (a one-token append read back at
+       once), each with slow B responses, bit-exact, and the pending-count assertions of
+       bmb_sched_pend
+   * - INT4-2
+     - The plan replaced the read-port target with a token-rate figure for INT4 pages.
+       At D = 128 and G = 8 an INT4 page is 68 beats and takes about 130 array cycles,
+       of which QK alone takes 64, so the port is busy at most about 52 % and 90 %
+       would need more MACs than the requirements allow.
+     - High
+     - The 90 % target stands. The read-port figure of the target case with INT4 pages
+       is measured, reported and listed as a known miss with its bound. The token rate
+       (at least 95 % of the tokens per cycle of INT8 pages) is a second check, not a
+       replacement (Design, INT4 KV format).
+     - throughput_decode_int4, which reports both figures
+   * - INT4-3
+     - The pending-append table keys a page by the address bits of a 2 KB (D = 64) or
+       4 KB (D = 128) page. INT4 pages are half that, so pages 5 and 2^29 + 5 of an INT4
+       pool at D = 64 share a key, and a correct block table can complete with
+       PAGE_ALIAS.
+     - Low
+     - INT4 pages are keyed by one more bit, 30 at D = 64 and 29 at D = 128.
+     - int4_key_pages, an INT4 append to two pages whose numbers differ only above the
+       INT8 key, bit-exact and OK
+   * - INT4-4
+     - An all-zero row has A = 0, so every group is both all-zero (g = 0) and the group
+       that holds A (g = 15), and q = x x 105 / (A g) divides by zero. The stored
+       nibbles are undefined, and the reference model and the RTL can disagree.
+     - Low
+     - A row with A = 0 writes zero data, zero sub-scales and a zero scale (Numerics).
+     - int4_zero_tokens, all-zero K and V tokens checked byte for byte in memory
