@@ -1345,6 +1345,25 @@ j x D / 32 + c of the block word, bits 4n + 3 to 4n for nibble n. For example, a
 D = 128 slice 3 of token 6 is the high half of word 13 of its slot, and its sub-scale is
 nibble 27, bits 111 to 108 of word 32.
 
+Page reads
+~~~~~~~~~~
+
+bmb_sched_plan carries the format in the descriptor record, and bmb_sched_seq sets int4
+in every mac and kvapp command of the descriptor, desc_end commands included. The planner
+also finds KV_FORMAT 3 and an INT4 scale_base with bit 6 set malformed.
+
+The sequencer forms a page's beat address as kv_base / 32 plus the page number shifted
+left by 5 (INT4 at D = 64), 6 (INT8 or FP8 at D = 64, INT4 at D = 128) or 7 (INT8 or FP8
+at D = 128). The shift is a mux on the staged translation ahead of the adder that was
+there before. At D = 128 the V step reads from the K address plus 32 beats for INT4 and
+64 for the other formats. The side entry of page P is two scale lines, and its token
+scales are the first of them, line scale_base / 64 + 2P. That line number is always even,
+so the sub-scale beat addresses (beat 2 of the entry for the K block, beat 3 for the V
+block) are the line address with one bit wired in.
+
+An INT4 segment carries 32 data beats, which go out as two 16-beat bursts. bmb_sched_burst
+then sends the sub-scale burst and, if the segment has one, the 2-beat token-scale burst.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 38 14 30
@@ -1391,9 +1410,42 @@ nibble 27, bits 111 to 108 of word 32.
      - V slot word 32
 
 A D = 64 page slot therefore expects 4 bursts (2 data, 1 sub-scale, 1 scale), a D = 128
-K slot 4 and a V slot 3, against 5, 5 and 4 for INT8. The sub-scale bursts are counted
-like data bursts, so they are cancelled, dropped and retired the same way, and the side
-entry is 128-byte aligned, so no burst crosses a 4 KB boundary.
+K slot 4 and a V slot 3, against 5, 5 and 4 for INT8. An INT4 page at D = 128 is 35 + 33
+= 68 beats on the read port, against 130 for INT8. The sub-scale burst is a plain slot
+burst, so it is counted in the slot's expected bursts, READY covers it, an error response
+on it makes the page a READ_ERROR, and a cancel counts it like any other burst issued.
+The side entry is 128-byte aligned, so no burst crosses a 4 KB boundary. A parked segment
+keeps its address in 1 KB units with a flag for a 32-beat segment, and it keeps its
+sub-scale flags, so a parked INT4 segment leaves the park queue with exactly the bursts
+it would have had without the wait.
+
+Pending appends
+~~~~~~~~~~~~~~~
+
+An INT4 token makes six write bursts, so its chunk step adds 6 per token to the table
+entry and kvapp withdraws 6 per token that it does not write. The limit of an entry is 96
+for an INT4 descriptor and 64 otherwise, 16 tokens of one page either way, and both fit
+the 7-bit count. The fold's room check uses the same limit. The sequencer works out the
+room (limit minus the add) from the chunk record alone, so the table's count, which
+arrives late in the cycle, meets only a compare as before. Each entry records its format,
+and the assertions of bmb_sched_pend check that every add is a whole number of tokens (a
+multiple of 6 or 4) and that no count passes its own limit.
+
+For example, a prefill at D = 64 of positions 0 to 15 on one page in two chunks of 8 adds
+48 and then 48, exactly 96, which is accepted while no B response has come back. At the
+old limit of 64 the second chunk would be turned away with PAGE_ALIAS. Counting 4 per
+token instead would let a one-token decode append drain after four of its six B
+responses, so a read parked on it would go out before the sub-scale writes land, and the
+last two responses would take the freed entry below zero (INT4-1).
+
+The key of an INT4 page is one bit wider than that of an INT8 page of the same head size,
+because the page is half as large: 30 bits at D = 64 and 29 at D = 128. ``pend_key``
+takes the format as well as the head size, and the key register is 30 bits wide. For
+example, pages 5 and 2^29 + 5 of an INT4 pool at D = 64 are 512 GB apart. Under the
+29-bit INT8 key they would share an entry, and a correct block table that appends 16
+tokens to each could end with PAGE_ALIAS once the first page's entry holds 96 (INT4-3).
+The key is still a page number, so an INT4 page and an INT8 page of the same number also
+meet, which only adds a wait.
 
 Read port and token rate
 ~~~~~~~~~~~~~~~~~~~~~~~~

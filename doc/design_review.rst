@@ -414,10 +414,12 @@ fault there.
      - Chunks add and kvapp withdraws 6 per INT4 token, and the per-page limit for INT4
        is 96 (16 tokens), which the fold's room check also uses (Design, Appends and
        hazards and INT4 KV format).
-     - int4_prefill_chunks2 and int4_prefill_chunks4 (16 tokens of one page in two and
-       in four chunks) and int4_decode_append_readback (a one-token append read back at
-       once), each with slow B responses, bit-exact, and the pending-count assertions of
-       bmb_sched_pend
+     - int4_prefill_chunks2, int4_prefill_chunks2_fast, int4_prefill_chunks4 and
+       int4_prefill_chunks4_fast (16 tokens of one page in two and in four chunks, B
+       responses held 2,000 or 3,000 cycles), int4_decode_append_readback and
+       int4_decode_append_readback_fast (a one-token append read back at once, with the
+       B responses of the sub-scale writes held), all bit-exact, the INT4 cases of
+       tb_bmb_sched and the pending-count assertions of bmb_sched_pend
    * - INT4-2
      - The plan replaced the read-port target with a token-rate figure for INT4 pages.
        At D = 128 and G = 8 an INT4 page is 68 beats and takes about 130 array cycles,
@@ -436,12 +438,14 @@ fault there.
        PAGE_ALIAS.
      - Low
      - INT4 pages are keyed by one more bit, 30 at D = 64 and 29 at D = 128.
-     - int4_key_pages, an INT4 append to two pages whose numbers differ only above the
-       INT8 key, bit-exact and OK
+     - int4_key_pages, int4_key_pages_bp and int4_key_pages_d128, INT4 appends to two
+       pages whose numbers differ only above the INT8 key, bit-exact and OK, and the
+       matching case of tb_bmb_sched
    * - INT4-4
      - An all-zero row has A = 0, so every group is both all-zero (g = 0) and the group
        that holds A (g = 15), and q = x x 105 / (A g) divides by zero. The stored
        nibbles are undefined, and the reference model and the RTL can disagree.
      - Low
      - A row with A = 0 writes zero data, zero sub-scales and a zero scale (Numerics).
-     - int4_zero_tokens, all-zero K and V tokens checked byte for byte in memory
+     - int4_zero_tokens and int4_zero_tokens_bp, all-zero K and V tokens checked byte
+       for byte in memory
