@@ -1447,6 +1447,132 @@ tokens to each could end with PAGE_ALIAS once the first page's entry holds 96 (I
 The key is still a page number, so an INT4 page and an INT8 page of the same number also
 meet, which only adds a wait.
 
+Load and decode
+~~~~~~~~~~~~~~~
+
+A mac command with int4 set loads its slices in the INT8 order, slice by slice with
+tokens 0 to 15 inside a slice, but a word now holds two slices. mac_ctrl keeps its token
+and slice counters and addresses the word and half that hold each slice, and bmb_kvdec
+multiplies the slice's nibbles by their sub-scale. We call the K or the V of one page a
+block here. Its sub-scale word is read once, before the block's first load, into a
+256-bit register in kvdec.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Page
+     - Word of (token j, slice c)
+     - Half
+   * - D = 64, K
+     - j
+     - c
+   * - D = 64, V
+     - 16 + j
+     - c
+   * - D = 128, K or V slot
+     - 2j + c / 2
+     - c mod 2
+
+Half 0 is bytes 0 to 15 of the word and half 1 bytes 16 to 31. INT8 and FP8 commands
+keep their addresses (32 v + 2j + c at D = 64, 4j + c at D = 128). The group of a load,
+n = j D / 32 + c, is the INT8 word address of the token and slice without the V bit, and
+it selects nibble n of the sub-scale word.
+
+The load stage of mac_ctrl has one extra state for INT4. When it takes an INT4 command,
+it spends its first cycle reading the block's sub-scale word (word 32, or 33 for the V
+block at D = 64) through the ordinary load port, and starts slice 0 after it. That read
+loads nothing into the array. A cycle later, with the word, mac_ctrl raises
+``o_dec_subscale_load`` and kvdec writes the word into its register. The load stage
+finishes every slice of a command before it takes the next, so the register is written
+only between blocks. The last load of the block before is requested at least one cycle
+before the sub-scale read, so its beat has already passed the multipliers into the
+decoder's output register when the register is written. Slot release does not change,
+because mac_ctrl releases a slot a cycle after its last data load, which always comes
+after the block's sub-scale read.
+
+The read costs one load cycle per block. It stalls the array only where the loads of a
+job keep exact pace with its compute, which is every block of a tile with up to 8 rows
+and the K block of a larger tile. Above 8 rows a QK job takes 32 cycles, so the V
+block's read hides behind it. INT8 and FP8 commands never enter the extra state, so their
+timing does not change. With every input ready this gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Case
+     - INT8, cycles per page
+     - INT4, cycles per page
+     - INT4 rate against INT8
+   * - D = 64, R = 8
+     - 64
+     - 66
+     - 97.0 %
+   * - D = 64, R = 16
+     - 96
+     - 97
+     - 99.0 %
+   * - D = 128, R = 8
+     - 128
+     - 130
+     - 98.5 %
+   * - D = 128, R = 16
+     - 192
+     - 193
+     - 99.5 %
+
+Decoder
+~~~~~~~
+
+mac_ctrl sends the decoder its flags with the slot data, a cycle after the read as
+before, and adds int4, the half and the sub-scale load. The group index goes out a cycle
+earlier, with the read itself, so kvdec can pick and register g while the slot macro is
+still reading. The path from ``i_data`` to the decoder register is then only the half
+select, a 4 x 4 multiply and the format select, as short as the INT8 path and shorter
+than the FP8 shift. The first load of a block is requested in the cycle its sub-scale
+word arrives, so in that cycle g is taken from ``i_data`` and after it from the register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Register
+     - Bits
+     - Contents
+   * - ``subscale_r``
+     - 256
+     - The block's sub-scale word, written on ``i_subscale_load``. Data only, no reset.
+       At D = 64 its upper 16 bytes come from memory and are never selected
+   * - ``group_subscale_r``
+     - 4
+     - g of the load whose beat arrives next. Data only, no reset
+   * - ``doubled_r``
+     - 11 per element
+     - Twice the decoded element, as for INT8 and FP8
+
+Each of the 32 elements takes its nibble q from the selected half (element 2i in the low
+nibble of byte i) and forms g x q in a signed 4 x 4 multiply with g unsigned. The product
+is within -105 to 105 for elements the engine writes and reaches -120 for a host-written
+q = -8 with g = 15. It is held doubled like an INT8 byte, so the increment and halving
+after the register return exactly g x q. A group with g = 0 loads zeros whatever its
+nibbles.
+
+For example, take token 5, slice 3 of a D = 128 K page. mac_ctrl reads word 11
+(2 x 5 + 1) of the K slot, half 1, and sends group 23 (5 x 4 + 3). If byte 11 of the
+sub-scale word is 0xA7, g is 10, the high nibble because 23 is odd. If byte 16 of word 11
+is 0x9F, elements 0 and 1 of the slice are q = -1 and q = -7 and load as -10 and -70.
+
+kvdec checks every INT4 element against g x q recomputed from the registered beat and
+the sub-scale register, and against its range of -120 to 105. A block state, reset and
+kept for the checks only, lets it assert that the register is written only outside a
+block (from the sub-scale word to the load of the block's last group, 31 at D = 64 and
+63 at D = 128), that every INT4 load follows its block's sub-scale word, and that no INT8
+or FP8 load falls inside an INT4 block. mac_ctrl asserts that each INT4 block starts with
+exactly one sub-scale read of word 32 or 33 and that its data loads stay below word 32.
+The cover point ``int4_subscale_reload`` of kvdec marks the tightest reload, a sub-scale
+word written while the last beat of the block before is still in the output register.
+
 Read port and token rate
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1464,10 +1590,7 @@ each of its two sub-scale reads. The port, on the other hand, has half the data 
    * - Read beats (data, sub-scales, token scales)
      - 32 + 2 + 2
      - 64 + 2 + 2
-   * - Read bursts
-     - 2 + 1 + 1
-     - 4 + 2 + 1
-   * - Array cycles, with the sub-scale reads
+   * - Array cycles, with the sub-scale reads (Load and decode)
      - 66
      - 130
    * - Append, write beats per token
@@ -1479,12 +1602,13 @@ cycles, so the port sets the pace. An INT4 page is 68 beats against about 130 cy
 the array sets it and the read port can be busy at most 68 / 130 of the time, about
 52 %. QK alone takes 64 array cycles of an INT4 page at G = 8, so no load scheme would
 reach the 90 % read-port target on 512 MACs, and the INT4 figure is a known miss of that
-target. It is measured and reported against 90 % with this bound.
+target. The top-level test throughput_decode_int4 measures it against 90 % and reports it
+with this bound.
 
 The check that INT4 loses no speed is its token rate. Both formats take about 130
 cycles a page on the target case, one on the port and the other in the array, so INT4
 pages must reach at least 95 % of the tokens per cycle that INT8 pages reach on the same
-case. Latency cover does not change. A page still takes two slots at D = 128 and as long
+case, which throughput_decode_int4 compares with throughput_decode. Latency cover does not change. A page still takes two slots at D = 128 and as long
 in the array, so as many pages are in flight. The 300 cycles of read latency cover
 about 2.3 pages at 130 cycles each, or about 16 bursts at 7 a page, so about 16 of the
 24 read IDs are busy.
