@@ -446,6 +446,7 @@ fault there.
        that holds A (g = 15), and q = x x 105 / (A g) divides by zero. The stored
        nibbles are undefined, and the reference model and the RTL can disagree.
      - Low
-     - A row with A = 0 writes zero data, zero sub-scales and a zero scale (Numerics).
+     - A row with A = 0 writes zero data, zero sub-scales and a zero scale (Numerics,
+       INT4 encode).
      - int4_zero_tokens and int4_zero_tokens_bp, all-zero K and V tokens checked byte
        for byte in memory

@@ -491,7 +491,7 @@ The engine forms g x q as an integer of -120 to 120 and loses nothing on the way
 array. A nibble of 8 (q = -8) written by the host is legal and is read exactly, as
 s x g x (-8), but the engine's own appends never write it. A group whose sub-scale is 0
 reads as zeros whatever its nibbles hold. An append quantizes each row to a token scale,
-D / 32 sub-scales and D elements as Numerics defines.
+D / 32 sub-scales and D elements as Numerics, INT4 encode, defines.
 
 Each token that an INT8 or FP8 descriptor appends is written as four bursts, its K row,
 its V row and their two scales. An INT4 token is written as six, with its two sub-scale
