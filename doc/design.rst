@@ -1270,7 +1270,7 @@ INT4 KV format
 A descriptor with KV_FORMAT 2 appends and reads its pages as 4-bit elements with a 4-bit
 sub-scale for every group of 32 elements (Interface, INT4 pages). A group is exactly one
 slice of the array, so the decoder can turn a loaded slice into g x q, an integer of
--120 to 120, with the one sub-scale of that slice. An INT4 page decoded this way is an
+-120 to 105, with the one sub-scale of that slice. An INT4 page decoded this way is an
 INT8 page with the same token scales, and the array, the score banks, smax and norm run
 on it unchanged. The format travels as the int4 bit in every kvapp, mac and quantizer
 command of the descriptor, with fp8 clear. smax gets no new bit, because an INT4 page

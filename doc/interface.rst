@@ -487,7 +487,7 @@ of byte 35 of that row, which starts at kv_base + 7,488. It is in group 2, which
 nibble 22 of the V block, the low nibble of byte 11 at scale_base + 491, and its
 token's V scale is at scale_base + 426.
 
-The engine forms g x q as an integer of -120 to 120 and loses nothing on the way to the
+The engine forms g x q as an integer of -120 to 105 and loses nothing on the way to the
 array. A nibble of 8 (q = -8) written by the host is legal and is read exactly, as
 s x g x (-8), but the engine's own appends never write it. A group whose sub-scale is 0
 reads as zeros whatever its nibbles hold. An append quantizes each row to a token scale,
