@@ -42,8 +42,9 @@ class bmb_axi_mem;
   int unsigned w_hold_pct = 1;
   // added to the latency of reads in the V half of a D = 128 page
   int unsigned v_lat = 0;
-  // added to the B delay of appended INT4 sub-scale writes
-  int unsigned sub_b_delay = 0;
+  // added to the B delay of appended INT4 K and V sub-scale writes
+  int unsigned k_sub_b_delay = 0;
+  int unsigned v_sub_b_delay = 0;
   // AR, AW and W ready stay high through reset, so a valid there or in the first cycle after is taken
   bit ready_in_reset = 0;
   bit fault_hold = 0;
@@ -89,7 +90,8 @@ class bmb_axi_mem;
     void'($value$plusargs("whold=%d", w_hold_max));
     void'($value$plusargs("whold_pct=%d", w_hold_pct));
     void'($value$plusargs("vlat=%d", v_lat));
-    void'($value$plusargs("bdelay_sub=%d", sub_b_delay));
+    void'($value$plusargs("bdelay_ksub=%d", k_sub_b_delay));
+    void'($value$plusargs("bdelay_vsub=%d", v_sub_b_delay));
     ready_in_reset = $test$plusargs("ready_in_reset");
     fault_hold = $test$plusargs("fault_hold");
     void'($value$plusargs("rd_err_base=%h", rd_err_base));
@@ -313,7 +315,8 @@ class bmb_axi_mem;
       if (burst.data.size() == burst.len + 1) begin
         void'(writes.pop_front());
         burst.due = now + $urandom_range(b_delay_max, 0);
-        if (sub_b_delay != 0 && tc.subscale_beat.exists(burst.addr >> 5)) burst.due += sub_b_delay;
+        if (tc.subscale_beat.exists(burst.addr >> 5))
+          burst.due += tc.subscale_beat[burst.addr >> 5] ? v_sub_b_delay : k_sub_b_delay;
         if (fault_hold) burst.held = write_burst_faulty(burst);
         responses.push_back(burst);
       end

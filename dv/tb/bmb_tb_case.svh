@@ -115,7 +115,7 @@ class bmb_case;
   bit fp8_read[beat_t];
   bit int4_read[beat_t];
   bit int8_read[beat_t];
-  // INT4 pools, and the side-entry beats that hold appended sub-scales
+  // INT4 pools, and the side-entry beats that hold appended sub-scales, 1 for a V block
   int4_pool_t int4_pools[$];
   bit subscale_beat[beat_t];
 
@@ -518,7 +518,7 @@ class bmb_case;
         if (desc_int4[k]) begin
           regions.add(scales + axi_addr_t'(SUBSCALE_K_OFF + slot * sub_bytes), sub_bytes);
           regions.add(scales + axi_addr_t'(SUBSCALE_V_OFF + slot * sub_bytes), sub_bytes);
-          subscale_beat[beat_t'((scales + axi_addr_t'(SUBSCALE_K_OFF)) >> 5)] = 1;
+          subscale_beat[beat_t'((scales + axi_addr_t'(SUBSCALE_K_OFF)) >> 5)] = 0;
           subscale_beat[beat_t'((scales + axi_addr_t'(SUBSCALE_V_OFF)) >> 5)] = 1;
         end
         for (int unsigned n = 0; n < row_bytes; n += BEAT_BYTES) begin
