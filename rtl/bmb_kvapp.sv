@@ -75,8 +75,6 @@ module bmb_kvapp
   localparam logic [TOKEN_INDEX_W-1:0] INT4_LAST_BEAT_D128 = 3'd1;
   localparam logic [AXI_STRB_W-1:0] SUBSCALE_STRB_D64 = 32'h1;
   localparam logic [AXI_STRB_W-1:0] SUBSCALE_STRB_D128 = 32'h3;
-  localparam int SUBSCALE_BYTES_D64 = 1;
-  localparam int SUBSCALE_BYTES_D128 = 2;
 
   localparam logic [WITHDRAW_W-1:0] ROW_WITHDRAW = WITHDRAW_W'(2);
   localparam logic [WITHDRAW_W-1:0] SCALE_WITHDRAW = WITHDRAW_W'(1);
@@ -448,6 +446,20 @@ module bmb_kvapp
     end
   end
 
+  // Side entry writes repeat one 16-bit field across the beat: the token scale, the two
+  // sub-scale bytes of a D = 128 row, or the sub-scale byte of a D = 64 row twice
+  logic [BF16_W-1:0] side_field;
+
+  always_comb begin
+    if (wr_state_r != WR_SUB_BEAT) begin
+      side_field = wr_scale_r;
+    end else if (wr_d128_r) begin
+      side_field = wr_subscale_r;
+    end else begin
+      side_field = {2{wr_subscale_r[7:0]}};
+    end
+  end
+
   // Row bursts go out only once their first beat is waiting, so wdma is never
   // held on a burst whose data is still in the quantizer.
   always_comb begin
@@ -479,7 +491,7 @@ module bmb_kvapp
       end
       WR_SCALE_BEAT: begin
         o_wr_beat_valid = wr_active_r;
-        o_wr_beat.data  = {(AXI_DATA_W / BF16_W) {wr_scale_r}};
+        o_wr_beat.data  = {(AXI_DATA_W / BF16_W) {side_field}};
         o_wr_beat.strb  = SCALE_STRB << {wr_slot_r, 1'b0};
         o_wr_beat.last  = 1'b1;
       end
@@ -491,11 +503,10 @@ module bmb_kvapp
       WR_SUB_BEAT: begin
         o_wr_beat_valid = wr_active_r;
         o_wr_beat.last  = 1'b1;
+        o_wr_beat.data  = {(AXI_DATA_W / BF16_W) {side_field}};
         if (wr_d128_r) begin
-          o_wr_beat.data = {(AXI_STRB_W / SUBSCALE_BYTES_D128) {wr_subscale_r}};
           o_wr_beat.strb = SUBSCALE_STRB_D128 << {wr_slot_r, 1'b0};
         end else begin
-          o_wr_beat.data = {(AXI_STRB_W / SUBSCALE_BYTES_D64) {wr_subscale_r[7:0]}};
           o_wr_beat.strb = SUBSCALE_STRB_D64 << wr_slot_r;
         end
       end
