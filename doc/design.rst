@@ -1419,34 +1419,6 @@ keeps its address in 1 KB units with a flag for a 32-beat segment, and it keeps 
 sub-scale flags, so a parked INT4 segment leaves the park queue with exactly the bursts
 it would have had without the wait.
 
-Pending appends
-~~~~~~~~~~~~~~~
-
-An INT4 token makes six write bursts, so its chunk step adds 6 per token to the table
-entry and kvapp withdraws 6 per token that it does not write. The limit of an entry is 96
-for an INT4 descriptor and 64 otherwise, 16 tokens of one page either way, and both fit
-the 7-bit count. The fold's room check uses the same limit. The sequencer works out the
-room (limit minus the add) from the chunk record alone, so the table's count, which
-arrives late in the cycle, meets only a compare as before. Each entry records its format,
-and the assertions of bmb_sched_pend check that every add is a whole number of tokens (a
-multiple of 6 or 4) and that no count passes its own limit.
-
-For example, a prefill at D = 64 of positions 0 to 15 on one page in two chunks of 8 adds
-48 and then 48, exactly 96, which is accepted while no B response has come back. At the
-old limit of 64 the second chunk would be turned away with PAGE_ALIAS. Counting 4 per
-token instead would let a one-token decode append drain after four of its six B
-responses, so a read parked on it would go out before the sub-scale writes land, and the
-last two responses would take the freed entry below zero (INT4-1).
-
-The key of an INT4 page is one bit wider than that of an INT8 page of the same head size,
-because the page is half as large: 30 bits at D = 64 and 29 at D = 128. ``pend_key``
-takes the format as well as the head size, and the key register is 30 bits wide. For
-example, pages 5 and 2^29 + 5 of an INT4 pool at D = 64 are 512 GB apart. Under the
-29-bit INT8 key they would share an entry, and a correct block table that appends 16
-tokens to each could end with PAGE_ALIAS once the first page's entry holds 96 (INT4-3).
-The key is still a page number, so an INT4 page and an INT8 page of the same number also
-meet, which only adds a wait.
-
 Load and decode
 ~~~~~~~~~~~~~~~
 
@@ -1572,6 +1544,112 @@ or FP8 load falls inside an INT4 block. mac_ctrl asserts that each INT4 block st
 exactly one sub-scale read of word 32 or 33 and that its data loads stay below word 32.
 The cover point ``int4_subscale_reload`` of kvdec marks the tightest reload, a sub-scale
 word written while the last beat of the block before is still in the output register.
+
+INT4 encode
+~~~~~~~~~~~
+
+An INT4 append row takes the same two passes through the quantizer as an INT8 row, one
+word of 16 BF16 values a cycle, and reads its slot as often. The first pass finds the row
+absmax as before and also the maximum of each group of 32 elements. A group is two
+consecutive words, so its maximum is a tap of the absmax tree. Stage 3 keeps the tree's
+result for the even word, compares it with the odd word's result and writes the larger
+into one of four 15-bit group registers (two used at D = 64). That adds one compare to a
+path that already has one, and nothing to the tree.
+
+In the second pass every word needs the reciprocal of its own group, which depends on the
+row absmax and is known only once the first word of the second pass reaches stage 3. An
+INT4 word therefore takes one stage more than an INT8 word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - INT4 work
+   * - 3
+     - Mantissa, exponent gap and sign of each element, as for INT8. The sub-scale g of
+       the word's group from its group register and the row absmax, and R4[fa] from the
+       absmax fraction
+   * - 3b
+     - The group reciprocal RG = rshr(R4[fa] x G[g], 20), one 21 x 21 multiply. The
+       word's 16 mantissas, 4-bit gaps and signs wait in a 208-bit register
+   * - 4
+     - The shared 8 x 21 multiply of each element by RG and the gap shift. The bits that
+       the shift drops and the 16 bits below the kept ones form one sticky bit
+   * - 5
+     - Round to nearest even at bit 5 of the kept value, clamp to 7 and apply the sign.
+       Four words make one beat of 64 nibbles
+
+The sub-scale is counted without a divide (Numerics, INT4 encode). Stage 3 forms
+T = (15 Mj - 1) >> (EA - ej), which is 0 for a gap of 16 or more, and compares it with
+the 14 multiples k x MA, shift-and-add constants of the registered absmax. g is the number
+of multiples not above T, plus one unless the group is all zero. The group register and
+the multiples come from flops, and the longest path is a subtract, a shift, a 12-bit
+compare and a 14-bit count.
+
+The extra stage costs no throughput. Stage 4 takes words from stage 3b or from stage 3,
+never from both in one cycle (``a_stage4_one_source``), because a word of the next row
+reaches stage 4 only after that row's first pass. For the same reason the row registers
+(absmax, group maxima and row information) stay valid for the extra cycle: the next
+row's first pass, at least four words long, lies between the last word of one second
+pass and the first of the next. Rows of every format can follow each other back to back,
+and INT8, FP8 and query rows keep their latency.
+
+An INT4 beat is four words, so the quantizer takes an output FIFO credit on every fourth
+word of the second pass instead of every second. The first three words of a beat wait in
+the INT8 even-word register and one 64-bit register. The sub-scales of a row are taken
+from the first word of each group and leave with the row's last beat in the 16-bit
+``subscale`` field of ``quant_beat_t``, group j in bits 4j + 3 to 4j, and the FIFO keeps
+them with the beat. The row scale comes from INT4_SCALE_FRAC and INT4_SCALE_STEP with the
+INT8 exponent bias. ``gen_tables.py`` writes INT4_RECIP (128 entries of 21 bits),
+INT4_GROUP_RECIP (16 entries of 21 bits, entry 0 for an all-zero group) and the two
+scale tables into the table package. An all-zero group has every mantissa zero, so its
+elements come out zero whatever RG is, and an all-zero row also gets a zero scale
+(INT4-4). Query rows never take the INT4 path.
+
+Append writes
+~~~~~~~~~~~~~
+
+bmb_kvapp writes an INT4 token as six bursts at the addresses of Interface, INT4 pages,
+three per row in the order row, token scale, sub-scales, K row first. All six carry the
+write tag of the token's page. A dropped burst withdraws itself and the bursts of its row
+still to come, 3, 2 or 1 for an INT4 row against 2 or 1 for an INT8 or FP8 row. The
+sub-scale beat carries the row's sub-scale field repeated across the beat, so the strobed
+bytes hold nibbles j D / 32 to j D / 32 + D / 32 - 1 of the block, low nibble first.
+
+An INT4 row at D = 64 is a single beat, so the next row's beat can reach kvapp's beat
+register before this row's scale writes are out. The token scale and the sub-scales are
+therefore copied out of the beat register when the row's last beat leaves it, for every
+format. When wdma takes every request and beat at once, the write side needs six cycles
+per row at D = 64, against the eight cycles in which the quantizer makes the row.
+
+Pending appends
+~~~~~~~~~~~~~~~
+
+An INT4 token makes six write bursts, so its chunk step adds 6 per token to the table
+entry and kvapp withdraws 6 per token that it does not write. The limit of an entry is 96
+for an INT4 descriptor and 64 otherwise, 16 tokens of one page either way, and both fit
+the 7-bit count. The fold's room check uses the same limit. The sequencer works out the
+room (limit minus the add) from the chunk record alone, so the table's count, which
+arrives late in the cycle, meets only a compare as before. Each entry records its format,
+and the assertions of bmb_sched_pend check that every add is a whole number of tokens (a
+multiple of 6 or 4) and that no count passes its own limit.
+
+For example, a prefill at D = 64 of positions 0 to 15 on one page in two chunks of 8 adds
+48 and then 48, exactly 96, which is accepted while no B response has come back. At the
+old limit of 64 the second chunk would be turned away with PAGE_ALIAS. Counting 4 per
+token instead would let a one-token decode append drain after four of its six B
+responses, so a read parked on it would go out before the sub-scale writes land, and the
+last two responses would take the freed entry below zero (INT4-1).
+
+The key of an INT4 page is one bit wider than that of an INT8 page of the same head size,
+because the page is half as large: 30 bits at D = 64 and 29 at D = 128. ``pend_key``
+takes the format as well as the head size, and the key register is 30 bits wide. For
+example, pages 5 and 2^29 + 5 of an INT4 pool at D = 64 are 512 GB apart. Under the
+29-bit INT8 key they would share an entry, and a correct block table that appends 16
+tokens to each could end with PAGE_ALIAS once the first page's entry holds 96 (INT4-3).
+The key is still a page number, so an INT4 page and an INT8 page of the same number also
+meet, which only adds a wait.
 
 Read port and token rate
 ~~~~~~~~~~~~~~~~~~~~~~~~
