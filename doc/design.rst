@@ -1277,9 +1277,8 @@ command of the descriptor, with fp8 clear. smax gets no new bit, because an INT4
 adds 0 to its scale exponents as an INT8 page does.
 
 A page takes the same slots and the same steps as an INT8 page of its head size, but
-only half of each slot's data words. The sub-scale blocks are read into the slot they
-belong to, in the word after the data, by ordinary slot bursts, so READY covers them and
-an error on one is a READ_ERROR of the page. No macro is added and bmb_mac_array does not
+only half of each slot's data words, and its sub-scale blocks are read into the words
+after the data by ordinary slot bursts. No macro is added and bmb_mac_array does not
 change.
 
 .. list-table::
@@ -1359,7 +1358,7 @@ there before. At D = 128 the V step reads from the K address plus 32 beats for I
 64 for the other formats. The side entry of page P is two scale lines, and its token
 scales are the first of them, line scale_base / 64 + 2P. That line number is always even,
 so the sub-scale beat addresses (beat 2 of the entry for the K block, beat 3 for the V
-block) are the line address with one bit wired in.
+block) are wired from the line address without an adder.
 
 An INT4 segment carries 32 data beats, which go out as two 16-beat bursts. bmb_sched_burst
 then sends the sub-scale burst and, if the segment has one, the 2-beat token-scale burst.
@@ -1424,32 +1423,13 @@ Load and decode
 
 A mac command with int4 set loads its slices in the INT8 order, slice by slice with
 tokens 0 to 15 inside a slice, but a word now holds two slices. mac_ctrl keeps its token
-and slice counters and addresses the word and half that hold each slice, and bmb_kvdec
-multiplies the slice's nibbles by their sub-scale. We call the K or the V of one page a
+and slice counters and addresses the word and half that hold each slice (Slot layout),
+and bmb_kvdec multiplies the slice's nibbles by their sub-scale. INT8 and FP8 commands
+keep their addresses (32 v + 2j + c at D = 64, 4j + c at D = 128). The group of an INT4
+load, n = j D / 32 + c, is the INT8 word address of the token and slice without the V
+bit, and it selects nibble n of the sub-scale word. We call the K or the V of one page a
 block here. Its sub-scale word is read once, before the block's first load, into a
 256-bit register in kvdec.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 40 40
-
-   * - Page
-     - Word of (token j, slice c)
-     - Half
-   * - D = 64, K
-     - j
-     - c
-   * - D = 64, V
-     - 16 + j
-     - c
-   * - D = 128, K or V slot
-     - 2j + c / 2
-     - c mod 2
-
-Half 0 is bytes 0 to 15 of the word and half 1 bytes 16 to 31. INT8 and FP8 commands
-keep their addresses (32 v + 2j + c at D = 64, 4j + c at D = 128). The group of a load,
-n = j D / 32 + c, is the INT8 word address of the token and slice without the V bit, and
-it selects nibble n of the sub-scale word.
 
 The load stage of mac_ctrl has one extra state for INT4. When it takes an INT4 command,
 it spends its first cycle reading the block's sub-scale word (word 32, or 33 for the V
