@@ -1616,8 +1616,8 @@ and the assertions of bmb_sched_pend check that every add is a whole number of t
 multiple of 6 or 4) and that no count passes its own limit.
 
 For example, a prefill at D = 64 of positions 0 to 15 on one page in two chunks of 8 adds
-48 and then 48, exactly 96, which is accepted while no B response has come back. At the
-old limit of 64 the second chunk would be turned away with PAGE_ALIAS. Counting 4 per
+48 and then 48, exactly 96, which is accepted while no B response has come back. Under
+the INT8 limit of 64 the second chunk would be turned away with PAGE_ALIAS. Counting 4 per
 token instead would let a one-token decode append drain after four of its six B
 responses, so a read parked on it would go out before the sub-scale writes land, and the
 last two responses would take the freed entry below zero (INT4-1).
