@@ -415,10 +415,10 @@ fault there.
        is 96 (16 tokens), which the fold's room check also uses (Design, Appends and
        hazards and INT4 KV format).
      - int4_prefill_chunks2, int4_prefill_chunks2_fast, int4_prefill_chunks4 and
-       int4_prefill_chunks4_fast (16 tokens of one page in two and in four chunks, B
-       responses held 2,000 or 3,000 cycles), int4_decode_append_readback and
-       int4_decode_append_readback_fast (a one-token append read back at once, with the
-       B responses of the sub-scale writes held), all bit-exact, the INT4 cases of
+       int4_prefill_chunks4_fast (16 tokens of one page in two and in four chunks, with
+       slow B responses), int4_decode_append_readback and
+       int4_decode_append_readback_fast (a one-token append read back at once, with slow
+       B responses on the sub-scale writes), all bit-exact, the INT4 cases of
        tb_bmb_sched and the pending-count assertions of bmb_sched_pend
    * - INT4-2
      - The plan replaced the read-port target with a token-rate figure for INT4 pages.
