@@ -412,8 +412,8 @@ fault there.
        take a freed entry below zero.
      - High
      - Chunks add and kvapp withdraws 6 per INT4 token, and the per-page limit for INT4
-       is 96 (16 tokens), which the fold's room check also uses (Design, Appends and
-       hazards and INT4 KV format).
+       is 96 (16 tokens), which the fold's room check also uses (Design, INT4 KV format,
+       Pending appends).
      - int4_prefill_chunks2, int4_prefill_chunks2_fast, int4_prefill_chunks4 and
        int4_prefill_chunks4_fast (16 tokens of one page in two and in four chunks, with
        slow B responses), int4_decode_append_readback and
@@ -429,7 +429,7 @@ fault there.
      - The 90 % target stands. The read-port figure of the target case with INT4 pages
        is measured, reported and listed as a known miss with its bound. The token rate
        (at least 95 % of the tokens per cycle of INT8 pages) is a second check, not a
-       replacement (Design, INT4 KV format).
+       replacement (Design, INT4 KV format, Read port and token rate).
      - throughput_decode_int4, which reports both figures
    * - INT4-3
      - The pending-append table keys a page by the address bits of a 2 KB (D = 64) or
@@ -437,7 +437,8 @@ fault there.
        pool at D = 64 share a key, and a correct block table can complete with
        PAGE_ALIAS.
      - Low
-     - INT4 pages are keyed by one more bit, 30 at D = 64 and 29 at D = 128.
+     - INT4 pages are keyed by one more bit, 30 at D = 64 and 29 at D = 128
+       (Interface, Repeated append pages).
      - int4_key_pages, int4_key_pages_bp and int4_key_pages_d128, INT4 appends to two
        pages whose numbers differ only above the INT8 key, bit-exact and OK, and the
        matching case of tb_bmb_sched
