@@ -1570,7 +1570,7 @@ compare and a 14-bit count.
 The extra stage costs no throughput. Stage 4 takes words from stage 3b or from stage 3,
 never from both in one cycle (``a_stage4_one_source``), because a word of the next row
 reaches stage 4 only after that row's first pass. For the same reason the row registers
-(absmax, group maxima and row information) stay valid for the extra cycle: the next
+(absmax, group maxima and row information) stay valid for the extra cycle. The next
 row's first pass, at least four words long, lies between the last word of one second
 pass and the first of the next. Rows of every format can follow each other back to back,
 and INT8, FP8 and query rows keep their latency.
@@ -1579,7 +1579,7 @@ An INT4 beat is four words, so the quantizer takes an output FIFO credit on ever
 word of the second pass instead of every second. The first three words of a beat wait in
 the INT8 even-word register and one 64-bit register. The sub-scales of a row are taken
 from the first word of each group and leave with the row's last beat in the 16-bit
-``subscale`` field of ``quant_beat_t``, group j in bits 4j + 3 to 4j, and the FIFO keeps
+``subscale`` field of ``quant_beat_t``, group c in bits 4c + 3 to 4c, and the FIFO keeps
 them with the beat. The row scale comes from INT4_SCALE_FRAC and INT4_SCALE_STEP with the
 INT8 exponent bias. ``gen_tables.py`` writes INT4_RECIP (128 entries of 21 bits),
 INT4_GROUP_RECIP (16 entries of 21 bits, entry 0 for an all-zero group) and the two
