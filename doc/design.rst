@@ -794,14 +794,15 @@ queue entry is q or older than q in queue order, and by no other. Entries of lat
 descriptors never block it, although with run-ahead reads they can be made while the
 read is still parked (DR-1, R2-1). The mask of Run-ahead reads gives exactly this rule.
 Lookups see the registered counts only, so an entry that empties in a cycle still blocks
-for that cycle. The table keys a page by its low 29 bits at D = 64 and its low 28 bits at
-D = 128 (``pend_key`` in bmb_sched_pkg), which are the page bits that reach a 40-bit
+for that cycle. The table keys a page by its low 29 bits at D = 64 and its low 28 bits
+at D = 128 (``pend_key`` in bmb_sched_pkg), which are the page bits that reach a 40-bit
 address. Two pages of one head size and one pool then share a key only when they share
 memory. We keep the key a page number rather than an address, so pages with the same
 number in two pools (two kv_base values), or a D = 64 page and a D = 128 page, also
-meet, which only adds a wait. INT4 pages are half as large and take one more bit. The key
-depends on the head size and format of the current descriptor, so the sequencer treats a new descriptor record like a new
-translation and waits one cycle for a fresh compare.
+meet, which only adds a wait. INT4 pages are half as large and take one more bit. The
+key depends on the head size and format of the current descriptor, so the sequencer
+treats a new descriptor record like a new translation and waits one cycle for a fresh
+compare.
 
 For example, descriptor A appends position 16 and reads page 1, and descriptor B of the
 same sequence then appends position 17. A's chunk makes an entry (page 1, A) and A's
@@ -865,12 +866,12 @@ aborts its descriptor with PAGE_ALIAS.
   number with ``phys1_r``. The check sits beside the PAGE_RANGE check of the same
   translation and acts the same way. A first-page step skips its chunk, and a
   second-page step folds it, so kvapp withdraws the chunk's count.
-- Full entry. An add that would take its entry above 64, or 96 for an INT4
-  descriptor, is turned away with PAGE_ALIAS in the same way. bmb_sched_pend hands the sequencer the two counts it may add to,
-  listed below. This catches logical pages that come back after other pages, but only
-  while enough of their writes are outstanding. An entry holds the tokens of one
-  descriptor, and distinct pages of one descriptor never share a key, so it never fires
-  on a correct block table.
+- Full entry. An add that would take its entry above 64, or 96 for an INT4 descriptor,
+  is turned away with PAGE_ALIAS in the same way. bmb_sched_pend hands the sequencer the
+  two counts it may add to, listed below. This catches logical pages that come back
+  after other pages, but only while enough of their writes are outstanding. An entry
+  holds the tokens of one descriptor, and distinct pages of one descriptor never share a
+  key, so it never fires on a correct block table.
 - Fold. A fold adds the second page's count to the first page's entry, and that add
   could pass the limit as well. We let the fold wait while the entry has no room under
   the same limit. The descriptor is being aborted by then, so the entry holds only its
@@ -1663,13 +1664,13 @@ reach the 90 % read-port target on 512 MACs, and the INT4 figure is a known miss
 target. The top-level test throughput_decode_int4 measures it against 90 % and reports it
 with this bound.
 
-The check that INT4 loses no speed is its token rate. Both formats take about 130
-cycles a page on the target case, one on the port and the other in the array, so INT4
-pages must reach at least 95 % of the tokens per cycle that INT8 pages reach on the same
-case, which throughput_decode_int4 compares with throughput_decode. Latency cover does not change. A page still takes two slots at D = 128 and as long
-in the array, so as many pages are in flight. The 300 cycles of read latency cover
-about 2.3 pages at 130 cycles each, or about 16 bursts at 7 a page, so about 16 of the
-24 read IDs are busy.
+The check that INT4 loses no speed is its token rate. Both formats take about 130 cycles
+a page on the target case, one on the port and the other in the array, so INT4 pages
+must reach at least 95 % of the tokens per cycle that INT8 pages reach on the same case,
+which throughput_decode_int4 compares with throughput_decode. Latency cover does not
+change. A page still takes two slots at D = 128 and as long in the array, so as many
+pages are in flight. The 300 cycles of read latency cover about 2.3 pages at 130 cycles
+each, or about 16 bursts at 7 a page, so about 16 of the 24 read IDs are busy.
 
 The area that INT4 adds, in the decoder, the quantizer and the sequencer and kvapp
 control, is measured by make synth.
