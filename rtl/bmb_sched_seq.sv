@@ -188,6 +188,7 @@ module bmb_sched_seq
   logic [SEG_BEATS_W:0] page_beats;
   logic [SEG_BEATS_W-1:0] page_beats_m1;
   logic [SCALE_LINE_W-1:0] scale_line;
+  logic [SLOT_BURSTS_W-1:0] page_bursts;
 
   // Step control
   logic need_xlat;
@@ -670,7 +671,12 @@ module bmb_sched_seq
   assign o_alloc_valid = need_alloc && step_ready;
   assign alloc_wait = o_alloc_valid && !i_alloc_ready;
   assign fire = step_ready && (!need_alloc || i_alloc_ready);
-  assign o_alloc_bursts = zero_bursts ? '0 :
+
+  // Page segments start on a 1 KB line of an aligned kv_base, so their bursts depend on the
+  // format alone. Taking them from the format keeps the page adder off the slot request.
+  assign page_bursts = desc_r.int4 ? SLOT_BURSTS_W'(3) + SLOT_BURSTS_W'(o_seg.scale) :
+      SLOT_BURSTS_W'(4) + SLOT_BURSTS_W'(o_seg.scale);
+  assign o_alloc_bursts = zero_bursts ? '0 : page_seg ? page_bursts :
       segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale, o_seg.sub);
 
   assign xlat_take = fire && consume_xlat;
@@ -964,6 +970,13 @@ module bmb_sched_seq
   a_aborted_no_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_abort_r |-> !need_xlat)
   else $error("bmb_sched_seq: aborted descriptor waits for a translation");
+
+  a_page_bursts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid && page_seg && !zero_bursts |-> o_alloc_bursts ==
+      segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale, o_seg.sub))
+  else $error("bmb_sched_seq: page segment of %0d bursts at beat %h", o_alloc_bursts,
+                  o_seg.beat_addr);
 
   a_slot_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
