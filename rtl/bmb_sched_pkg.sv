@@ -53,10 +53,15 @@ package bmb_sched_pkg;
     addr_t scale_base;
   } rec_desc_t;
 
+  // add0 and add1 are the table counts of the chunk's first and second page, and room0 and
+  // room1 the most each entry may hold before that add
   typedef struct packed {
     pos_t pos;
     logic [2:0] tokens_m1;
-    logic [3:0] page0_tokens;
+    logic [PEND_ADD_W-1:0] add0;
+    logic [PEND_ADD_W-1:0] add1;
+    logic [PEND_COUNT_W-1:0] room0;
+    logic [PEND_COUNT_W-1:0] room1;
     logic two_pages;
     logic new_page;
     logic first;
@@ -119,6 +124,17 @@ package bmb_sched_pkg;
     logic [SCALE_LINE_W-1:0] scale_line;
     logic [PEND_ENTRIES-1:0] mask;
   } park_t;
+
+  // Table count of a page's tokens, and the room an entry needs for it
+  function automatic logic [PEND_ADD_W-1:0] pend_add(input logic [3:0] tokens, input logic int4);
+    return PEND_ADD_W'({tokens, 2'd0}) + (int4 ? PEND_ADD_W'({tokens, 1'd0}) : '0);
+  endfunction
+
+  function automatic logic [PEND_COUNT_W-1:0] pend_room(input logic [PEND_ADD_W-1:0] add,
+                                                        input logic int4);
+    return (int4 ? PEND_COUNT_W'(PEND_COUNT_MAX_INT4) : PEND_COUNT_W'(PEND_COUNT_MAX)) -
+        PEND_COUNT_W'(add);
+  endfunction
 
   // Bursts of a segment split at 512-byte boundaries, which also keeps them inside 4 KB
   function automatic logic [SLOT_BURSTS_W-1:0] segment_bursts(

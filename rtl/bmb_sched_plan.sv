@@ -79,6 +79,9 @@ module bmb_sched_plan
   logic [3:0] chunk_limit;
   logic [4:0] page_room;
   logic [3:0] page0_tokens;
+  logic int4;
+  logic [PEND_ADD_W-1:0] add0;
+  logic [PEND_ADD_W-1:0] add1;
 
   logic [COUNT_W-1:0] tokens_left_r;
   logic [POS_EXT_W-1:0] first_pos_r;
@@ -173,12 +176,18 @@ module bmb_sched_plan
   assign chunk_tokens = (chunk_left_r < COUNT_W'(chunk_limit)) ? chunk_left_r[3:0] : chunk_limit;
   assign page_room = 5'd16 - 5'(chunk_pos_r[3:0]);
   assign page0_tokens = (5'(chunk_tokens) < page_room) ? chunk_tokens : page_room[3:0];
+  assign int4 = kv_format == KV_FORMAT_INT4;
+  assign add0 = pend_add(page0_tokens, int4);
+  assign add1 = pend_add(chunk_tokens - page0_tokens, int4);
 
   always_comb begin
     chunk_rec = '0;
     chunk_rec.pos = pos_t'(chunk_pos_r);
     chunk_rec.tokens_m1 = 3'(chunk_tokens - 4'd1);
-    chunk_rec.page0_tokens = page0_tokens;
+    chunk_rec.add0 = add0;
+    chunk_rec.add1 = add1;
+    chunk_rec.room0 = pend_room(add0, int4);
+    chunk_rec.room1 = pend_room(add1, int4);
     chunk_rec.two_pages = chunk_tokens != page0_tokens;
     chunk_rec.new_page = chunk_first_r || chunk_pos_r[3:0] == '0;
     chunk_rec.first = chunk_first_r;
@@ -215,7 +224,7 @@ module bmb_sched_plan
     desc_rec.malformed = malformed;
     desc_rec.d128 = d128;
     desc_rec.fp8 = kv_format == KV_FORMAT_FP8;
-    desc_rec.int4 = kv_format == KV_FORMAT_INT4;
+    desc_rec.int4 = int4;
     desc_rec.causal = causal;
     desc_rec.group = group;
     desc_rec.ctx_len = desc.ctx_len;

@@ -148,10 +148,8 @@ module bmb_sched_seq
   logic [PEND_INDEX_W-1:0] tag1_r;
   logic [PEND_INDEX_W-1:0] enter_tag;
   logic enter_hold;
-  logic [3:0] chunk_tokens;
-  logic [3:0] add_tokens;
-  logic [7:0] add_count;
-  logic [7:0] add_room;
+  logic [PEND_ADD_W-1:0] add_count;
+  logic [PEND_COUNT_W-1:0] add_room;
   logic chunk_skip;
   logic chunk_fold;
   logic fold_known;
@@ -286,24 +284,21 @@ module bmb_sched_seq
   assign o_aborted = i_abort | local_abort_r;
 
   // Item fields
-  assign chunk_tokens = 4'(rec_chunk.tokens_m1) + 4'd1;
   assign enter_tag = i_pend_hit ? i_pend_hit_index : i_pend_free_index;
   assign enter_hold = !i_pend_fresh || !(i_pend_hit || i_pend_free_any);
   assign chunk_skip = desc_abort_r || (rec_chunk.new_page && xlat_bad);
 
   // Append page checks. A new page whose number repeats the page before it in the append,
   // or an add that would take its entry past its limit (16 tokens), aborts with PAGE_ALIAS.
-  // Both chunk steps find the page and entry before them in phys1_r and tag1_r. The room is
-  // worked out from the record alone, so the table's late counts only meet a compare.
-  assign add_tokens = (state_r == S_CHUNK_PAGE1) ? chunk_tokens - rec_chunk.page0_tokens :
-      rec_chunk.page0_tokens;
-  assign add_count = desc_r.int4 ? {2'd0, add_tokens, 2'd0} + {3'd0, add_tokens, 1'd0} :
-      {2'd0, add_tokens, 2'd0};
-  assign add_room = (desc_r.int4 ? 8'(PEND_COUNT_MAX_INT4) : 8'(PEND_COUNT_MAX)) - add_count;
+  // Both chunk steps find the page and entry before them in phys1_r and tag1_r. The planner
+  // puts each page's add and the room it needs into the record, so the table's late counts
+  // only meet a compare.
+  assign add_count = (state_r == S_CHUNK_PAGE1) ? rec_chunk.add1 : rec_chunk.add0;
+  assign add_room = (state_r == S_CHUNK_PAGE1) ? rec_chunk.room1 : rec_chunk.room0;
   assign page_repeat = xlat_page_r == phys1_r;
   assign o_pend_tag_index = tag1_r;
-  assign hit_full = 8'(i_pend_hit_count) > add_room;
-  assign tag_full = 8'(i_pend_tag_count) > add_room;
+  assign hit_full = i_pend_hit_count > add_room;
+  assign tag_full = i_pend_tag_count > add_room;
   assign chunk_alias = rec_chunk.new_page ? (!rec_chunk.first && page_repeat) || hit_full :
       tag_full;
   assign fold_known = desc_abort_r || xlat_bad || page_repeat;
@@ -408,7 +403,7 @@ module bmb_sched_seq
 
     o_pend_add_index = enter_tag;
     o_pend_add_page = pend_key(xlat_page_r, desc_r.d128, desc_r.int4);
-    o_pend_add_count = PEND_ADD_W'(add_count);
+    o_pend_add_count = add_count;
 
     o_qload = '0;
     o_qload.slot0 = tile_full ? q_slot0_r : i_alloc_slot;
@@ -674,10 +669,11 @@ module bmb_sched_seq
 
   // Page segments start on a 1 KB line of an aligned kv_base, so their bursts depend on the
   // format alone. Taking them from the format keeps the page adder off the slot request.
+  // Other segments have no scale or sub-scale burst.
   assign page_bursts = desc_r.int4 ? SLOT_BURSTS_W'(3) + SLOT_BURSTS_W'(o_seg.scale) :
       SLOT_BURSTS_W'(4) + SLOT_BURSTS_W'(o_seg.scale);
   assign o_alloc_bursts = zero_bursts ? '0 : page_seg ? page_bursts :
-      segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale, o_seg.sub);
+      segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, 1'b0, 1'b0);
 
   assign xlat_take = fire && consume_xlat;
   assign o_rec_ready = fire && last_step;
@@ -977,6 +973,11 @@ module bmb_sched_seq
       segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, o_seg.scale, o_seg.sub))
   else $error("bmb_sched_seq: page segment of %0d bursts at beat %h", o_alloc_bursts,
                   o_seg.beat_addr);
+
+  a_plain_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_valid && !page_seg |-> !o_seg.scale && !o_seg.sub)
+  else $error("bmb_sched_seq: scale or sub-scale burst outside a page segment");
 
   a_slot_bursts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

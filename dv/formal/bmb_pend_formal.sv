@@ -300,6 +300,7 @@ module bmb_pend_formal
   rec_kind_e        last_kind_r;
   logic             malformed_r;
   logic             d128_r;
+  logic             int4_r;
   logic             first_chunk_r;
   pos_t             next_pos_r;
   logic             rec_load;
@@ -349,7 +350,10 @@ module bmb_pend_formal
     chunk_rec = '0;
     chunk_rec.pos = chunk_pos;
     chunk_rec.tokens_m1 = 3'(chunk_tokens - 4'd1);
-    chunk_rec.page0_tokens = page0_tokens;
+    chunk_rec.add0 = pend_add(page0_tokens, int4_r);
+    chunk_rec.add1 = pend_add(chunk_tokens - page0_tokens, int4_r);
+    chunk_rec.room0 = pend_room(chunk_rec.add0, int4_r);
+    chunk_rec.room1 = pend_room(chunk_rec.add1, int4_r);
     chunk_rec.two_pages = chunk_tokens != page0_tokens;
     chunk_rec.new_page = first_chunk_r || chunk_pos[3:0] == '0;
     chunk_rec.first = first_chunk_r;
@@ -370,6 +374,7 @@ module bmb_pend_formal
       last_kind_r <= REC_END;
       malformed_r <= 1'b0;
       d128_r <= 1'b0;
+      int4_r <= 1'b0;
       first_chunk_r <= 1'b0;
       next_pos_r <= '0;
       next_qid_r <= '0;
@@ -386,6 +391,7 @@ module bmb_pend_formal
             rec_r.payload <= REC_PAYLOAD_W'(desc_rec);
             malformed_r <= i_malformed;
             d128_r <= i_d128;
+            int4_r <= i_int4;
             first_chunk_r <= 1'b1;
             next_qid_r <= next_qid_r + qid_t'(1);
             d128_of_r[next_qid_r] <= i_d128;
