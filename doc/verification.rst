@@ -8,7 +8,10 @@ byte, log-sum-exp value, appended byte and completion record bit for bit. The te
 compares the engine's writes with it, so a test passes only if every byte the engine
 writes is expected and every expected byte is written. The model takes each descriptor's
 KV_FORMAT for every page it appends to or reads, with the E4M3 quantizer, the FP8 decode
-against the token exponent and the exponent adds of Numerics.
+against the token exponent and the exponent adds of Numerics. For INT4 pages it runs the
+group encode of Numerics, INT4 encode, on every appended row, writes each token's rows,
+scales and sub-scales at the addresses of Interface, INT4 pages, and decodes a page into
+the products g x q that the array loads.
 
 When a case injects errors or the host aborts a sequence, the model also decides every
 completion status from the rules of Errors and abort. Where the rules leave the outcome to
@@ -29,28 +32,67 @@ on and random initial state. A Python host model (``dv/model/gen_case.py``) buil
 case from a JSON file in ``dv/tests/cases``: the descriptor ring, block tables with random
 page placement, KV pages and scale lines, queries and append rows. It runs the reference
 model and writes the initial memory, the expected bytes and the expected page reads.
-A descriptor's ``kv_format`` is ``int8`` (the default) or ``fp8``, and ``kv_format_raw``
-writes the field as given, 2 and 3 included. The host writes a sequence's pages in the
-format of its descriptors, as Gaussian rows it quantizes with a scale per token, and a
-case that mixes formats on one sequence needs ``allow_mixed_format``. For FP8 pages
-``fp8_bytes: uniform`` draws every byte code with equal chance under random scales,
-``fp8_exp_sweep`` gives token t of each page the largest exponent field t mod 15 + 1, and
-``fp8_special`` plants each listed byte once in the K half and once in the V half of every
-page.
+A descriptor's ``kv_format`` is ``int8`` (the default), ``fp8`` or ``int4``, and
+``kv_format_raw`` writes the field as given, 3 included. The host writes a sequence's pages
+in the format of its descriptors, as Gaussian rows it quantizes with a scale per
+token, and a case that mixes formats on one sequence needs ``allow_mixed_format``. For FP8
+pages ``fp8_bytes: uniform`` draws every byte code with equal chance under random scales,
+``fp8_exp_sweep`` gives token t of each page the largest exponent field t mod 15 + 1,
+``fp8_exp_random`` gives every K and V row an absmax of 448 x 2^-k with k drawn from 0 to
+14, so token exponents 1 to 15 come up at random, and ``fp8_special`` plants each listed
+byte once in the K half and once in the V half of every page.
+
+The host quantizer for INT4 pages is written apart from the engine's encode, in floating
+point. It takes g = ceil(15 a / A) for each group of 32 elements, the BF16 value of
+A / 105 as the token scale and the nearest q, clipped to 7. ``int4_group_spread`` scales
+the groups of a row apart by up to the given number of binades, so that the sub-scales
+spread below 15. ``int4_specials`` plants each listed kind in a token of its own in the K
+half and in the V half of every page the host writes, away from appended tokens and
+inside the context where the page has room:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Kind
+     - Planted token
+   * - ``minus8``
+     - One to three nibbles of 8 (q = -8) in a group whose sub-scale is not 0
+   * - ``g0``
+     - A sub-scale of 0 over nonzero nibbles
+   * - ``g15``
+     - A sub-scale raised to 15 in a group that had less
+   * - ``zero_scale``
+     - A token scale of 0x0000 over nonzero nibbles and sub-scales
+
+At D = 64 the unused bytes 16 to 31 of every sub-scale block the host writes hold random
+bytes, which a read must ignore. ``int4_app_rows`` replaces the Gaussian append rows of a
+descriptor by rows built for the encoder, whose group 0 holds the row absmax A. With
+``ties`` up to eight elements of every other group fall exactly halfway between two values
+of q. With ``boundary`` the absmax of every other group is exactly k x A / 15, or in about a
+quarter of them the next BF16 value above, which takes g = k + 1. INT4 sequences take pools
+of their own under ``shared_pool``, with pages of 16 x D bytes and side entries of 128
+bytes. The pool of an INT8 or FP8 sequence that a descriptor reads as INT4 keeps pages of
+32 x D bytes and takes side entries of 128 bytes, which leaves room for both layouts.
+
 A case can set block-table entries after the random placement, out of range with
 ``bad_entries`` or to a chosen page with ``forced_entries``, which takes a page number
-(``page``) or the page of another logical page of the sequence (``like``). A case can
-also make the completion ring smaller than its descriptor count with ``cpl_size``, so the
-engine finds the ring full and must hold retirement until the host moves CPL_HEAD.
-With ``ring_size`` at or below its descriptor count the descriptor ring wraps. The host
-then reads RING_HEAD over APB and writes descriptor k into entry k mod RING_SIZE only
-once RING_HEAD has passed the entry's previous descriptor, which keeps at most
-RING_SIZE - 1 descriptors outstanding. RING_TAIL advances modulo RING_SIZE, and a
-RING_HEAD that moves back or lags the records received fails the run. Such a case takes
-no ring error. A scripted RING_TAIL (``first_tail`` and the ``tail`` actions) is then only
+(``page``) or the page of another logical page of the sequence (``like``).
+``physical_pages`` gives a sequence's physical pages in logical order before the others
+are drawn, and can set the size of its pool. Pools above 65,536 pages draw their free
+pages one at a time, so that pools of 2^29 pages stay cheap to set up. ``scale_misalign``
+adds the given number of bytes to a descriptor's scale_base (64 makes an INT4 descriptor
+malformed). A case can also make the completion ring smaller than its descriptor count
+with ``cpl_size``, so the engine finds the ring full and must hold retirement until the
+host moves CPL_HEAD. With ``ring_size`` at or below its descriptor count the descriptor
+ring wraps. The host then reads RING_HEAD over APB and writes descriptor k into entry k
+mod RING_SIZE only once RING_HEAD has passed the entry's previous descriptor, which keeps
+at most RING_SIZE - 1 descriptors outstanding. RING_TAIL advances modulo RING_SIZE, and a
+RING_HEAD that moves back or lags the records received fails the run. Such a case takes no
+ring error. A scripted RING_TAIL (``first_tail`` and the ``tail`` actions) is then only
 the limit up to which the host posts, so the real tail at a host action is at or below the
-one the model plans with, and the statuses it allows can only be wider. The ring index of a
-record and ERR_INDEX are taken as the entry, the descriptor's place in the case modulo
+one the model plans with, and the statuses it allows can only be wider. The ring index of
+a record and ERR_INDEX are taken as the entry, the descriptor's place in the case modulo
 RING_SIZE, because the descriptor lies at ring base + 64 x index. One entry holds many
 descriptors, so ERR_INDEX passes when it is the entry of any error the model allows with
 that code and seq_id, and the record of one of those descriptors must not contradict it.
@@ -85,9 +127,13 @@ descriptor that cannot complete OK may take any value, so they conflict with not
        cycle that one starts, 1 % by default). A case can make one beat answer SLVERR
        or DECERR, on every read of it or on the first n. The beat is named by address, so the error
        lands at its index inside whatever burst covers it. A write whose burst covers a
-       chosen beat gets an error B and does not land in memory. With ``+fault_hold`` a
-       read burst or a B response that carries an error waits in the memory until the host
-       gives the cycle it may go, and a released read burst then goes first and without gaps
+       chosen beat gets an error B and does not land in memory. For an appended INT4
+       token that beat can be its K or V sub-scale beat (fault kind ``app_sub``). With
+       ``+fault_hold`` a read burst or a B response that carries an error waits in the
+       memory until the host gives the cycle it may go, and a released read burst then goes
+       first and without gaps. The B of a write into the K or the V sub-scale block of an
+       INT4 side entry waits ``+bdelay_ksub`` or ``+bdelay_vsub`` cycles beyond its random
+       delay, so that one sub-scale write is the last of its token to complete
    * - APB driver and host
      - Programs the rings, raises RING_TAIL at once, in steps, at scripted points or as RING_HEAD
        frees entries of a wrapping ring, services
@@ -417,6 +463,10 @@ settings. Each runs one case.
      - The read-port target case, which must reach 90 %
    * - throughput_decode_fp8
      - The same case with FP8 pages, which must also reach 90 %
+   * - throughput_decode_int4
+     - The same case with INT4 pages. Its read-port figure is reported against 90 % and
+       misses it by design, and its token rate must reach 95 % of that of
+       throughput_decode in the same run (INT4-2 of the Design review, below)
    * - decode_g16_d64, decode_g16_d128
      - Decode with 16 rows per tile, four sequences of 4,096 tokens, for the read-port use
    * - short_decode_mix
@@ -459,9 +509,13 @@ settings. Each runs one case.
        only in rows whose absmax has the fraction 0 or 96, where 448 / absmax is exact in
        binary. On the suite's seed five rows, in K and in V, have them
    * - fp8_malformed
-     - KV_FORMAT 2 and 3, with and without appends, and reserved flag bit 4 on an FP8
-       descriptor, among good INT8 and FP8 descriptors of the same sequences. They complete
-       MALFORMED and abort nothing
+     - KV_FORMAT 3 with and without appends, and reserved flag bit 4 on an FP8 descriptor,
+       among good INT8 and FP8 descriptors of the same sequences. They complete MALFORMED
+       and abort nothing. The case was written while KV_FORMAT 2 was reserved, and its
+       two KV_FORMAT 2 descriptors (one at D = 64, one at D = 128, each with an append)
+       now read their sequences' FP8 pages as INT4 and append to them as INT4. They must
+       complete OK and bit-exact to the model, with the meaningless outputs that
+       Interface allows for a page read in another format
    * - fp8_v_late, fp8_v_late_fast
      - D = 128 FP8 decodes with G of 4, 8 and 16, two of the sequences with every token
        exponent. The memory adds 400 cycles to every read in the V half of a D = 128 page
@@ -479,6 +533,76 @@ settings. Each runs one case.
    * - fp8_err_page_beat, fp8_err_page_beat_bp, fp8_err_range, fp8_abort_clear,
        fp8_abort_clear_fast
      - Read errors, out-of-range entries and a host abort on FP8 pages (below)
+   * - int4_decode_d64, int4_decode_d64_bp, int4_decode_d128, int4_decode_d128_bp
+     - Three decode steps of seven INT4 sequences at D = 64, with G of 1, 2, 3, 5, 8, 12
+       and 16 and contexts of 16 to 519 tokens, and of six at D = 128, with G of 1, 4, 6,
+       8, 11 and 16 and contexts of 31 to 413. The _bp runs add RVALID gaps, AR and W
+       backpressure and B delays, and the D = 64 one a read latency of 1 to 8 cycles
+   * - int4_prefill_causal, int4_prefill_causal_fast, int4_prefill_causal_slow_b
+     - Causal INT4 prefill chunks at D = 64 and D = 128 whose appended tokens are read by
+       their own tiles and by the later chunks and decodes of their sequence. The second
+       run has read latency of 1 to 4 cycles, heavy W backpressure and B delays of up to 5
+       cycles, the third W backpressure and B delays of up to 1,500 cycles
+   * - int4_mixed_formats, int4_mixed_formats_bp, int4_mixed_formats_fast
+     - Four INT4, two FP8 and two INT8 sequences at D = 64 and D = 128, interleaved in
+       the ring for three steps each, so that the three formats are in flight together.
+       The second run has backpressure and B delays of up to 100 cycles, the third read
+       latency of 1 to 8 cycles
+   * - int4_specials, int4_specials_bp
+     - Host pages of four sequences at D = 64 and D = 128 with the planted specials of
+       ``int4_specials`` (nibbles of -8, sub-scales of 0 and 15, a token scale of 0),
+       beside all-zero K and V tokens, among them a whole K page, a whole V page and
+       appended tokens. Every descriptor completes OK. The second run has read latency of
+       1 to 8 cycles, RVALID gaps, W backpressure and B delays
+   * - int4_app_ties, int4_app_ties_fast
+     - Causal INT4 prefill chunks that append 48 tokens at D = 64, 40 at D = 128 and 4
+       at D = 64, and one-token decodes, all with the ``ties`` rows of ``int4_app_rows``,
+       then decodes that read them back. The appended nibbles must match the model's
+       encode, which rounds each tie as the table product falls (Numerics, INT4 encode).
+       The second run has read latency of 1 to 8 cycles, RVALID gaps, W backpressure and B
+       delays of up to 100 cycles
+   * - int4_app_boundary, int4_app_boundary_fast
+     - The same with the ``boundary`` rows, whose group absmaxima lie exactly on
+       k x A / 15 or one BF16 step above it
+   * - int4_malformed, int4_malformed_fast
+     - KV_FORMAT 3 with and without appends at D = 64 and D = 128, and INT4 descriptors
+       whose scale_base is 64 bytes off a 128-byte line, among good INT4, INT8 and FP8
+       descriptors. These complete MALFORMED and abort nothing. INT8 and FP8 descriptors
+       with such a scale_base are well-formed and must complete OK. The second run has read
+       latency of 1 to 8 cycles, AR and W backpressure and B delays of up to 40 cycles
+   * - int4_prefill_chunks2, int4_prefill_chunks2_fast, int4_prefill_chunks4,
+       int4_prefill_chunks4_fast
+     - Tokens 0 to 15 of one INT4 page appended in two causal chunks of 8 or in four of
+       4, at D = 64 and D = 128, so that the page's pending count can reach 96 before any
+       B response returns, then decodes that append to the next page and read both back.
+       B delays of up to 2,000 cycles, and in the _fast runs up to 3,000 with read latency
+       of 1 to 8 cycles and W backpressure. Every descriptor must complete OK and bit-exact
+       (INT4-1)
+   * - int4_decode_append_readback, int4_decode_append_readback_fast,
+       int4_decode_append_readback_ksub
+     - One-token INT4 decode appends at D = 64 and D = 128, each read back at once by the
+       next descriptor of its sequence, with or without an append of its own. The B of
+       the V sub-scale write waits 2,000 cycles more than the others (600 in the _fast run,
+       with read latency of 1 to 8 cycles). In the _ksub run the K sub-scale write waits
+       1,500 cycles and the V one 300. A read of the page must wait for the last of the
+       token's six B responses (INT4-1)
+   * - int4_key_pages, int4_key_pages_bp, int4_key_pages_d128
+     - Appends of 32 INT4 tokens over two pages whose numbers differ only above the INT8
+       page key, 5 and 2^29 + 5 in a pool of 2^29 + 8 pages at D = 64 (a second sequence
+       takes 2^29 + 6 and 6), and 5 and 2^28 + 5 at D = 128. The appends must complete OK,
+       and they and the later steps that read both pages back must be bit-exact (INT4-3).
+       The _bp run has read latency of 1 to 8 cycles, backpressure and B delays of up to
+       300 cycles, and the D = 128 run W backpressure and the same B delays
+   * - int4_zero_tokens, int4_zero_tokens_bp
+     - All-zero K and V tokens appended by causal INT4 prefills and by decodes at D = 64
+       and D = 128, the first eight K rows of a D = 128 prefill among them. Their zero
+       nibbles, sub-scales and scales are checked in memory byte for byte, and the later
+       steps read them back (INT4-4). The second run has read latency of 1 to 8 cycles,
+       backpressure and B delays of up to 200 cycles
+   * - int4_err_page_beat, int4_err_page_beat_bp, int4_err_subscale, int4_err_range,
+       int4_err_range_bp, int4_err_append, int4_abort_clear, int4_abort_clear_fast
+     - Read errors on INT4 data and sub-scale beats, write errors on appended rows and
+       sub-scales, out-of-range entries and a host abort on INT4 pages (below)
    * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
      - Read errors on a page beat, a scale line, a Q row, an append source row and a
        block-table beat (below)
@@ -528,18 +652,85 @@ settings. Each runs one case.
    * - count_limit, count_limit_fast
      - Appends that put more than 16 tokens on one page (OK or PAGE_ALIAS)
 
+Every run prints the read-port figure (``util``) and a ``rate`` line, which gives the
+context tokens of the descriptors that complete OK, the cycles from the first AR to the B
+of the last completion record, and their ratio (``tokens_per_cycle``). ``+min_util`` fails
+a run whose read-port figure is below the given percentage, as throughput_decode and
+throughput_decode_fp8 use it with 90. ``+util_target`` fails nothing. It prints the figure
+against the given target with ``met`` or ``missed``, and ``dv/run_tests.py`` adds that line
+to the test's result. A test line of ``dv/tests/tests.txt`` with the option
+``rate_vs=TEST:PERCENT`` is judged after every other test of the run. It fails unless its
+tokens per cycle reach PERCENT % of those of TEST, and it also fails when TEST did not pass
+in the same run, so that the check cannot be skipped by leaving TEST out.
+
+throughput_decode_int4 runs the target case (four D = 128 decodes with G = 8 over 4,096
+tokens) on INT4 pages with ``+util_target=90`` and ``rate_vs=throughput_decode:95``, so it
+must be run together with throughput_decode (for example ``--only
+throughput_decode,throughput_decode_int4``). Its read-port figure misses the 90 % target by
+design. An INT4 page there is 68 beats on the port against about 130 cycles in the array,
+so the array's load rate holds the port near 52 % (Design, INT4 KV format, Read port and
+token rate). The test reports that figure as a known miss, and it passes or fails on its
+bytes and its token rate.
+
 The accuracy tests also run ``dv/model/accuracy.py`` on the written output, which decodes
 the BF16 queries, scales and outputs with the ml_dtypes package (an exponent field of 0
 read as zero, as in the engine) and computes the reference attention in NumPy float64.
-FP8 bytes are decoded with ml_dtypes too, a NaN byte as 0. accuracy_ci_fp8 (200 heads) and
+FP8 bytes are decoded with ml_dtypes too, a NaN byte as 0, and INT4 pages as s x g x q from
+their nibbles, sub-scale blocks and token scales. accuracy_ci_fp8 (200 heads) and
 accuracy_full_fp8 (2,000 heads, under ``make accuracy``) repeat the INT8 sets on FP8
-sequences. The bit-exact model keeps its own integer decode and does not import ml_dtypes.
+sequences. Half of their sequences, drawn at random, have host rows at random largest
+exponents (``fp8_exp_random``), so the sets measure the error over token exponents 1 to
+15 and not only near the top of the range. accuracy_ci_int4 (200 heads, in CI) and
+accuracy_full_int4 (2,000 heads, under ``make accuracy``) repeat them on INT4 sequences,
+with the groups of every row spread over three binades (``int4_group_spread``), so that
+the sub-scales take values below 15. As in the other sets, the reference attention is
+computed from the values stored in the pages, so the sets measure the engine's arithmetic
+and not the loss of the format itself. The bit-exact model keeps its own integer decode
+and does not import ml_dtypes.
 ``dv/model/selfcheck.py`` checks the model's E4M3 values, quantizer, FP8 scales and decode
 against ml_dtypes over every absmax and element mantissa and binade distance. They agree
 except where x x 448 / a is an exact tie of the E4M3 grid and RF[fa] is not exact. The
 table's own rounding then picks the side, as Numerics defines it, in 690 of the 417,856
 cases. For example an absmax of 1.015625 and an element of 0.76171875 give 336, which
 ties-to-even takes to 320 and the quantizer to 352 (0x7B).
+
+For INT4 the self-check holds the model's encode and decode against exact fractions and
+against the worked examples of Numerics:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - What must hold
+   * - Encode
+     - On 600 random rows at D = 64 and 128, with groups of very different sizes, zero
+       groups and subnormals, g is exactly ceil(15 a / A), q is the nearest integer to
+       x x 105 / (A g) with ties to even, and the scale agrees with A / 105 rounded by
+       ml_dtypes. q may differ by one only where the exact value lies within 2^-13 of a
+       half, where the table product decides. A row with its signs flipped gives the
+       negated nibbles and the same sub-scales and scale
+   * - Worked examples
+     - The two rows of Numerics, INT4 encode, give the nibbles, sub-scales, scales and
+       table entries shown there
+   * - Zero rows
+     - All-zero and all-subnormal rows of both signs write zero nibbles, zero sub-scales
+       and the scale 0x0000
+   * - Sub-scale boundary
+     - For every absmax mantissa and every k for which k x A / 15 is a BF16 value, at three
+       exponents, a group absmax of exactly k x A / 15 gives g = k, the next BF16 value up
+       k + 1 and the one below k
+   * - Round trip
+     - 40 pages of 16 random rows are encoded, packed into rows and a sub-scale block and
+       read back through the model's page decode, which must return g x q for every
+       element. Every decoded value lies within half a step of its group of the BF16
+       element, plus the error of rounding A / 105 to BF16
+   * - Test rows
+     - The ``ties`` and ``boundary`` rows of the case generator reach at least 80 exact
+       ties and 80 groups at exactly k x A / 15
+   * - Decode
+     - A host nibble of -8 under g = 15 reads -120, and a group with g = 0 reads zero
+       whatever its nibbles
 
 The tests of RV-17 that came before the fix (empty_tiles_qbuf, empty_tiles_window,
 empty_tiles_run_ahead, empty_tiles_random_1 and empty_tiles_random_2) pass without it. The
@@ -567,17 +758,43 @@ Unit testbenches cover the hardest units in more detail. They are listed in
        cycle against a model of the grant rule. Each read error event must come in the
        cycle before the done event of its failed burst
    * - tb_bmb_sched
-     - The sequencer with the walker, with the protocol models' cases as directed tests
+     - The sequencer with the walker, with the protocol models' cases as directed tests.
+       For INT4 it checks the page and sub-scale addresses of every burst, the burst
+       count of every slot, the int4 bit of the mac and kvapp commands, and six writes
+       and withdraws per appended token. Directed cases fill a pending entry to 96 with
+       16 tokens of one page under slow B responses, read one-token appends back at once,
+       turn a chunk away at an entry that holds 96, keep pages that differ only above the
+       INT8 key apart, abort an INT4 append after its second chunk and INT4 page reads after
+       two of their bursts, and find an INT4 scale_base 64 bytes off a 128-byte line
+       malformed and the same scale_base of an INT8 descriptor well-formed. 30 random
+       steps follow with INT4, INT8 and FP8 descriptors in flight together. The run fails
+       when one of the INT4 cases was not reached. Its throughput case (four D = 128
+       decodes at G = 8), run by hand with ``+perf``, takes INT4 pages with ``+int4``
    * - tb_bmb_mac
      - The MAC: back-to-back single-page tiles, a half-size tile followed by a full-size
-       one, and tiles without pages whose Q buffer is handed back late
+       one, and tiles without pages whose Q buffer is handed back late. INT4 tiles at
+       D = 64 and 128 are laid out in the slots as Design, Slot layout, gives, with random
+       bytes in the unused half of the D = 64 sub-scale words, and checked against g x q
+       from an integer model. Their sub-scales are often 0 or 15 and their nibbles cover
+       -8 to 7, and the extreme and saturating tiles take g = 15 with nibbles of -8 and 7,
+       the largest products. Four tiles that run alone must take exactly the cycles per
+       page of Design, Load and decode. The run also fails unless every INT4 page has
+       exactly two sub-scale reads, no load goes past its sub-scale words, and sub-scale
+       reads come right behind an INT4 block and right behind an INT8 or FP8 block
    * - tb_bmb_smax
      - The softmax with normalization: rescale at growth 8 and 9, the plateau over 32,768
        tokens, zero scales, masks, saturation, and tiles without pages whose markers come
        early or late, bit-exact against the reference model
    * - tb_bmb_quant
      - The quantizer with the append unit, Q rows through qload and K and V rows through
-       kvapp
+       kvapp. INT4 K and V rows at D = 64 and 128 are checked against an encode written
+       from Numerics with exact fractions in ``gen_vectors.py``, which also checks the
+       count form of g and the table form of the scale. The rows reach every absmax
+       mantissa and every sub-scale from 0 to 15 at each D, groups at exactly k x A / 15
+       and one BF16 step either side, exact ties, all-zero rows and groups, and scales that
+       flush to zero, and the generator fails when one of these is missing. The testbench
+       checks all six writes of every INT4 token, with the sub-scale bytes under their
+       strobes
    * - tb_bmb_cmdq_abort
      - The abort unit of the command queue under random queue traffic, error events and
        host ABORT and CLEAR writes, checked every cycle against a model of Interface,
@@ -620,6 +837,31 @@ of a row is taken from the R data once all its beats are in. The tie is found fr
 BF16 source row as the quantizer scales it (``MX x RF[fa]``): a tie leaves exactly the
 top one of the bits that the rounding drops set.
 
+For INT4 pages it counts, on R beats that answer OKAY and that only INT4 descriptors read:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Beat
+   * - ``int4_g0``
+     - A sub-scale block beat with a sub-scale of 0
+   * - ``int4_g15``
+     - A sub-scale block beat with a sub-scale of 15
+   * - ``int4_d64_group_0``, ``int4_d64_group_1``
+     - A D = 64 sub-scale block beat in which a token has 15 in group c alone, so that
+       group c by itself holds the token's largest element
+   * - ``int4_d128_group_0`` to ``int4_d128_group_3``
+     - The same at D = 128, for each of the four groups
+   * - ``int4_minus8``
+     - A data beat with a nibble of 8 (q = -8) in a group whose sub-scale, read from memory
+       as it stands, is not 0
+
+At D = 64 only the first 16 bytes of a block beat hold sub-scales, and the random bytes
+after them are not counted. The report holds these nine to the rule of the RTL's own cover
+properties below, so it fails when one of them stayed at zero or is missing from the data.
+
 The report lists the RTL's own cover properties beside these and fails when one of them
 stayed at zero. fp8_fold_waits_v_slot of bmb_smax (the softmax waits for a D = 128 V slot
 to be READY before it reads the V token exponents) must be among them, so the report
@@ -629,6 +871,11 @@ bmb_kvbuf for a slot allocated in the cycle after a load from it (c_realloc_afte
 is reached only by tb_bmb_rdma_kvbuf. No top-level test reaches it, fp8_slot_reuse and
 fp8_one_page_b2b_fast included, and neither did FP8 decodes and random mixes at D = 64
 and D = 128 with G of 1 to 16 and read latencies of 1 to 300 cycles that we ran for it.
+
+int4_subscale_reload of bmb_kvdec must be among the RTL's cover properties as well. It
+marks the tightest reload of the sub-scale register, a block's sub-scale word written
+while the last beat of the block before is still in the decoder's output register
+(Design, INT4 KV format, Decoder).
 
 Formal and mutants
 ------------------
@@ -682,10 +929,11 @@ scale reader asks for the K then the V word of a slot, as smax does, and rdma be
 freely except to a word read in the same cycle. Read data must equal a shadow copy of one
 arbitrary word, a descriptor grant comes only with a request, the two grants are never
 high together, and a descriptor read waits at most 3 cycles while no beat arrives. The
-append-hazard harness includes aborts and withdraws. It checks that no page is read while
-a write owed to it by its own or an older descriptor lacks its B, that every table count
-is accounted for, and that no entry is left when its descriptor retires. Its walker keeps each
-translation up and unchanged until the sequencer takes it, as bwalk does.
+append-hazard harness includes aborts and withdraws, and INT4 descriptors, which owe six
+writes per token against four. It checks that no page is read while a write owed to it
+by its own or an older descriptor lacks its B, that every table count is accounted for,
+and that no entry is left when its descriptor retires. Its walker keeps each translation
+up and unchanged until the sequencer takes it, as bwalk does.
 
 The same script also runs the properties of the bmb_rob, bmb_kvbuf and bmb_pend harnesses
 as concurrent assertions in Verilator under random stimulus (sva_sim). The shared-macro
@@ -801,6 +1049,14 @@ every cycle out of reset, the first one included.
    * - fp8_reset_in_append
      - Three resets while appended FP8 rows wait for their B, two of them part way through
        their W beats
+   * - int4_reset_decode, int4_reset_mixed_late, int4_reset_prefill
+     - One reset in INT4 traffic: int4_decode_d128 at cycle 1,500, int4_mixed_formats at
+       cycle 9,000 with W backpressure and B delays of up to 50 cycles, and
+       int4_prefill_causal at cycle 4,000 with RVALID gaps and W backpressure
+   * - int4_reset_in_append, int4_reset_in_append_fast
+     - Three resets while appended INT4 rows wait for their B, two of them part way through
+       their W beats, with the engine state read back after each. The second run has read
+       latency of 1 to 8 cycles, W backpressure and B delays of up to 400 cycles
 
 Error tests
 -----------
@@ -1044,6 +1300,34 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
      - abort_clear with FP8 pages: a host ABORT of a D = 128 sequence in mid-traffic, CLEAR
        once its records are in, then steps of it that must run OK and bit-exact. The second
        run has read latency of 1 to 8 cycles and backpressure
+   * - int4_err_page_beat, int4_err_page_beat_bp
+     - SLVERR on beat 21 of a D = 64 INT4 page and beat 40 of a D = 128 page (both in the V
+       rows), on the V sub-scale beat of a D = 64 side entry and on the K sub-scale beat
+       of a D = 128 one, in four of six INT4 sequences. The first descriptor that reads each
+       beat completes READ_ERROR, the later ones of its sequence READ_ERROR or ABORTED, the
+       rest OK
+   * - int4_err_subscale
+     - SLVERR on the K and on the V sub-scale beat of side entries at D = 64 and at D = 128,
+       in four of six INT4 sequences, with read latency of 1 to 8 cycles, RVALID gaps, W
+       backpressure and B delays. The statuses are as in int4_err_page_beat
+   * - int4_err_range, int4_err_range_bp
+     - err_range_read and err_range_append on INT4 sequences: an entry equal to pool_pages
+       on a page read at D = 64 and on an append that opens a new page, and 0xFFFFFFFF on
+       the last page of a D = 128 sequence, which its decodes read and append to. Each
+       failing descriptor completes PAGE_RANGE and the later steps of its sequence
+       PAGE_RANGE or ABORTED. The second run has read latency of 1 to 8 cycles,
+       backpressure and B delays of up to 300 cycles
+   * - int4_err_append
+     - SLVERR on the B of the K sub-scale write of a D = 64 decode, on the V sub-scale
+       writes of a D = 128 decode and of a D = 64 causal prefill of 8 tokens, and on the
+       second beat of an appended D = 128 K row, with W backpressure and B delays of up to
+       300 cycles. The first descriptor that writes each beat completes WRITE_ERROR, the
+       later ones of its sequence WRITE_ERROR or ABORTED, the rest OK
+   * - int4_abort_clear, int4_abort_clear_fast
+     - abort_clear with INT4 pages: a host ABORT of a D = 128 sequence at cycle 2,500 among
+       four INT4 sequences, CLEAR once twelve records are in, then four more descriptors,
+       two of them steps of the aborted sequence, which must run OK and bit-exact. The
+       second run has read latency of 1 to 8 cycles and backpressure
 
 A sweep case (``abort_sweep`` in its JSON file) gives the delays, the victim and
 background descriptors, and how often a victim has a second descriptor behind it. The
