@@ -1,10 +1,11 @@
 // Load decoder of bmb_mac. Each byte of a K or V beat of an FP8 page becomes a signed
 // integer against the token exponent, the larger of the two entries that kvbuf sends
-// with the beat, K to 10 bits and V to 8 bits, and INT8 bytes pass through sign-extended. We align and shift each byte
-// as it arrives and register it at twice its value, so the rounding of the shift and
-// the negation of a negative byte share one increment after the register. An INT4 load
-// takes one half of the beat and multiplies its 32 nibbles by the group's sub-scale,
-// which is picked a cycle ahead from a register that holds the block's sub-scale word.
+// with the beat, K to 10 bits and V to 8 bits, and INT8 bytes pass through
+// sign-extended. We align and shift each byte as it arrives and register it at twice
+// its value, so the rounding of the shift and the negation of a negative byte share one
+// increment after the register. An INT4 load takes one half of the beat and multiplies
+// its 32 nibbles by the group's sub-scale, which is picked a cycle ahead from a register
+// that holds the block's sub-scale word.
 module bmb_kvdec
   import bmb_pkg::*;
 #(

@@ -85,7 +85,6 @@ package bmb_pkg;
   localparam int INT4_W = 4;
   localparam int SUBSCALE_W = 4;
   localparam int SUBSCALE_MAX = 15;
-  localparam int INT4_SIDE_BYTES = 128;
   localparam int INT4_SIDE_ALIGN_W = 7;
   localparam int SUBSCALE_K_OFF = 64;
   localparam int SUBSCALE_V_OFF = 96;
