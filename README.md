@@ -2,7 +2,7 @@
 
 Bamburgh-ATTN is a paged-KV-cache attention engine for LLM decode and chunked prefill,
 written in SystemVerilog. A host queues descriptors in a memory ring. For each one the
-engine appends new K and V tokens to a paged cache of INT8 or FP8 E4M3 bytes, computes
+engine appends new K and V tokens to a paged cache of INT8, FP8 E4M3 or 4-bit values, computes
 attention for up to 16 query rows per tile against every visible page, and writes BF16
 outputs, per-row log-sum-exp values and a completion record. Everything runs on one clock with one
 synchronous reset. Memory is reached through one 256-bit AXI4 read master and one AXI4
@@ -88,6 +88,12 @@ results below each name the commit they were measured on.
   are rounded to E4M3 against absmax / 448, and pages are decoded on their way into the
   array against each token's largest exponent (K to 10 bits, V to 8), at the same rate as
   INT8 and bit-exact to the Numerics section
+- 4-bit K and V with group scales (INT4), chosen per descriptor: two elements a byte, a
+  4-bit sub-scale per group of 32 elements beside each token's BF16 scale, pages and side
+  entries of half and twice the INT8 size. Appended tokens get their sub-scales from the
+  group maxima, and pages are decoded on their way into the array as the exact product of
+  sub-scale and element, so everything after the decoder runs as for INT8, bit-exact to the
+  Numerics section
 - INT8 query rows with a 4-bit residual row, so scores carry the query to 1/32 of an INT8
   step
 - Online softmax across pages with the deferred accumulator rescale, BF16 outputs and a
