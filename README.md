@@ -164,38 +164,44 @@ with an empty HOME, and the mutants and the formal results from the same clone.
 
 ## Area by unit
 
-Cell area in um2 after `make synth` at commit 5b2b565, with flops apart from the other
-cells, and the logic of the release beside it. Macros are the SRAM macros of the unit and
-do not count as logic.
+Cell area in um2 after `make synth` at commit 24b3b0b, which is the FP8 block with the
+bmb_kvbuf timing fix and without the INT4 format, with flops apart from the other cells,
+and the logic of the release beside it. Macros are the SRAM macros of the unit and do not
+count as logic. Each entry is rounded on its own, so a column can differ from its total by
+up to 3 um2.
 
 | Unit | Flops | Other cells | Logic | Logic at the release | Macros |
 |---|---|---|---|---|---|
-| bmb_mac_array | part of bmb_mac, 1 of 16 lanes | 24,569 | 3,102.1 | 0 | 40.7 | 606.5 | 54.3 | 940.0 | 29.6 | 0 | 0 | 21911094458c |
-| bmb_smax (ctrl, score, row, exp, pquant) | 3,498 | 6,105 | 9,601 | 9,045 | 330 |
-| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,841 | 8,142 | 8,187 | 0 |
-| bmb_mac without the array and the decoder (accumulators, scores, control) | 808 | 4,001 | 4,810 | 4,693 | 5,317 |
-| bmb_sched | 1,931 | 2,535 | 4,466 | 4,456 | 0 |
-| bmb_qload with bmb_quant | 1,078 | 3,307 | 4,385 | 3,875 | 3,952 |
-| bmb_kvbuf | 539 | 1,542 | 2,082 | 672 | 13,657 |
-| bmb_cmdq with bmb_cmdq_abort | 684 | 1,286 | 1,970 | 1,794 | 0 |
-| bmb_rdma | whole | 9,358 | 1,216.4 | 0 | 46.0 | 528.3 | 37.2 | 935.8 | 31.6 | 0 | 0 | 5b2b5656dd99 |
+| bmb_mac_array | 6,218 | 38,328 | 44,546 | 36,541 | 0 |
+| bmb_smax (ctrl, score, row, exp, pquant) | 3,498 | 6,143 | 9,640 | 9,045 | 330 |
+| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,843 | 8,144 | 8,187 | 0 |
+| bmb_mac without the array and the decoder (accumulators, scores, control) | 809 | 4,133 | 4,942 | 4,693 | 5,317 |
+| bmb_sched | 1,931 | 2,528 | 4,459 | 4,456 | 0 |
+| bmb_qload with bmb_quant | 1,078 | 3,308 | 4,385 | 3,875 | 3,952 |
+| bmb_kvbuf | 586 | 1,583 | 2,169 | 672 | 13,657 |
+| bmb_cmdq with bmb_cmdq_abort | 684 | 1,222 | 1,906 | 1,794 | 0 |
+| bmb_rdma | 506 | 561 | 1,066 | 1,058 | 0 |
 | bmb_wdma | 355 | 541 | 896 | 896 | 1,147 |
-| bmb_kvdec | 129 | 577 | 705 | none | 0 |
-| bmb_kvapp | whole | 5,051 | 670.2 | 0 | 43.4 | 468.6 | 46.9 | 861.4 | 33.8 | 0 | 0 | 9d82e8f86352 |
+| bmb_kvdec | 129 | 542 | 671 | none | 0 |
+| bmb_kvapp | 251 | 370 | 621 | 622 | 0 |
 | bmb_bwalk | 167 | 275 | 442 | 442 | 494 |
 | bmb_csr | 59 | 99 | 158 | 158 | 0 |
-| Total | 18,525 | 65,366 | 83,891 | 72,438 | 24,897 |
+| Total | 18,572 | 65,475 | 84,047 | 72,438 | 24,897 |
 
 The FP8 format added 8,005 um2 to the array, for its 10-bit stationary operands, 9 x 10
-multipliers and 22-bit QK sums, and about 3,300 um2 outside it: the token exponents of
-bmb_kvbuf (1,410), bmb_kvdec (705), the exponent adds, the V slot wait and the wider score
-product of bmb_smax (556), the E4M3 encode of bmb_quant (510), and the load timing and
-wider score banks in bmb_mac (117). The logic ratio falls from 1.98 to 1.88 because the
-array grew. That fall is the cost of FP8 in the array, not room for anything else. The
-error-record fix added 176 um2 to bmb_cmdq. The smaller differences, such as bmb_norm's,
-come with no change to the unit's logic, as between earlier syntheses. The hierarchical
-synthesis ungroups modules below a size limit, so `syn/area.py` lists bmb_mac_ctrl's logic
-as top-level glue, and the table counts it in bmb_mac.
+multipliers and 22-bit QK sums, and about 3,300 um2 outside it at commit 5b2b565: the
+token exponents of bmb_kvbuf (1,410), bmb_kvdec (705), the exponent adds, the V slot wait
+and the wider score product of bmb_smax (556), the E4M3 encode of bmb_quant (510), and the
+load timing and wider score banks in bmb_mac (117). At 24b3b0b bmb_kvbuf has 87 um2 more
+(the registered byte exponents and the entry pair of the load port) and bmb_kvdec 34 less.
+The logic ratio falls from 1.98 to 1.89 because the array grew. That fall is the cost of
+FP8 in the array, not room for anything else. bmb_cmdq, with the error-record fix, is 112 um2
+above the release here and was 176 above it at 5b2b565. The smaller differences, such as bmb_norm's, come with no change to the unit's
+logic, as between earlier syntheses. The hierarchical synthesis ungroups modules below a
+size limit, so `syn/area.py` lists bmb_mac_ctrl's logic as top-level glue, and the table
+counts it in bmb_mac.
+
+The INT4 format is not in this synthesis (see Known issues).
 
 ## Place and route
 
