@@ -939,12 +939,18 @@ The same script also runs the properties of the bmb_rob, bmb_kvbuf and bmb_pend 
 as concurrent assertions in Verilator under random stimulus (sva_sim). The shared-macro
 harness has no Verilator run.
 
-Forty-one one-line faults drawn across the units are kept in ``dv/mutants/mutants.tsv``,
+Fifty-one one-line faults drawn across the units are kept in ``dv/mutants/mutants.tsv``,
 each with the test that should catch it. Rows whose line was rewritten left the table and
-later draws added new rows. The last ten were drawn only over lines that the FP8 format
-added or changed (``draw_mutants.py --since``). One of them, m047, which reads a zero K
-scale as a nonzero one, survived the first run, so tb_bmb_smax gained a tile whose K
-scales are all zero under the largest query exponent a BF16 row can give, which kills it.
+later draws added new rows, and a row whose line moved keeps its text with the new line
+number. Ten rows were drawn only over lines that the FP8 format added or changed, and ten
+more over the lines of the INT4 format (``draw_mutants.py --since``). Of the FP8 rows,
+m047, which reads a zero K scale as a nonzero one, survived the first run, so tb_bmb_smax
+gained a tile whose K scales are all zero under the largest query exponent a BF16 row can
+give, which kills it. Of the INT4 rows, two cannot reach an output and are the only
+waivers (``dv/mutants/waivers.txt``). m050 loads the data registers of the quantizer's
+INT4 reciprocal stage on every word instead of only on INT4 words, and those registers are
+read only in the cycle after an INT4 word loads them. m058 sets the sub-scale field of a
+query beat, which bmb_qload never reads.
 
 The read reorder, the append hazards with PAGE_ALIAS, the abort path and the Q buffer
 hand-over with no_pages markers are also model-checked with rumur (``make model``, see
@@ -1596,8 +1602,9 @@ budget.
        version that registered the maximum itself still left the tree behind the port's
        half period, at +1.1 ps before routing, and was not routed. The layout of the
        registered byte exponents then missed by 5.2 ps on another path, from the load
-       port's slot input to the register of ``o_load_exp``, which is still open (README,
-       Known issues)
+       port's slot input through the D = 128 compare to the register of ``o_load_exp``.
+       The load port now returns the token's two entries and bmb_kvdec takes the larger,
+       and that layout passed with +284.5 ps at WC
 
 bmb_kvbuf passed on its third attempt. The first two, at 25 % and 35 % utilization,
 stopped at clock tree synthesis when hold repair reached the flow's buffer limit. With the

@@ -2,11 +2,11 @@
 
 Bamburgh-ATTN is a paged-KV-cache attention engine for LLM decode and chunked prefill,
 written in SystemVerilog. A host queues descriptors in a memory ring. For each one the
-engine appends new K and V tokens to a paged cache of INT8, FP8 E4M3 or 4-bit values, computes
-attention for up to 16 query rows per tile against every visible page, and writes BF16
-outputs, per-row log-sum-exp values and a completion record. Everything runs on one clock with one
-synchronous reset. Memory is reached through one 256-bit AXI4 read master and one AXI4
-write master, and the host programs the block through APB.
+engine appends new K and V tokens to a paged cache of INT8, FP8 E4M3 or 4-bit values,
+computes attention for up to 16 query rows per tile against every visible page, and
+writes BF16 outputs, per-row log-sum-exp values and a completion record. Everything runs
+on one clock with one synchronous reset. Memory is reached through one 256-bit AXI4 read
+master and one AXI4 write master, and the host programs the block through APB.
 
 The documents in `doc` describe the block: Interface (ports, registers, descriptor,
 memory layouts, ordering), Numerics (every bit of the arithmetic), Design (the
@@ -22,14 +22,16 @@ the protocol models and the mutant table in `dv`, the synthesis and layout confi
 in `syn`, and the documents in `doc`. It passed CI, `make synth`, `make pnr` for each of
 the 21 units and sub-modules it is laid out as, `make gls` and `make gls-x`.
 
-Since the release, main adds the FP8 E4M3 KV format, the first of the later features, and
-makes the error record take errors in the order the ports saw them, so err_order_sweep
-passes. Every feature listed below is in bmb_top and runs bit-exact to the reference model
-in the top-level tests, errors and abort included. The FP8 format has its synthesis, its
-netlist checks and the layouts of most of the units it changed. One of those layouts,
-bmb_kvbuf's, misses setup by 5.2 ps, and two units were not laid out again. Known issues
-lists these with the other things main does not do or has not been shown to do. None of the known issues is a data corruption or a hang. The measured
-results below each name the commit they were measured on.
+Since the release, main adds the FP8 E4M3 KV format and the 4-bit format with group scales
+(INT4), the first two of the later features, and makes the error record take errors in
+the order the ports saw them, so err_order_sweep passes. Every feature listed below is in
+bmb_top and runs bit-exact to the reference model in the top-level tests, errors and
+abort included. The FP8 format has its synthesis, its netlist checks and the layouts of
+most of the units it changed. The INT4 format has its tests, coverage, mutants and formal
+runs, but not yet its synthesis, layouts or netlist checks. Known issues lists these with
+the other things main does not do or has not been shown to do. None of the known issues
+is a data corruption or a hang. The measured results below each name the commit they
+were measured on.
 
 ## Block diagram
 
@@ -121,25 +123,27 @@ results below each name the commit they were measured on.
 |---|---|---|---|
 | Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.8 % | `make test` (throughput_decode) |
 | The same with FP8 pages | at least 90 % | 96.1 % | `make test` (throughput_decode_fp8) |
+| The same with INT4 pages | at least 90 % | 52.3 %, a known miss that the array's load rate bounds near 52 % (Known issues) | `make test` (throughput_decode_int4) |
+| Tokens per cycle of the same case with INT4 pages, against INT8 pages in the same run | at least 95 % | 101.9 % (0.1214 tokens per cycle) | `make test` (throughput_decode_int4 against throughput_decode) |
 | Read-port use, short-context prefill (32-token causal chunks with appends) | none | 50.0 % on the suite's seed, which spreads by about 10 points between memory seeds | `make test` (short_prefill) |
 | Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 53.0 % on the suite's seed | `make test` (short_decode_mix) |
 | Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 63.6 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
-| Accuracy, worst element error over 2,000 heads, INT8 and FP8 | at most 1.5 % | 0.360 % (INT8) and 0.631 % (FP8), from accuracy_full and accuracy_full_fp8 with the BF16 and E4M3 decode of ml_dtypes, on the RTL of 0a302da, whose arithmetic is that of main | `make accuracy` |
-| Accuracy, mean error over 2,000 heads, INT8 and FP8 | at most 0.25 % | 0.0113 % (INT8) and 0.0161 % (FP8) | `make accuracy` |
-| Accuracy on the 200-head CI subsets, worst and mean | 1.5 % and 0.25 % | INT8 0.234 % and 0.0100 %, FP8 0.493 % and 0.0217 % | `make test` (accuracy_ci, accuracy_ci_fp8) |
+| Accuracy, worst element error over 2,000 heads, INT8, FP8 and INT4 | at most 1.5 % | 0.360 % (INT8, on the RTL of 0a302da, whose arithmetic is that of main), 0.460 % (FP8) and 0.370 % (INT4), with the BF16 and E4M3 decode of ml_dtypes. The FP8 and INT4 sets ran on the INT4 RTL through the testbench with the plusargs of their test lines, not through `make accuracy` itself | `make accuracy` (accuracy_full, accuracy_full_fp8, accuracy_full_int4) |
+| Accuracy, mean error over 2,000 heads, INT8, FP8 and INT4 | at most 0.25 % | 0.0113 % (INT8), 0.0167 % (FP8) and 0.0065 % (INT4) | `make accuracy` |
+| Accuracy on the 200-head CI subsets, worst and mean | 1.5 % and 0.25 % | INT8 0.234 % and 0.0100 %, FP8 0.245 % and 0.0106 %, INT4 0.237 % and 0.0098 % | `make test` (accuracy_ci, accuracy_ci_fp8, accuracy_ci_int4) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16, and prefill_causal 3 and prefill_chunks_d128 2, whose contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
-| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 5b2b565, the same as the release | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 1.88: 83,891 um2 of logic, 44,546 um2 of it in the array, at commit 5b2b565 (1.98 at the release, see Area by unit for what FP8 added) | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +869.0 ps, no failing endpoint, at commit 5b2b565 | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 202 passed (193 top-level, 9 unit), 0 failed, at commit 632248c | `make test` (`make coverage` in CI) |
-| Mutants | every row killed, at most 2 waived | 41 killed, none waived, at commit 632248c (the ten rows drawn over the FP8 lines included) | `make mutants` |
-| Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.8 % of branch points, every cover point hit, at commit 632248c | `make coverage` |
-| Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard bounded at depth 16), 4 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit 632248c | `make formal` |
-| Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38. They were not run again for the FP8 format, which changes no message or ordering rule they model | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 19 of the 22 layout tops pass on the RTL of main, counting bmb_mac_acc and bmb_norm_lanes, whose changes since their layouts are declarations only. bmb_kvbuf misses setup at WC by 5.2 ps, and bmb_qload and bmb_sched, which passed at the release, were not laid out again after their FP8 changes (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
-| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 5b2b565 | `make gls-x` |
-| Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles) and fp8_one_page_b2b (3,482 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 5b2b565 with the cell models that Yosys makes from the Liberty functions, in 23 min and up to 10.1 GB (Verification, Gate-level checks) | `make gls` |
-| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 11 tests of `NETLIST_TESTS`, three of them FP8, pass at commit 5b2b565, in 18 min beside layouts and a synthesis | `make netlist-sim` |
+| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 24b3b0b, the same as the release. The INT4 format adds no memory, but its synthesis has not run | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | 1.89: 84,047 um2 of logic, 44,546 um2 of it in the array, at commit 24b3b0b, without the INT4 format (1.98 at the release, see Area by unit) | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +914.9 ps, no failing endpoint, at commit 24b3b0b | `make synth` (`make sta`) |
+| Unit and top-level tests | all pass | 247 passed (238 top-level, 9 unit), 0 failed, at commit 4428f76 | `make test` (`make coverage` in CI) |
+| Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues): 48 on the RTL of bcb10ec and m023 at 4428f76, whose RTL differs only in how one package constant is written. The ten rows drawn over the INT4 lines are included | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
+| Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard, now with INT4 descriptors, bounded at depth 16), 4 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit 4428f76 | `make formal` |
+| Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38. They were not run again for the FP8 and INT4 formats. INT4 changes the number of writes an append token owes (six instead of four), and the models were not changed for it | `make model` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 20 of the 22 layout tops pass on the FP8 RTL of 24b3b0b, bmb_kvbuf now included, counting bmb_mac_acc and bmb_norm_lanes, whose changes since their layouts are declarations only. bmb_qload and bmb_sched were not laid out again after their FP8 changes. INT4 changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched, so 17 of the 22 pass on the RTL of main (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
+| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 24b3b0b | `make gls-x` |
+| Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles) and fp8_one_page_b2b (3,482 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 5b2b565 with the cell models that Yosys makes from the Liberty functions, in 23 min and up to 10.1 GB (Verification, Gate-level checks). Not run on a later netlist | `make gls` |
+| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 11 FP8-era tests of `NETLIST_TESTS`, three of them FP8, pass at commit 5b2b565, in 18 min beside layouts and a synthesis. Not run since, and the three INT4 tests now in the list have not run on a netlist | `make netlist-sim` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
@@ -237,7 +241,7 @@ unit that the folder does not hold.
 | bmb_wdma | whole | 8,860 | 1,052.5 | 5 | 27.1 | 444.0 | 60.3 | 879.6 | 17.2 | 0 | 0 | 29027735cda1 |
 | bmb_rdma | whole | 9,358 | 1,216.4 | 0 | 46.0 | 528.3 | 37.2 | 935.8 | 31.6 | 0 | 0 | 5b2b5656dd99 |
 | bmb_bwalk | whole | 4,641 | 536.9 | 6 | 27.5 | 433.2 | 64.8 | 881.0 | 16.1 | 0 | 0 | 327ff94e64cb |
-| bmb_kvbuf | whole | 23,532 | 2,674.6 | 9 | 46.5 | -5.2 | 57.0 | 664.1 | 28.9 | 0 | 0 | 632248c2ce1a |
+| bmb_kvbuf | whole | 19,698 | 2,366.7 | 9 | 45.7 | 284.5 | 56.7 | 740.6 | 8.8 | 0 | 0 | 24b3b0b17b54 |
 | bmb_sched | whole | 30,629 | 4,407.6 | 0 | 41.3 | 309.8 | 47.4 | 804.3 | 34.1 | 0 | 0 | 526a23549174 |
 | bmb_qload | whole | 32,385 | 4,089.6 | 6 | 41.4 | 433.4 | 71.6 | 868.9 | 23.4 | 0 | 0 | 0b1ae4df9d33 |
 | bmb_smax_ctrl | part of bmb_smax | 15,812 | 2,098.6 | 4 | 44.4 | 451.2 | 54.9 | 877.5 | 24.3 | 0 | 0 | 5036020df092 |
@@ -256,16 +260,22 @@ unit that the folder does not hold.
 
 Eleven of the 22 rows come from layouts of the FP8 format and the error-record fix:
 bmb_cmdq, bmb_kvapp, bmb_rdma, bmb_smax_ctrl, bmb_smax_score, bmb_smax_exp, bmb_mac_array,
-bmb_mac_score, bmb_mac_ctrl, bmb_kvdec and bmb_kvbuf. Each was laid out from a commit whose
-RTL of that unit and of the packages it uses is the RTL of main. bmb_kvbuf misses setup at
-WC by 5.2 ps (Known issues), and the other ten pass. bmb_qload and bmb_sched
-changed for FP8 but were not laid out again, and their rows are those of the release
-(Known issues). bmb_mac_acc and bmb_norm_lanes changed only in declarations (the width of
-an input port whose extra bit bmb_mac_acc does not use, and a packed sign pipeline with the
-same 776 flops in `make synth`), and they were not laid out again either. The other rows
-are those of the release, whose RTL is unchanged since. The misses of earlier layouts, the
-registers added at unit boundaries to fix them, and the macro hold fix of bmb_kvbuf are in
-Verification, Place and route.
+bmb_mac_score, bmb_mac_ctrl, bmb_kvdec and bmb_kvbuf, and all eleven pass. bmb_kvbuf
+missed setup at WC by 5.2 ps at 632248c, on the path from the load port's slot input
+through the D = 128 exponent compare into the register of `o_load_exp`. At 24b3b0b the
+load port returns the token's two exponent entries and bmb_kvdec takes the larger, and
+the layout of that commit has +284.5 ps at WC. Its hold slack at BC is 8.8 ps, which is
+under the 20 ps margin of the estimated wires but not negative. bmb_qload and bmb_sched
+changed for FP8 but were not laid out again, and their rows are those of the release.
+bmb_mac_acc and bmb_norm_lanes changed only in declarations (the width of an input port
+whose extra bit bmb_mac_acc does not use, and a packed sign pipeline with the same 776
+flops in `make synth`), and they were not laid out again either. The other rows are those
+of the release, whose RTL is unchanged since.
+
+The INT4 format changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched, and
+none of them has been laid out with it, so their rows are of earlier RTL (Known issues).
+The misses of earlier layouts, the registers added at unit boundaries to fix them, and the
+macro hold fix of bmb_kvbuf are in Verification, Place and route.
 
 ## Known issues
 
@@ -287,9 +297,13 @@ Verification, Place and route.
   completes OK or PAGE_ALIAS depending on write timing.
 - The SRAM macros hold 40,848 bytes, within the 40 KB budget with the KB of 1,024 bytes
   that the design uses throughout, and above it with a KB of 1,000 bytes.
-- The logic outside the macros is 1.88 times the MAC array. It was 1.98 at the release, and
-  it fell only because FP8 made the array larger, so the later features have no more room
-  than before.
+- The logic outside the macros is 1.89 times the MAC array at 24b3b0b, the FP8 block
+  without the INT4 format. It was 1.98 at the release, and it fell only because FP8 made
+  the array larger, so the later features have no more room than before. The INT4 format
+  adds logic outside the array (the sub-scale register and 32 multipliers of bmb_kvdec,
+  the group maxima and INT4 rounding of bmb_quant, and addresses and bursts in bmb_sched
+  and bmb_kvapp), and its whole-block synthesis has not been run yet, so the ratio with
+  INT4 in is not measured.
 - The one-lane layout of bmb_mac_array drives its broadcast and swap nets into one lane,
   so their fanout to 16 lanes is timed only in the synthesis of the whole block.
 - The synthesis frontend reads a select of a signal of a signed typedef as signed.
@@ -303,31 +317,48 @@ Verification, Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
-- bmb_kvbuf misses setup at WC by 5.2 ps in its layout (`make pnr UNIT=bmb_kvbuf`), on the
-  path from the load port's slot input through the slot and entry select and the D = 128
-  maximum into the register of `o_load_exp`, within the 1,250 ps that a unit port leaves.
-  The first FP8 version missed by 0.9 ps on the write-port path, from the slot data
-  through the maximum tree into the entries. Registering the byte exponents fixed that
-  path, and the load path, which had passed in the first layout, then missed. The whole
-  block's synthesis has +869 ps on its worst path, where this path has a whole period. The
-  fix we intend is to return both entries of the token's pair from the load port and take
-  the D = 128 maximum in bmb_kvdec, which has 507 ps to spare.
-- bmb_qload and bmb_sched changed for the FP8 format and were not laid out again, because
-  the memory of the machine did not fit their detail routes beside the others in the time
-  we had. Their rows in Place and route are those of the release. bmb_mac_acc and
-  bmb_norm_lanes changed only in declarations and were not laid out again either.
+- bmb_qload and bmb_sched changed for the FP8 format and again for INT4, and have not
+  been laid out since the release. A layout of bmb_sched on the FP8 RTL was stopped in its
+  detail route, because it and the bmb_kvbuf layout together left under 1 GB of the
+  machine's memory. bmb_kvdec, bmb_mac_ctrl and bmb_kvapp changed for INT4 and have not
+  been laid out again either. Their rows in Place and route are those of earlier RTL.
+  bmb_mac_acc and bmb_norm_lanes changed only in declarations and were not laid out again.
 - An FP8 page at D = 128 whose V slot is not READY when its scores are holds back the
   whole page in bmb_smax, not only its weight fold, because holding the exponentials of a
   page would need a store of up to 256 weights (Design, V slot wait). The read-port figure
-  of the target case with FP8 pages is 96.5 % against 97.7 % with INT8 pages
-  (`make test`, throughput_decode_fp8 and throughput_decode).
+  of the target case with FP8 pages is 96.1 % against 97.8 % with INT8 pages (Measured
+  results).
 - The reallocation of a slot in the cycle right after a load of its last word (the case of
   FP8-2 in Design review) is reached only in the unit testbench tb_bmb_rdma_kvbuf. The
   FP8 top-level tests reuse slots quickly but none reaches that exact cycle.
-- The host quantizer of the case generator and the engine's own appends give every FP8
-  row a largest byte of 448, so in the accuracy sets every token exponent is 15. Other
-  token exponents are checked bit-exactly by fp8_exp_sweep, fp8_special_bytes and the
-  other FP8 tests, but not by the accuracy measurement.
+- The read-port use of the target case with INT4 pages is 52.3 % on the suite's seed, a miss of the 90 %
+  target. An INT4 page at D = 128 is 68 beats but still takes 130 array cycles, because
+  the array loads one token's slice per cycle whatever the format and QK alone takes 64
+  cycles a page at G = 8, so the port can be busy at most about 52 % of the time. Meeting
+  90 % would need more MACs than the requirements allow. The same case runs 101.9 % of the
+  tokens per cycle of INT8 pages, above the 95 % that the format must keep
+  (throughput_decode_int4).
+- The INT4 format has no whole-block synthesis, area by unit, layouts or netlist checks
+  yet. `make synth` of the INT4 RTL was started but had not finished when this README was
+  written, `make gls` and `make netlist-sim` list INT4 tests by default but have not run
+  them, and none of bmb_kvdec, bmb_mac_ctrl, bmb_qload, bmb_kvapp and bmb_sched was laid
+  out with INT4.
+- Each INT4 block (the K or the V of a page) costs the array one cycle for its sub-scale
+  word, so an INT4 page takes 130 cycles where an INT8 page takes 128 at D = 128, and 97
+  where INT8 takes 96 at D = 64 with 16 rows (tb_bmb_mac).
+- INT4 pages and INT8 or FP8 pages of one pool overlap in memory, and the engine orders
+  appends and reads by page number, not by address, so it keeps no order between
+  overlapping pages of different formats. Interface makes this a host rule.
+- fp8_malformed was written when KV_FORMAT 2 was malformed. Two of its descriptors use
+  KV_FORMAT 2, which is now INT4, so they read their sequences' FP8 pages as INT4 and
+  complete OK, bit-exact to the model and with the meaningless outputs Interface allows.
+  Its KV_FORMAT 3 descriptors and int4_malformed cover the MALFORMED rule.
+- Two mutants drawn over the INT4 lines are waived as equivalent (`dv/mutants/waivers.txt`):
+  m050 widens the load enable of data registers that are read only in the cycle after an
+  INT4 load, and m058 changes a field of the query beat that bmb_qload never reads. No
+  other waiver is left.
+- The bounded append-hazard proof now includes INT4 descriptors and took 21 minutes in
+  `make formal` on a loaded machine, most of the formal step's time.
 
 ## Tools
 
@@ -351,10 +382,10 @@ with the ASAP7 platform, found through `FLOW_HOME`.
 | `make sta` | Setup timing of the synthesized netlist at the slow corner, failing on negative slack (not in CI) |
 | `make pnr UNIT=name` | Place and route of one unit as its own top (default `bmb_top`) with the stock flow, then its sign-off timing at WC and BC and its line of the table (not in CI) |
 | `make pnr-report` | The sign-off table of the 22 layout tops in `BUILD`, failing on a unit not laid out there, any miss, missing report or unparsed line |
-| `make gls` | The netlist of `make synth`, flattened by Yosys into the gates and flops of its Liberty cell functions, run through the top-level testbench on `GLS_TESTS` (default four_sequences and fp8_one_page_b2b) (not in CI) |
+| `make gls` | The netlist of `make synth`, flattened by Yosys into the gates and flops of its Liberty cell functions, run through the top-level testbench on `GLS_TESTS` (default four_sequences, fp8_one_page_b2b and int4_app_boundary) (not in CI) |
 | `make gls-x` | The netlist of `make synth` in Icarus from unknown state, checking that every control output is known from the first cycle after reset (not in CI) |
 | `make netlist-sim` | A generic netlist of bmb_top from the synthesis frontend, run through the top-level testbench on `NETLIST_TESTS` (not in CI) |
-| `make accuracy` | The full 2,000-head accuracy run (not in CI) |
+| `make accuracy` | The full 2,000-head accuracy runs of the INT8, FP8 and INT4 sets (not in CI) |
 | `make tables` | Regenerates `rtl/bmb_tables_pkg.sv` from `rtl/gen_tables.py` |
 
 Every target takes `BUILD=dir` for its outputs (default `build`). CI runs `.ci/run`,
