@@ -159,12 +159,16 @@ The read-port use is R-channel beats over cycles, counted from the first read of
 to the last beat of a KV page read. The accuracy is the error of each output element
 against float64 attention over the dequantized K and V and the BF16 queries, as a share of
 the largest dequantized V magnitude of the row's visible keys. The logic area, the SRAM
-total, the setup slack and the gate-level checks were measured on the synthesized netlist
-of commit 5b2b565. Its RTL differs from main only in bmb_kvbuf, where 632248c registers the
-32 byte exponents of a beat instead of their maximum (124 more flops), and in assertions.
-The slack is taken before placement, so wires add no delay. The read-port figures, the
-test counts and the coverage come from the coverage run of commit 632248c on a clean clone
-with an empty HOME, and the mutants and the formal results from the same clone.
+total, the setup slack and `make gls-x` were measured on the synthesized netlist of commit
+24b3b0b, which is main without the INT4 format. `make gls` and `make netlist-sim` last ran
+on the netlist of 5b2b565, before the bmb_kvbuf changes of 632248c and 24b3b0b. The slack
+is taken before placement, so wires add no delay. The read-port figures, the token rates,
+the test counts and the coverage come from `make coverage` on a clean clone of commit
+4428f76 with an empty HOME, and the formal results from `.ci/run` on another clean clone of
+that commit, which was stopped after its formal step to free the machine for the coverage
+run. The mutant rows ran in `.ci/run` on a clean clone of bcb10ec, except m023, whose test
+did not build there because of a testbench constant that 4428f76 restores, and which ran
+on its own at 4428f76.
 
 ## Area by unit
 
@@ -199,11 +203,11 @@ and the wider score product of bmb_smax (556), the E4M3 encode of bmb_quant (510
 load timing and wider score banks in bmb_mac (117). At 24b3b0b bmb_kvbuf has 87 um2 more
 (the registered byte exponents and the entry pair of the load port) and bmb_kvdec 34 less.
 The logic ratio falls from 1.98 to 1.89 because the array grew. That fall is the cost of
-FP8 in the array, not room for anything else. bmb_cmdq, with the error-record fix, is 112 um2
-above the release here and was 176 above it at 5b2b565. The smaller differences, such as bmb_norm's, come with no change to the unit's
-logic, as between earlier syntheses. The hierarchical synthesis ungroups modules below a
-size limit, so `syn/area.py` lists bmb_mac_ctrl's logic as top-level glue, and the table
-counts it in bmb_mac.
+FP8 in the array, not room for anything else. bmb_cmdq, with the error-record fix, is 112
+um2 above the release here and was 176 above it at 5b2b565. The smaller differences, such
+as bmb_norm's, come with no change to the unit's logic, as between earlier syntheses. The
+hierarchical synthesis ungroups modules below a size limit, so `syn/area.py` lists
+bmb_mac_ctrl's logic as top-level glue, and the table counts it in bmb_mac.
 
 The INT4 format is not in this synthesis (see Known issues).
 
@@ -331,12 +335,12 @@ macro hold fix of bmb_kvbuf are in Verification, Place and route.
 - The reallocation of a slot in the cycle right after a load of its last word (the case of
   FP8-2 in Design review) is reached only in the unit testbench tb_bmb_rdma_kvbuf. The
   FP8 top-level tests reuse slots quickly but none reaches that exact cycle.
-- The read-port use of the target case with INT4 pages is 52.3 % on the suite's seed, a miss of the 90 %
-  target. An INT4 page at D = 128 is 68 beats but still takes 130 array cycles, because
-  the array loads one token's slice per cycle whatever the format and QK alone takes 64
-  cycles a page at G = 8, so the port can be busy at most about 52 % of the time. Meeting
-  90 % would need more MACs than the requirements allow. The same case runs 101.9 % of the
-  tokens per cycle of INT8 pages, above the 95 % that the format must keep
+- The read-port use of the target case with INT4 pages is 52.3 % on the suite's seed, a
+  miss of the 90 % target. An INT4 page at D = 128 is 68 beats but still takes 130 array
+  cycles, because the array loads one token's slice per cycle whatever the format and QK
+  alone takes 64 cycles a page at G = 8, so the port can be busy at most about 52 % of the
+  time. Meeting 90 % would need more MACs than the requirements allow. The same case runs
+  101.9 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
   (throughput_decode_int4).
 - The INT4 format has no whole-block synthesis, area by unit, layouts or netlist checks
   yet. `make synth` of the INT4 RTL was started but had not finished when this README was
