@@ -23,15 +23,15 @@ in `syn`, and the documents in `doc`. It passed CI, `make synth`, `make pnr` for
 the 21 units and sub-modules it is laid out as, `make gls` and `make gls-x`.
 
 Since the release, main adds the FP8 E4M3 KV format and the 4-bit format with group scales
-(INT4), the first two of the later features, and makes the error record take errors in
-the order the ports saw them, so err_order_sweep passes. Every feature listed below is in
-bmb_top and runs bit-exact to the reference model in the top-level tests, errors and
-abort included. The FP8 format has its synthesis, its netlist checks and the layouts of
-most of the units it changed. The INT4 format has its tests, coverage, mutants and formal
-runs, but not yet its synthesis, layouts or netlist checks. Known issues lists these with
-the other things main does not do or has not been shown to do. None of the known issues
-is a data corruption or a hang. The measured results below each name the commit they
-were measured on.
+(INT4), the first two of the later features, and makes the error record take errors in the
+order the ports saw them, so err_order_sweep passes. Every feature listed below is in
+bmb_top and runs bit-exact to the reference model in the top-level tests, errors and abort
+included. The FP8 format has its synthesis, its netlist checks and the layouts of most of
+the units it changed. The INT4 format has its tests, coverage, mutants, formal runs and
+synthesis, but not yet its layouts or netlist checks. Known issues lists these with the
+other things main does not do or has not been shown to do. None of the known issues is a
+data corruption or a hang. The measured results below each name the commit they were
+measured on.
 
 ## Block diagram
 
@@ -132,9 +132,9 @@ were measured on.
 | Accuracy, mean error over 2,000 heads, INT8, FP8 and INT4 | at most 0.25 % | 0.0113 % (INT8), 0.0167 % (FP8) and 0.0065 % (INT4) | `make accuracy` |
 | Accuracy on the 200-head CI subsets, worst and mean | 1.5 % and 0.25 % | INT8 0.234 % and 0.0100 %, FP8 0.245 % and 0.0106 %, INT4 0.237 % and 0.0098 % | `make test` (accuracy_ci, accuracy_ci_fp8, accuracy_ci_int4) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16, and prefill_causal 3 and prefill_chunks_d128 2, whose contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
-| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 24b3b0b, the same as the release. The INT4 format adds no memory, but its synthesis has not run | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 1.89: 84,047 um2 of logic, 44,546 um2 of it in the array, at commit 24b3b0b, without the INT4 format (1.98 at the release, see Area by unit) | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +914.9 ps, no failing endpoint, at commit 24b3b0b | `make synth` (`make sta`) |
+| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit bcb10ec with the INT4 format, the same as at the release | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | 1.93: 85,968 um2 of logic, 44,573 um2 of it in the array, at commit bcb10ec with the INT4 format (1.89 at 24b3b0b without it, 1.98 at the release, see Area by unit) | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +835.9 ps, no failing endpoint, at commit bcb10ec (+914.9 ps at 24b3b0b) | `make synth` (`make sta`) |
 | Unit and top-level tests | all pass | 247 passed (238 top-level, 9 unit), 0 failed, at commit 4428f76 | `make test` (`make coverage` in CI) |
 | Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues): 48 on the RTL of bcb10ec and m023 at 4428f76, whose RTL differs only in how one package constant is written. The ten rows drawn over the INT4 lines are included | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
@@ -159,8 +159,9 @@ The read-port use is R-channel beats over cycles, counted from the first read of
 to the last beat of a KV page read. The accuracy is the error of each output element
 against float64 attention over the dequantized K and V and the BF16 queries, as a share of
 the largest dequantized V magnitude of the row's visible keys. The logic area, the SRAM
-total, the setup slack and `make gls-x` were measured on the synthesized netlist of commit
-24b3b0b, which is main without the INT4 format. `make gls` and `make netlist-sim` last ran
+total and the setup slack were measured on the synthesized netlists of commit bcb10ec,
+whose RTL is that of main, and of 24b3b0b, which is main without the INT4 format, and
+`make gls-x` on the netlist of 24b3b0b. `make gls` and `make netlist-sim` last ran
 on the netlist of 5b2b565, before the bmb_kvbuf changes of 632248c and 24b3b0b. The slack
 is taken before placement, so wires add no delay. The read-port figures, the token rates,
 the test counts and the coverage come from `make coverage` on a clean clone of commit
@@ -173,28 +174,29 @@ on its own at 4428f76.
 ## Area by unit
 
 Cell area in um2 after `make synth` at commit 24b3b0b, which is the FP8 block with the
-bmb_kvbuf timing fix and without the INT4 format, with flops apart from the other cells,
-and the logic of the release beside it. Macros are the SRAM macros of the unit and do not
-count as logic. Each entry is rounded on its own, so a column can differ from its total by
-up to 3 um2.
+bmb_kvbuf timing fix and without the INT4 format, with flops apart from the other cells.
+Beside it are the logic of `make synth` at commit bcb10ec, whose RTL is that of main with
+the INT4 format, and the logic of the release. Macros are the SRAM macros of the unit and
+do not count as logic. Each entry is rounded on its own, so a column can differ from its
+total by up to 3 um2.
 
-| Unit | Flops | Other cells | Logic | Logic at the release | Macros |
-|---|---|---|---|---|---|
-| bmb_mac_array | 6,218 | 38,328 | 44,546 | 36,541 | 0 |
-| bmb_smax (ctrl, score, row, exp, pquant) | 3,498 | 6,143 | 9,640 | 9,045 | 330 |
-| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,843 | 8,144 | 8,187 | 0 |
-| bmb_mac without the array and the decoder (accumulators, scores, control) | 809 | 4,133 | 4,942 | 4,693 | 5,317 |
-| bmb_sched | 1,931 | 2,528 | 4,459 | 4,456 | 0 |
-| bmb_qload with bmb_quant | 1,078 | 3,308 | 4,385 | 3,875 | 3,952 |
-| bmb_kvbuf | 586 | 1,583 | 2,169 | 672 | 13,657 |
-| bmb_cmdq with bmb_cmdq_abort | 684 | 1,222 | 1,906 | 1,794 | 0 |
-| bmb_rdma | 506 | 561 | 1,066 | 1,058 | 0 |
-| bmb_wdma | 355 | 541 | 896 | 896 | 1,147 |
-| bmb_kvdec | 129 | 542 | 671 | none | 0 |
-| bmb_kvapp | 251 | 370 | 621 | 622 | 0 |
-| bmb_bwalk | 167 | 275 | 442 | 442 | 494 |
-| bmb_csr | 59 | 99 | 158 | 158 | 0 |
-| Total | 18,572 | 65,475 | 84,047 | 72,438 | 24,897 |
+| Unit | Flops | Other cells | Logic | Logic with INT4 | Logic at the release | Macros |
+|---|---|---|---|---|---|---|
+| bmb_mac_array | 6,218 | 38,328 | 44,546 | 44,573 | 36,541 | 0 |
+| bmb_smax (ctrl, score, row, exp, pquant) | 3,498 | 6,143 | 9,640 | 9,696 | 9,045 | 330 |
+| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,843 | 8,144 | 8,144 | 8,187 | 0 |
+| bmb_mac without the array and the decoder (accumulators, scores, control) | 809 | 4,133 | 4,942 | 4,948 | 4,693 | 5,317 |
+| bmb_sched | 1,931 | 2,528 | 4,459 | 4,584 | 4,456 | 0 |
+| bmb_qload with bmb_quant | 1,078 | 3,308 | 4,385 | 5,320 | 3,875 | 3,952 |
+| bmb_kvbuf | 586 | 1,583 | 2,169 | 2,169 | 672 | 13,657 |
+| bmb_cmdq with bmb_cmdq_abort | 684 | 1,222 | 1,906 | 1,907 | 1,794 | 0 |
+| bmb_rdma | 506 | 561 | 1,066 | 1,066 | 1,058 | 0 |
+| bmb_wdma | 355 | 541 | 896 | 896 | 896 | 1,147 |
+| bmb_kvdec | 129 | 542 | 671 | 1,342 | none | 0 |
+| bmb_kvapp | 251 | 370 | 621 | 723 | 622 | 0 |
+| bmb_bwalk | 167 | 275 | 442 | 442 | 442 | 494 |
+| bmb_csr | 59 | 99 | 158 | 158 | 158 | 0 |
+| Total | 18,572 | 65,475 | 84,047 | 85,968 | 72,438 | 24,897 |
 
 The FP8 format added 8,005 um2 to the array, for its 10-bit stationary operands, 9 x 10
 multipliers and 22-bit QK sums, and about 3,300 um2 outside it at commit 5b2b565: the
@@ -209,7 +211,13 @@ as bmb_norm's, come with no change to the unit's logic, as between earlier synth
 hierarchical synthesis ungroups modules below a size limit, so `syn/area.py` lists
 bmb_mac_ctrl's logic as top-level glue, and the table counts it in bmb_mac.
 
-The INT4 format is not in this synthesis (see Known issues).
+The INT4 format added 1,921 um2 of logic in all, and its own logic is outside the array:
+the sub-scale register, group select and 32 multipliers of bmb_kvdec (671), the group
+maxima, sub-scale count, reciprocal stage and INT4 rounding of bmb_quant (935), the
+sub-scale writes and INT4 addresses of bmb_kvapp (102), the INT4 addresses, sub-scale
+bursts and pending counts of bmb_sched (125), and the INT4 word addressing of bmb_mac_ctrl
+(6, in bmb_mac's glue). The array and bmb_smax differ by 27 and 56 um2 with no change to
+their RTL. The logic ratio rises from 1.89 to 1.93.
 
 ## Place and route
 
@@ -301,13 +309,10 @@ macro hold fix of bmb_kvbuf are in Verification, Place and route.
   completes OK or PAGE_ALIAS depending on write timing.
 - The SRAM macros hold 40,848 bytes, within the 40 KB budget with the KB of 1,024 bytes
   that the design uses throughout, and above it with a KB of 1,000 bytes.
-- The logic outside the macros is 1.89 times the MAC array at 24b3b0b, the FP8 block
-  without the INT4 format. It was 1.98 at the release, and it fell only because FP8 made
-  the array larger, so the later features have no more room than before. The INT4 format
-  adds logic outside the array (the sub-scale register and 32 multipliers of bmb_kvdec,
-  the group maxima and INT4 rounding of bmb_quant, and addresses and bursts in bmb_sched
-  and bmb_kvapp), and its whole-block synthesis has not been run yet, so the ratio with
-  INT4 in is not measured.
+- The logic outside the macros is 1.93 times the MAC array with the INT4 format (`make
+  synth` at bcb10ec), 1.89 without it at 24b3b0b and 1.98 at the release. It fell from the
+  release only because FP8 made the array larger, and INT4 took 1,921 um2 of that room
+  back, so about 3,200 um2 of logic is left under the limit of twice the array.
 - The one-lane layout of bmb_mac_array drives its broadcast and swap nets into one lane,
   so their fanout to 16 lanes is timed only in the synthesis of the whole block.
 - The synthesis frontend reads a select of a signal of a signed typedef as signed.
@@ -342,11 +347,11 @@ macro hold fix of bmb_kvbuf are in Verification, Place and route.
   time. Meeting 90 % would need more MACs than the requirements allow. The same case runs
   101.9 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
   (throughput_decode_int4).
-- The INT4 format has no whole-block synthesis, area by unit, layouts or netlist checks
-  yet. `make synth` of the INT4 RTL was started but had not finished when this README was
-  written, `make gls` and `make netlist-sim` list INT4 tests by default but have not run
-  them, and none of bmb_kvdec, bmb_mac_ctrl, bmb_qload, bmb_kvapp and bmb_sched was laid
-  out with INT4.
+- The INT4 format has its synthesis but no layouts or gate-level checks yet. None of
+  bmb_kvdec, bmb_mac_ctrl, bmb_qload, bmb_kvapp and bmb_sched was laid out with INT4 (a
+  layout of bmb_kvdec was running when this README was written), and `make gls` and `make
+  gls-x` have not run on the INT4 netlist. `make gls` and `make netlist-sim` list INT4
+  tests by default.
 - Each INT4 block (the K or the V of a page) costs the array one cycle for its sub-scale
   word, so an INT4 page takes 130 cycles where an INT8 page takes 128 at D = 128, and 97
   where INT8 takes 96 at D = 64 with 16 rows (tb_bmb_mac).
