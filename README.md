@@ -143,7 +143,7 @@ measured on.
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 20 of the 22 layout tops pass on the FP8 RTL of 24b3b0b, bmb_kvbuf now included, counting bmb_mac_acc and bmb_norm_lanes, whose changes since their layouts are declarations only. bmb_qload and bmb_sched were not laid out again after their FP8 changes. INT4 changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched, so 17 of the 22 pass on the RTL of main (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 24b3b0b | `make gls-x` |
 | Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles) and fp8_one_page_b2b (3,482 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 5b2b565 with the cell models that Yosys makes from the Liberty functions, in 23 min and up to 10.1 GB (Verification, Gate-level checks). Not run on a later netlist | `make gls` |
-| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 11 FP8-era tests of `NETLIST_TESTS`, three of them FP8, pass at commit 5b2b565, in 18 min beside layouts and a synthesis. Not run since, and the three INT4 tests now in the list have not run on a netlist | `make netlist-sim` |
+| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 14 tests of `NETLIST_TESTS`, three of them FP8 and three INT4, pass at commit 4428f76, the RTL of main, in about 9 min | `make netlist-sim` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
@@ -161,8 +161,9 @@ against float64 attention over the dequantized K and V and the BF16 queries, as 
 the largest dequantized V magnitude of the row's visible keys. The logic area, the SRAM
 total and the setup slack were measured on the synthesized netlists of commit bcb10ec,
 whose RTL is that of main, and of 24b3b0b, which is main without the INT4 format, and
-`make gls-x` on the netlist of 24b3b0b. `make gls` and `make netlist-sim` last ran
-on the netlist of 5b2b565, before the bmb_kvbuf changes of 632248c and 24b3b0b. The slack
+`make gls-x` on the netlist of 24b3b0b. `make gls` last ran on the netlist of 5b2b565,
+before the bmb_kvbuf changes of 632248c and 24b3b0b, and `make netlist-sim` ran on the RTL
+of 4428f76. The slack
 is taken before placement, so wires add no delay. The read-port figures, the token rates,
 the test counts and the coverage come from `make coverage` on a clean clone of commit
 4428f76 with an empty HOME, and the formal results from `.ci/run` on another clean clone of
@@ -347,11 +348,11 @@ macro hold fix of bmb_kvbuf are in Verification, Place and route.
   time. Meeting 90 % would need more MACs than the requirements allow. The same case runs
   101.9 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
   (throughput_decode_int4).
-- The INT4 format has its synthesis but no layouts or gate-level checks yet. None of
-  bmb_kvdec, bmb_mac_ctrl, bmb_qload, bmb_kvapp and bmb_sched was laid out with INT4 (a
-  layout of bmb_kvdec was running when this README was written), and `make gls` and `make
-  gls-x` have not run on the INT4 netlist. `make gls` and `make netlist-sim` list INT4
-  tests by default.
+- The INT4 format has its synthesis and `make netlist-sim`, but no layouts or gate-level
+  checks of its synthesized netlist yet. None of bmb_kvdec, bmb_mac_ctrl, bmb_qload,
+  bmb_kvapp and bmb_sched was laid out with INT4 (a layout of bmb_kvdec was running when
+  this README was written), and `make gls` and `make gls-x` have not run on the INT4
+  netlist. `make gls` lists an INT4 test by default.
 - Each INT4 block (the K or the V of a page) costs the array one cycle for its sub-scale
   word, so an INT4 page takes 130 cycles where an INT8 page takes 128 at D = 128, and 97
   where INT8 takes 96 at D = 64 with 16 rows (tb_bmb_mac).
