@@ -28,10 +28,10 @@ order the ports saw them, so err_order_sweep passes. Every feature listed below 
 bmb_top and runs bit-exact to the reference model in the top-level tests, errors and abort
 included. The FP8 format has its synthesis, its netlist checks and the layouts of most of
 the units it changed. The INT4 format has its tests, coverage, mutants, formal runs and
-synthesis, but not yet its layouts or netlist checks. Known issues lists these with the
-other things main does not do or has not been shown to do. None of the known issues is a
-data corruption or a hang. The measured results below each name the commit they were
-measured on.
+synthesis and a run of the generic netlist, but not yet its layouts or the gate-level
+checks of its synthesized netlist. Known issues lists these with the other things main
+does not do or has not been shown to do. None of the known issues is a data corruption or
+a hang. The measured results below each name the commit they were measured on.
 
 ## Block diagram
 
