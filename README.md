@@ -28,10 +28,10 @@ order the ports saw them, so err_order_sweep passes. Every feature listed below 
 bmb_top and runs bit-exact to the reference model in the top-level tests, errors and abort
 included. The FP8 format has its synthesis, its netlist checks and the layouts of most of
 the units it changed. The INT4 format has its tests, coverage, mutants, formal runs and
-synthesis and a run of the generic netlist, but not yet its layouts or the gate-level
-checks of its synthesized netlist. Known issues lists these with the other things main
-does not do or has not been shown to do. None of the known issues is a data corruption or
-a hang. The measured results below each name the commit they were measured on.
+synthesis, `make netlist-sim` and `make gls-x`, but not yet its layouts or `make gls`.
+Known issues lists these with the other things main does not do or has not been shown to
+do. None of the known issues is a data corruption or a hang. The measured results below
+each name the commit they were measured on.
 
 ## Block diagram
 
@@ -141,7 +141,7 @@ a hang. The measured results below each name the commit they were measured on.
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard, now with INT4 descriptors, bounded at depth 16), 4 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit 4428f76 | `make formal` |
 | Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38. They were not run again for the FP8 and INT4 formats. INT4 changes the number of writes an append token owes (six instead of four), and the models were not changed for it | `make model` |
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 20 of the 22 layout tops pass on the FP8 RTL of 24b3b0b, bmb_kvbuf now included, counting bmb_mac_acc and bmb_norm_lanes, whose changes since their layouts are declarations only. bmb_qload and bmb_sched were not laid out again after their FP8 changes. INT4 changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched, so 17 of the 22 pass on the RTL of main (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
-| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 24b3b0b | `make gls-x` |
+| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlists of commit bcb10ec, whose RTL is that of main, and of 24b3b0b | `make gls-x` |
 | Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles) and fp8_one_page_b2b (3,482 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 5b2b565 with the cell models that Yosys makes from the Liberty functions, in 23 min and up to 10.1 GB (Verification, Gate-level checks). Not run on a later netlist | `make gls` |
 | Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 14 tests of `NETLIST_TESTS`, three of them FP8 and three INT4, pass at commit 4428f76, the RTL of main, in about 9 min | `make netlist-sim` |
 
@@ -161,7 +161,7 @@ against float64 attention over the dequantized K and V and the BF16 queries, as 
 the largest dequantized V magnitude of the row's visible keys. The logic area, the SRAM
 total and the setup slack were measured on the synthesized netlists of commit bcb10ec,
 whose RTL is that of main, and of 24b3b0b, which is main without the INT4 format, and
-`make gls-x` on the netlist of 24b3b0b. `make gls` last ran on the netlist of 5b2b565,
+`make gls-x` on both. `make gls` last ran on the netlist of 5b2b565,
 before the bmb_kvbuf changes of 632248c and 24b3b0b, and `make netlist-sim` ran on the RTL
 of 4428f76. The slack
 is taken before placement, so wires add no delay. The read-port figures, the token rates,
@@ -348,11 +348,11 @@ macro hold fix of bmb_kvbuf are in Verification, Place and route.
   time. Meeting 90 % would need more MACs than the requirements allow. The same case runs
   101.9 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
   (throughput_decode_int4).
-- The INT4 format has its synthesis and `make netlist-sim`, but no layouts or gate-level
-  checks of its synthesized netlist yet. None of bmb_kvdec, bmb_mac_ctrl, bmb_qload,
-  bmb_kvapp and bmb_sched was laid out with INT4 (a layout of bmb_kvdec was running when
-  this README was written), and `make gls` and `make gls-x` have not run on the INT4
-  netlist. `make gls` lists an INT4 test by default.
+- The INT4 format has its synthesis, `make netlist-sim` and `make gls-x`, but no layouts
+  and no `make gls` run yet. None of bmb_kvdec, bmb_mac_ctrl, bmb_qload, bmb_kvapp and
+  bmb_sched was laid out with INT4 (a layout of bmb_kvdec was running when this README was
+  written). `make gls` lists an INT4 test by default and needs about 16 GB free, which the
+  machine did not have beside the layouts.
 - Each INT4 block (the K or the V of a page) costs the array one cycle for its sub-scale
   word, so an INT4 page takes 130 cycles where an INT8 page takes 128 at D = 128, and 97
   where INT8 takes 96 at D = 64 with 16 rows (tb_bmb_mac).
