@@ -293,7 +293,7 @@ macro hold fix of bmb_kvbuf are in Verification, Place and route.
 ## Known issues
 
 - Tiles with more than 8 rows broadcast 32 query rows per slice, so the array sets the
-  pace there: decode at G = 16 uses the read port 64.2 % and 67.8 % of the time, and
+  pace there: decode at G = 16 uses the read port 63.6 % and 67.8 % of the time, and
   long_random 68.3 % (`make test`).
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
