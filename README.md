@@ -28,10 +28,10 @@ order the ports saw them, so err_order_sweep passes. Every feature listed below 
 bmb_top and runs bit-exact to the reference model in the top-level tests, errors and abort
 included. The FP8 format has its synthesis, its netlist checks and the layouts of most of
 the units it changed. The INT4 format has its tests, coverage, mutants, formal runs and
-synthesis, `make netlist-sim` and `make gls-x`, but not yet its layouts or `make gls`.
-Known issues lists these with the other things main does not do or has not been shown to
-do. None of the known issues is a data corruption or a hang. The measured results below
-each name the commit they were measured on.
+synthesis, `make netlist-sim`, `make gls-x` and one of its five layouts, but not yet the
+other four or `make gls`. Known issues lists these with the other things main does not do
+or has not been shown to do. None of the known issues is a data corruption or a hang. The
+measured results below each name the commit they were measured on.
 
 ## Block diagram
 
@@ -140,7 +140,7 @@ each name the commit they were measured on.
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard, now with INT4 descriptors, bounded at depth 16), 4 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit 4428f76 | `make formal` |
 | Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38. They were not run again for the FP8 and INT4 formats. INT4 changes the number of writes an append token owes (six instead of four), and the models were not changed for it | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 20 of the 22 layout tops pass on the FP8 RTL of 24b3b0b, bmb_kvbuf now included, counting bmb_mac_acc and bmb_norm_lanes, whose changes since their layouts are declarations only. bmb_qload and bmb_sched were not laid out again after their FP8 changes. INT4 changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched, so 17 of the 22 pass on the RTL of main (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 20 of the 22 layout tops pass on the FP8 RTL of 24b3b0b, bmb_kvbuf now included, counting bmb_mac_acc and bmb_norm_lanes, whose changes since their layouts are declarations only. bmb_qload and bmb_sched were not laid out again after their FP8 changes. INT4 changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched, and of these only bmb_kvdec has been laid out with it (+287.5 ps at WC), so 18 of the 22 pass on the RTL of main (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlists of commit bcb10ec, whose RTL is that of main, and of 24b3b0b | `make gls-x` |
 | Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles) and fp8_one_page_b2b (3,482 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 5b2b565 with the cell models that Yosys makes from the Liberty functions, in 23 min and up to 10.1 GB (Verification, Gate-level checks). Not run on a later netlist | `make gls` |
 | Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 14 tests of `NETLIST_TESTS`, three of them FP8 and three INT4, pass at commit 4428f76, the RTL of main, in about 9 min | `make netlist-sim` |
@@ -269,7 +269,7 @@ unit that the folder does not hold.
 | bmb_mac_score | part of bmb_mac | 8,773 | 806.8 | 20 | 21.2 | 351.8 | 43.8 | 816.0 | 19.3 | 0 | 0 | 9d82e8f86352 |
 | bmb_mac_acc | part of bmb_mac | 35,858 | 4,170.1 | 16 | 30.8 | 577.1 | 52.9 | 888.8 | 29.3 | 0 | 0 | fcb50338b27c |
 | bmb_mac_ctrl | part of bmb_mac | 940 | 148.3 | 0 | 43.9 | 842.4 | 42.8 | 1065.2 | 33.4 | 0 | 0 | 9d82e8f86352 |
-| bmb_kvdec | part of bmb_mac | 5,960 | 725.1 | 0 | 41.7 | 506.8 | 55.0 | 878.7 | 35.9 | 0 | 0 | 21911094458c |
+| bmb_kvdec | part of bmb_mac | 10,923 | 1,351.6 | 0 | 40.7 | 287.5 | 69.5 | 749.7 | 35.8 | 0 | 0 | bcb10eca20ab |
 
 Eleven of the 22 rows come from layouts of the FP8 format and the error-record fix:
 bmb_cmdq, bmb_kvapp, bmb_rdma, bmb_smax_ctrl, bmb_smax_score, bmb_smax_exp, bmb_mac_array,
@@ -285,10 +285,12 @@ whose extra bit bmb_mac_acc does not use, and a packed sign pipeline with the sa
 flops in `make synth`), and they were not laid out again either. The other rows are those
 of the release, whose RTL is unchanged since.
 
-The INT4 format changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched, and
-none of them has been laid out with it, so their rows are of earlier RTL (Known issues).
-The misses of earlier layouts, the registers added at unit boundaries to fix them, and the
-macro hold fix of bmb_kvbuf are in Verification, Place and route.
+The INT4 format changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched.
+bmb_kvdec was laid out at bcb10ec, whose RTL is that of main, and passes with its
+sub-scale register and 32 multipliers (10,923 cells, +287.5 ps at WC). The other four have
+not been laid out with INT4, so their rows are of earlier RTL (Known issues). The misses
+of earlier layouts, the registers added at unit boundaries to fix them, and the macro hold
+fix of bmb_kvbuf are in Verification, Place and route.
 
 ## Known issues
 
@@ -327,12 +329,12 @@ macro hold fix of bmb_kvbuf are in Verification, Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
-- bmb_qload and bmb_sched changed for the FP8 format and again for INT4, and have not
-  been laid out since the release. A layout of bmb_sched on the FP8 RTL was stopped in its
+- bmb_qload and bmb_sched changed for the FP8 format and again for INT4, and have not been
+  laid out since the release. A layout of bmb_sched on the FP8 RTL was stopped in its
   detail route, because it and the bmb_kvbuf layout together left under 1 GB of the
-  machine's memory. bmb_kvdec, bmb_mac_ctrl and bmb_kvapp changed for INT4 and have not
-  been laid out again either. Their rows in Place and route are those of earlier RTL.
-  bmb_mac_acc and bmb_norm_lanes changed only in declarations and were not laid out again.
+  machine's memory. bmb_mac_ctrl and bmb_kvapp changed for INT4 and have not been laid out
+  again either. Their rows in Place and route are those of earlier RTL. bmb_mac_acc and
+  bmb_norm_lanes changed only in declarations and were not laid out again.
 - An FP8 page at D = 128 whose V slot is not READY when its scores are holds back the
   whole page in bmb_smax, not only its weight fold, because holding the exponentials of a
   page would need a store of up to 256 weights (Design, V slot wait). The read-port figure
@@ -348,11 +350,10 @@ macro hold fix of bmb_kvbuf are in Verification, Place and route.
   time. Meeting 90 % would need more MACs than the requirements allow. The same case runs
   101.9 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
   (throughput_decode_int4).
-- The INT4 format has its synthesis, `make netlist-sim` and `make gls-x`, but no layouts
-  and no `make gls` run yet. None of bmb_kvdec, bmb_mac_ctrl, bmb_qload, bmb_kvapp and
-  bmb_sched was laid out with INT4 (a layout of bmb_kvdec was running when this README was
-  written). `make gls` lists an INT4 test by default and needs about 16 GB free, which the
-  machine did not have beside the layouts.
+- The INT4 format has its synthesis, `make netlist-sim`, `make gls-x` and the layout of
+  bmb_kvdec, but no `make gls` run and no layouts of bmb_mac_ctrl, bmb_qload, bmb_kvapp
+  and bmb_sched with INT4. `make gls` lists an INT4 test by default and needs about 16 GB
+  free, which the machine did not have beside the layouts.
 - Each INT4 block (the K or the V of a page) costs the array one cycle for its sub-scale
   word, so an INT4 page takes 130 cycles where an INT8 page takes 128 at D = 128, and 97
   where INT8 takes 96 at D = 64 with 16 rows (tb_bmb_mac).
