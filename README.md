@@ -271,19 +271,20 @@ unit that the folder does not hold.
 | bmb_mac_ctrl | part of bmb_mac | 940 | 148.3 | 0 | 43.9 | 842.4 | 42.8 | 1065.2 | 33.4 | 0 | 0 | 9d82e8f86352 |
 | bmb_kvdec | part of bmb_mac | 10,923 | 1,351.6 | 0 | 40.7 | 287.5 | 69.5 | 749.7 | 35.8 | 0 | 0 | bcb10eca20ab |
 
-Eleven of the 22 rows come from layouts of the FP8 format and the error-record fix:
-bmb_cmdq, bmb_kvapp, bmb_rdma, bmb_smax_ctrl, bmb_smax_score, bmb_smax_exp, bmb_mac_array,
-bmb_mac_score, bmb_mac_ctrl, bmb_kvdec and bmb_kvbuf, and all eleven pass. bmb_kvbuf
-missed setup at WC by 5.2 ps at 632248c, on the path from the load port's slot input
-through the D = 128 exponent compare into the register of `o_load_exp`. At 24b3b0b the
-load port returns the token's two exponent entries and bmb_kvdec takes the larger, and
-the layout of that commit has +284.5 ps at WC. Its hold slack at BC is 8.8 ps, which is
-under the 20 ps margin of the estimated wires but not negative. bmb_qload and bmb_sched
-changed for FP8 but were not laid out again, and their rows are those of the release.
-bmb_mac_acc and bmb_norm_lanes changed only in declarations (the width of an input port
-whose extra bit bmb_mac_acc does not use, and a packed sign pipeline with the same 776
-flops in `make synth`), and they were not laid out again either. The other rows are those
-of the release, whose RTL is unchanged since.
+Ten of the 22 rows come from layouts of the FP8 format and the error-record fix: bmb_cmdq,
+bmb_kvapp, bmb_rdma, bmb_smax_ctrl, bmb_smax_score, bmb_smax_exp, bmb_mac_array,
+bmb_mac_score, bmb_mac_ctrl and bmb_kvbuf, and all ten pass. The FP8 layout of bmb_kvdec
+passed as well, and its row now is that of its INT4 layout. bmb_kvbuf missed setup at WC
+by 5.2 ps at 632248c, on the path from the load port's slot input through the D = 128
+exponent compare into the register of `o_load_exp`. At 24b3b0b the load port returns the
+token's two exponent entries and bmb_kvdec takes the larger, and the layout of that commit
+has +284.5 ps at WC. Its hold slack at BC is 8.8 ps, which is under the 20 ps margin of
+the estimated wires but not negative. bmb_qload and bmb_sched changed for FP8 but were not
+laid out again, and their rows are those of the release. bmb_mac_acc and bmb_norm_lanes
+changed only in declarations (the width of an input port whose extra bit bmb_mac_acc does
+not use, and a packed sign pipeline with the same 776 flops in `make synth`), and they
+were not laid out again either. The other rows are those of the release, whose RTL is
+unchanged since.
 
 The INT4 format changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched.
 bmb_kvdec was laid out at bcb10ec, whose RTL is that of main, and passes with its
