@@ -181,9 +181,9 @@ def e4m3_rule(bits, peak):
     return (sign << 7) | (e << 3) | m, tie, e == 0, carry
 
 
-def fp8_scale(peak):
-    """a / 448 rounded to nearest even in BF16, straight from the value."""
-    value = bf16_value(peak & 0x7FFF) / 448
+def row_scale(peak, divisor):
+    """Row absmax / divisor rounded to nearest even in BF16, straight from the value."""
+    value = bf16_value(peak & 0x7FFF) / divisor
     if value == 0:
         return 0
     exponent = math.floor(math.log2(value))
@@ -198,15 +198,16 @@ def fp8_scale(peak):
     return 0 if ef <= 0 else (ef << 7) | (mant - 128)
 
 
-def fp8_scale_table(peak):
-    """The same scale through the table of Numerics, as a check of the one above."""
+def row_scale_table(peak, divisor, bias):
+    """The same scale through a table of Numerics, (128 + f) / divisor brought into [1, 2)
+    and an exponent field of EA - bias + step, as a check of the one above."""
     _, ea, fa = fields(peak)
-    value = Fraction(128 + fa, 112)
+    value = Fraction(128 + fa, divisor)
     step = 1 if value >= 2 else 0
     mant = rne(value / 2**step * 128)
     if mant == 256:
         mant, step = 128, step + 1
-    ef = ea - 9 + step
+    ef = ea - bias + step
     return 0 if ef <= 0 else (ef << 7) | (mant - 128)
 
 
@@ -228,8 +229,8 @@ def quantize_fp8(row, d):
     events = {"tie": 0, "subnormal": 0, "carry": 0, "negative_zero": 0, "mismatch": 0}
     if top == 0:
         return [0] * d, 0, events
-    scale = fp8_scale(top)
-    if scale != fp8_scale_table(top):
+    scale = row_scale(top, 448)
+    if scale != row_scale_table(top, 112, 9):
         raise SystemExit(f"gen_vectors: FP8 scale table disagrees for absmax {top:04x}")
     peak_value = bf16_value(top)
     exact = [bf16_value(bits) * 448 / peak_value for bits in row[:d]]
@@ -316,32 +317,6 @@ def rne_shift(value, shift):
     return rne(Fraction(value, 2**shift))
 
 
-def int4_scale(peak):
-    """A / 105 rounded to nearest even in BF16, straight from the value."""
-    value = bf16_value(peak) / 105
-    exponent = math.floor(math.log2(value))
-    while Fraction(2) ** exponent > value:
-        exponent -= 1
-    while Fraction(2) ** (exponent + 1) <= value:
-        exponent += 1
-    mant = rne(value / Fraction(2) ** exponent * 128)
-    if mant == 256:
-        mant, exponent = 128, exponent + 1
-    ef = exponent + 127
-    return 0 if ef <= 0 else (ef << 7) | (mant - 128)
-
-
-def int4_scale_table(peak):
-    _, ea, fa = fields(peak)
-    value = Fraction(128 + fa, 105)
-    step = 1 if value >= 2 else 0
-    mant = rne(value / 2**step * 128)
-    if mant == 256:
-        mant, step = 128, step + 1
-    ef = ea - 7 + step
-    return 0 if ef <= 0 else (ef << 7) | (mant - 128)
-
-
 def int4_count(peak, group_peak):
     """g by the count of Numerics, for the check of the exact ceiling."""
     _, ea, fa = fields(peak)
@@ -358,8 +333,8 @@ def quantize_int4(row, d, events):
     if top == 0:
         events["zero_row"] += 1
         return [0] * d, 0, [0] * groups
-    scale = int4_scale(top)
-    if scale != int4_scale_table(top):
+    scale = row_scale(top, 105)
+    if scale != row_scale_table(top, 105, 7):
         raise SystemExit(f"gen_vectors: INT4 scale table disagrees for absmax {top:04x}")
     peak_value = bf16_value(top)
     _, ea, fa = fields(top)
