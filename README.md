@@ -26,11 +26,9 @@ Since the release, main adds the FP8 E4M3 KV format and the 4-bit format with gr
 (INT4), the first two of the later features, and makes the error record take errors in the
 order the ports saw them, so err_order_sweep passes. Every feature listed below is in
 bmb_top and runs bit-exact to the reference model in the top-level tests, errors and abort
-included. The FP8 format has its synthesis, its netlist checks and the layouts of most of
-the units it changed. The INT4 format has its tests, coverage, mutants, formal runs and
-synthesis, `make netlist-sim`, `make gls-x` and one of its five layouts, but not yet the
-other four or `make gls`. Known issues lists these with the other things main does not do
-or has not been shown to do. None of the known issues is a data corruption or a hang. The
+included. Both formats have their synthesis, `make netlist-sim`, `make gls`, `make
+gls-x` and the layouts of every unit they changed. Known issues lists the things main does
+not do or has not been shown to do. None of the known issues is a data corruption or a hang. The
 measured results below each name the commit they were measured on.
 
 ## Block diagram
@@ -128,7 +126,7 @@ measured results below each name the commit they were measured on.
 | Read-port use, short-context prefill (32-token causal chunks with appends) | none | 50.0 % on the suite's seed, which spreads by about 10 points between memory seeds | `make test` (short_prefill) |
 | Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 53.0 % on the suite's seed | `make test` (short_decode_mix) |
 | Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 63.6 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
-| Accuracy, worst element error over 2,000 heads, INT8, FP8 and INT4 | at most 1.5 % | 0.360 % (INT8, on the RTL of 0a302da, whose arithmetic is that of main), 0.460 % (FP8) and 0.370 % (INT4), with the BF16 and E4M3 decode of ml_dtypes. The FP8 and INT4 sets ran on the INT4 RTL through the testbench with the plusargs of their test lines, not through `make accuracy` itself | `make accuracy` (accuracy_full, accuracy_full_fp8, accuracy_full_int4) |
+| Accuracy, worst element error over 2,000 heads, INT8, FP8 and INT4 | at most 1.5 % | 0.360 % (INT8), 0.460 % (FP8) and 0.370 % (INT4) at commit 5f310b7, with the BF16 and E4M3 decode of ml_dtypes. The three test lines of `make accuracy` ran with two jobs in place of the target's default | `make accuracy` (accuracy_full, accuracy_full_fp8, accuracy_full_int4) |
 | Accuracy, mean error over 2,000 heads, INT8, FP8 and INT4 | at most 0.25 % | 0.0113 % (INT8), 0.0167 % (FP8) and 0.0065 % (INT4) | `make accuracy` |
 | Accuracy on the 200-head CI subsets, worst and mean | 1.5 % and 0.25 % | INT8 0.234 % and 0.0100 %, FP8 0.245 % and 0.0106 %, INT4 0.237 % and 0.0098 % | `make test` (accuracy_ci, accuracy_ci_fp8, accuracy_ci_int4) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16, and prefill_causal 3 and prefill_chunks_d128 2, whose contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
@@ -140,9 +138,9 @@ measured results below each name the commit they were measured on.
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard, now with INT4 descriptors, bounded at depth 16), 4 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit 4428f76 | `make formal` |
 | Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38. They were not run again for the FP8 and INT4 formats. INT4 changes the number of writes an append token owes (six instead of four), and the models were not changed for it | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 20 of the 22 layout tops pass on the FP8 RTL of 24b3b0b, bmb_kvbuf now included, counting bmb_mac_acc and bmb_norm_lanes, whose changes since their layouts are declarations only. bmb_qload and bmb_sched were not laid out again after their FP8 changes. INT4 changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched, and of these only bmb_kvdec has been laid out with it (+287.5 ps at WC), so 18 of the 22 pass on the RTL of main (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 20 of the 22 layout tops pass on the RTL of main: bmb_sched, bmb_qload, bmb_kvapp and bmb_mac_ctrl at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_mac_acc and bmb_norm_lanes changed only in declarations since their layouts (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlists of commit bcb10ec, whose RTL is that of main, and of 24b3b0b | `make gls-x` |
-| Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles) and fp8_one_page_b2b (3,482 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 5b2b565 with the cell models that Yosys makes from the Liberty functions, in 23 min and up to 10.1 GB (Verification, Gate-level checks). Not run on a later netlist | `make gls` |
+| Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles), fp8_one_page_b2b (3,482 cycles) and int4_app_boundary (7,450 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit bcb10ec, whose RTL is that of main, with the cell models that Yosys makes from the Liberty functions, in 37 min (Verification, Gate-level checks). FP8 alone passed the first two on the netlist of 5b2b565 | `make gls` |
 | Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 14 tests of `NETLIST_TESTS`, three of them FP8 and three INT4, pass at commit 4428f76, the RTL of main, in about 9 min | `make netlist-sim` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
@@ -161,9 +159,8 @@ against float64 attention over the dequantized K and V and the BF16 queries, as 
 the largest dequantized V magnitude of the row's visible keys. The logic area, the SRAM
 total and the setup slack were measured on the synthesized netlists of commit bcb10ec,
 whose RTL is that of main, and of 24b3b0b, which is main without the INT4 format, and
-`make gls-x` on both. `make gls` last ran on the netlist of 5b2b565,
-before the bmb_kvbuf changes of 632248c and 24b3b0b, and `make netlist-sim` ran on the RTL
-of 4428f76. The slack
+`make gls-x` on both. `make gls` ran on the netlist of bcb10ec, and `make netlist-sim`
+on the RTL of 4428f76. The slack
 is taken before placement, so wires add no delay. The read-port figures, the token rates,
 the test counts and the coverage come from `make coverage` on a clean clone of commit
 4428f76 with an empty HOME, and the formal results from `.ci/run` on another clean clone of
@@ -250,13 +247,13 @@ unit that the folder does not hold.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bmb_csr | whole | 1,409 | 175.2 | 0 | 47.3 | 299.1 | 29.2 | 541.0 | 28.7 | 0 | 0 | 1354c0d0d909 |
 | bmb_cmdq | whole | 14,975 | 2,000.3 | 0 | 42.1 | 86.7 | 20.3 | 696.8 | 21.2 | 0 | 0 | 5036020df092 |
-| bmb_kvapp | whole | 5,051 | 670.2 | 0 | 43.4 | 468.6 | 46.9 | 861.4 | 33.8 | 0 | 0 | 9d82e8f86352 |
+| bmb_kvapp | whole | 6,041 | 787.4 | 0 | 43.2 | 533.7 | 46.4 | 909.2 | 33.2 | 0 | 0 | 5f310b726e27 |
 | bmb_wdma | whole | 8,860 | 1,052.5 | 5 | 27.1 | 444.0 | 60.3 | 879.6 | 17.2 | 0 | 0 | 29027735cda1 |
 | bmb_rdma | whole | 9,358 | 1,216.4 | 0 | 46.0 | 528.3 | 37.2 | 935.8 | 31.6 | 0 | 0 | 5b2b5656dd99 |
 | bmb_bwalk | whole | 4,641 | 536.9 | 6 | 27.5 | 433.2 | 64.8 | 881.0 | 16.1 | 0 | 0 | 327ff94e64cb |
 | bmb_kvbuf | whole | 19,698 | 2,366.7 | 9 | 45.7 | 284.5 | 56.7 | 740.6 | 8.8 | 0 | 0 | 24b3b0b17b54 |
-| bmb_sched | whole | 30,629 | 4,407.6 | 0 | 41.3 | 309.8 | 47.4 | 804.3 | 34.1 | 0 | 0 | 526a23549174 |
-| bmb_qload | whole | 32,385 | 4,089.6 | 6 | 41.4 | 433.4 | 71.6 | 868.9 | 23.4 | 0 | 0 | 0b1ae4df9d33 |
+| bmb_sched | whole | 32,386 | 4,634.0 | 0 | 41.3 | 285.3 | 66.2 | 783.2 | 29.6 | 0 | 0 | 5f310b726e27 |
+| bmb_qload | whole | 44,926 | 5,509.2 | 6 | 41.0 | 320.5 | 37.3 | 864.1 | 29.8 | 0 | 0 | 5f310b726e27 |
 | bmb_smax_ctrl | part of bmb_smax | 15,812 | 2,098.6 | 4 | 44.4 | 451.2 | 54.9 | 877.5 | 24.3 | 0 | 0 | 5036020df092 |
 | bmb_smax_row | part of bmb_smax | 17,446 | 2,443.7 | 0 | 40.9 | 31.5 | 13.8 | 668.4 | 20.3 | 0 | 0 | c0983b3610f0 |
 | bmb_smax_score | part of bmb_smax | 24,255 | 3,087.2 | 0 | 40.5 | 73.2 | 23.8 | 659.0 | 25.5 | 0 | 0 | 43be405ca76d |
@@ -268,30 +265,26 @@ unit that the folder does not hold.
 | bmb_mac_array | part of bmb_mac, 1 of 16 lanes | 24,569 | 3,102.1 | 0 | 40.7 | 606.5 | 54.3 | 940.0 | 29.6 | 0 | 0 | 21911094458c |
 | bmb_mac_score | part of bmb_mac | 8,773 | 806.8 | 20 | 21.2 | 351.8 | 43.8 | 816.0 | 19.3 | 0 | 0 | 9d82e8f86352 |
 | bmb_mac_acc | part of bmb_mac | 35,858 | 4,170.1 | 16 | 30.8 | 577.1 | 52.9 | 888.8 | 29.3 | 0 | 0 | fcb50338b27c |
-| bmb_mac_ctrl | part of bmb_mac | 940 | 148.3 | 0 | 43.9 | 842.4 | 42.8 | 1065.2 | 33.4 | 0 | 0 | 9d82e8f86352 |
+| bmb_mac_ctrl | part of bmb_mac | 1,002 | 155.9 | 0 | 43.5 | 843.3 | 39.3 | 1065.3 | 31.8 | 0 | 0 | 5f310b726e27 |
 | bmb_kvdec | part of bmb_mac | 10,923 | 1,351.6 | 0 | 40.7 | 287.5 | 69.5 | 749.7 | 35.8 | 0 | 0 | bcb10eca20ab |
 
-Ten of the 22 rows come from layouts of the FP8 format and the error-record fix: bmb_cmdq,
-bmb_kvapp, bmb_rdma, bmb_smax_ctrl, bmb_smax_score, bmb_smax_exp, bmb_mac_array,
-bmb_mac_score, bmb_mac_ctrl and bmb_kvbuf, and all ten pass. The FP8 layout of bmb_kvdec
-passed as well, and its row now is that of its INT4 layout. bmb_kvbuf missed setup at WC
-by 5.2 ps at 632248c, on the path from the load port's slot input through the D = 128
-exponent compare into the register of `o_load_exp`. At 24b3b0b the load port returns the
-token's two exponent entries and bmb_kvdec takes the larger, and the layout of that commit
-has +284.5 ps at WC. Its hold slack at BC is 8.8 ps, which is under the 20 ps margin of
-the estimated wires but not negative. bmb_qload and bmb_sched changed for FP8 but were not
-laid out again, and their rows are those of the release. bmb_mac_acc and bmb_norm_lanes
-changed only in declarations (the width of an input port whose extra bit bmb_mac_acc does
-not use, and a packed sign pipeline with the same 776 flops in `make synth`), and they
-were not laid out again either. The other rows are those of the release, whose RTL is
-unchanged since.
-
-The INT4 format changed bmb_kvdec, bmb_mac_ctrl, bmb_kvapp, bmb_qload and bmb_sched.
-bmb_kvdec was laid out at bcb10ec, whose RTL is that of main, and passes with its
-sub-scale register and 32 multipliers (10,923 cells, +287.5 ps at WC). The other four have
-not been laid out with INT4, so their rows are of earlier RTL (Known issues). The misses
-of earlier layouts, the registers added at unit boundaries to fix them, and the macro hold
-fix of bmb_kvbuf are in Verification, Place and route.
+Five rows come from layouts of commit 5f310b7, the RTL of main: bmb_sched, bmb_qload,
+bmb_kvapp and bmb_mac_ctrl, which the INT4 format changed (and FP8 before it for bmb_sched
+and bmb_qload), all four passing. bmb_kvdec passes at bcb10ec, whose RTL is that of main,
+with its sub-scale register and 32 multipliers. Eight rows come from layouts of the FP8
+format and the error-record fix (bmb_cmdq, bmb_rdma, bmb_smax_ctrl, bmb_smax_score,
+bmb_smax_exp, bmb_mac_array, bmb_mac_score and bmb_kvbuf), and these units have not
+changed since. bmb_kvbuf missed setup at WC by 5.2 ps at 632248c, on the path from the
+load port's slot input through the D = 128 exponent compare into the register of
+`o_load_exp`. At 24b3b0b the load port returns the token's two exponent entries and
+bmb_kvdec takes the larger, and the layout of that commit has +284.5 ps at WC. Its hold
+slack at BC is 8.8 ps, which is under the 20 ps margin of the estimated wires but not
+negative. bmb_mac_acc and bmb_norm_lanes changed only in declarations (the width of an
+input port whose extra bit bmb_mac_acc does not use, and a packed sign pipeline with the
+same 776 flops in `make synth`), and they were not laid out again. The other rows are
+those of the release, whose RTL is unchanged since. The misses of earlier layouts, the
+registers added at unit boundaries to fix them, and the macro hold fix of bmb_kvbuf are in
+Verification, Place and route.
 
 ## Known issues
 
@@ -330,12 +323,11 @@ fix of bmb_kvbuf are in Verification, Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
-- bmb_qload and bmb_sched changed for the FP8 format and again for INT4, and have not been
-  laid out since the release. A layout of bmb_sched on the FP8 RTL was stopped in its
-  detail route, because it and the bmb_kvbuf layout together left under 1 GB of the
-  machine's memory. bmb_mac_ctrl and bmb_kvapp changed for INT4 and have not been laid out
-  again either. Their rows in Place and route are those of earlier RTL. bmb_mac_acc and
-  bmb_norm_lanes changed only in declarations and were not laid out again.
+- bmb_mac_acc and bmb_norm_lanes changed only in declarations after their layouts and
+  were not laid out again, so their rows in Place and route are of earlier RTL.
+- The rows of Place and route come from separate layout runs in separate build folders,
+  because two large detail routes do not fit the machine's memory together, so no one
+  `make pnr-report` holds all 22 tops.
 - An FP8 page at D = 128 whose V slot is not READY when its scores are holds back the
   whole page in bmb_smax, not only its weight fold, because holding the exponentials of a
   page would need a store of up to 256 weights (Design, V slot wait). The read-port figure
@@ -351,10 +343,6 @@ fix of bmb_kvbuf are in Verification, Place and route.
   time. Meeting 90 % would need more MACs than the requirements allow. The same case runs
   101.9 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
   (throughput_decode_int4).
-- The INT4 format has its synthesis, `make netlist-sim`, `make gls-x` and the layout of
-  bmb_kvdec, but no `make gls` run and no layouts of bmb_mac_ctrl, bmb_qload, bmb_kvapp
-  and bmb_sched with INT4. `make gls` lists an INT4 test by default and needs about 16 GB
-  free, which the machine did not have beside the layouts.
 - Each INT4 block (the K or the V of a page) costs the array one cycle for its sub-scale
   word, so an INT4 page takes 130 cycles where an INT8 page takes 128 at D = 128, and 97
   where INT8 takes 96 at D = 64 with 16 rows (tb_bmb_mac).
