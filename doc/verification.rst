@@ -1367,8 +1367,8 @@ in CI, and both take the netlist from the ``BUILD`` folder of a finished ``make 
      - Verilator
      - The top-level testbench, scoreboard and reference model run against the netlist
        in place of the RTL, with random initial state as in the RTL tests. It runs
-       four_sequences and fp8_one_page_b2b unless ``GLS_TESTS`` names other tests (a
-       comma list)
+       four_sequences, fp8_one_page_b2b and int4_app_boundary unless ``GLS_TESTS`` names
+       other tests (a comma list)
    * - ``make gls-x``
      - Icarus
      - ``dv/gls/tb_bmb_gls_x.sv`` starts the netlist with every flop and macro output at

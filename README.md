@@ -27,7 +27,8 @@ Since the release, main adds the FP8 E4M3 KV format and the 4-bit format with gr
 order the ports saw them, so err_order_sweep passes. Every feature listed below is in
 bmb_top and runs bit-exact to the reference model in the top-level tests, errors and abort
 included. Both formats have their synthesis, `make netlist-sim`, `make gls`, `make
-gls-x` and the layouts of every unit they changed. Known issues lists the things main does
+gls-x` and the layouts of every unit they changed, except two whose changes are
+declarations only (Place and route). Known issues lists the things main does
 not do or has not been shown to do. None of the known issues is a data corruption or a hang. The
 measured results below each name the commit they were measured on.
 
