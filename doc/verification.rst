@@ -1451,6 +1451,11 @@ does not support an ``ifnone`` edge path in the flop models. These are timing pa
 ``specify`` blocks, which the check does not use. Both had passed the same way on the
 netlists of fcb5033 and 5c3b3db, before the broadcast select moved into bmb_mac_array.
 
+Later netlists were checked with the same targets. On the FP8 netlist of 5b2b565, ``make
+gls`` passed four_sequences and fp8_one_page_b2b in 23 min. On the INT4 netlist of
+bcb10ec it passed four_sequences, fp8_one_page_b2b and int4_app_boundary in 37 min, each
+bit-exact and in the same cycles as on the RTL, and ``make gls-x`` passed there too.
+
 Yosys and Verilator need far more memory for this netlist than for the RTL, because every
 gate of a cell function becomes a net of its own. The figures below were measured on the
 netlist of fcb5033 with GNU time (``time -v``) and by sampling the process tree every 2 s.

@@ -28,8 +28,8 @@ order the ports saw them, so err_order_sweep passes. Every feature listed below 
 bmb_top and runs bit-exact to the reference model in the top-level tests, errors and abort
 included. Both formats have their synthesis, `make netlist-sim`, `make gls`, `make
 gls-x` and the layouts of every unit they changed, except two whose changes are
-declarations only (Place and route). Known issues lists the things main does
-not do or has not been shown to do. None of the known issues is a data corruption or a hang. The
+declarations only (Place and route). Known issues lists the things main does not do or
+has not been shown to do. None of the known issues is a data corruption or a hang. The
 measured results below each name the commit they were measured on.
 
 ## Block diagram
@@ -269,7 +269,7 @@ unit that the folder does not hold.
 | bmb_mac_ctrl | part of bmb_mac | 1,002 | 155.9 | 0 | 43.5 | 843.3 | 39.3 | 1065.3 | 31.8 | 0 | 0 | 5f310b726e27 |
 | bmb_kvdec | part of bmb_mac | 10,923 | 1,351.6 | 0 | 40.7 | 287.5 | 69.5 | 749.7 | 35.8 | 0 | 0 | bcb10eca20ab |
 
-Five rows come from layouts of commit 5f310b7, the RTL of main: bmb_sched, bmb_qload,
+Four rows come from layouts of commit 5f310b7, the RTL of main: bmb_sched, bmb_qload,
 bmb_kvapp and bmb_mac_ctrl, which the INT4 format changed (and FP8 before it for bmb_sched
 and bmb_qload), all four passing. bmb_kvdec passes at bcb10ec, whose RTL is that of main,
 with its sub-scale register and 32 multipliers. Eight rows come from layouts of the FP8
