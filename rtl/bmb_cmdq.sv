@@ -115,9 +115,8 @@ module bmb_cmdq
   localparam int RING_INDEX_W = 32;
   localparam logic [BURST_LEN_W-1:0] DESC_LEN = BURST_LEN_W'(DESC_BYTES / BEAT_BYTES - 1);
 
-  // Bytes 59 to 63 of a descriptor are reserved, so only the low 27 bytes of word 1 are
-  // kept. bmb_cmdq_abort keeps the seq_id, and sched gets zero in its place.
-  localparam int WORD1_USED_W = 8 * (DESC_OFF_APPPTR + 5) - AXI_DATA_W;
+  // bmb_cmdq_abort keeps the seq_id, and sched gets zero in its place
+  localparam int WORD1_USED_W = DESC_W - AXI_DATA_W;
 
   typedef enum logic [1:0] {
     HAND_WORD0,
@@ -342,9 +341,7 @@ module bmb_cmdq
   assign o_desc_valid = hand_state_r == HAND_VALID;
   assign o_desc.qid = hand_ptr;
   assign o_desc.ring_index = RING_INDEX_W'(hand_ring_r);
-  assign o_desc.desc = desc_unpack({
-    (DESC_W - AXI_DATA_W - WORD1_USED_W)'(0), word1_r, word0_r, SEQ_ID_W'(0)
-  });
+  assign o_desc.desc = desc_unpack({word1_r, word0_r, SEQ_ID_W'(0)});
 
   // Retirement
   assign issue_ready = issue_cnt_r != hand_cnt_r && norm_done_r[issue_ptr] &&

@@ -44,6 +44,7 @@ package bmb_pkg;
   localparam int PAGE_W = 32;
   localparam int GROUP_W = 5;
   localparam int COUNT_W = 16;
+  localparam int LPAGE_W = 11;
 
   // MAC array
   localparam int LANES = 16;
@@ -92,6 +93,13 @@ package bmb_pkg;
   localparam int SUBSCALE_WORD = 32;
   localparam int SUBSCALE_ROW_W = 4 * SUBSCALE_W;  // sub-scales of one D = 128 row
 
+  // Sparse selection: at most TOPK_MAX selected pages per tile, ranked by a signed key
+  localparam int TOPK_MAX = 32;
+  localparam int TOPK_W = 6;
+  localparam int KEY_W = 16;
+  localparam int KEY_SHIFT = 4;
+  localparam int SUM_PAGE_W = LPAGE_W - 4;
+
   // Q scale constant log2(e) / sqrt(D) / 127 as mantissa times 2^QCONST_EXP
   localparam logic [15:0] QCONST_MANT_D64 = 16'hba1e;
   localparam logic [15:0] QCONST_MANT_D128 = 16'h839b;
@@ -135,6 +143,8 @@ package bmb_pkg;
   localparam int DESC_OFF_QPOS = 8;
   localparam int DESC_OFF_CTXLEN = 12;
   localparam int DESC_OFF_WINDOW = 16;
+  localparam int DESC_OFF_TOPK = 18;
+  localparam int DESC_OFF_LOCAL = 19;
   localparam int DESC_OFF_POOLPAGES = 20;
   localparam int DESC_OFF_QPTR = 24;
   localparam int DESC_OFF_OUTPTR = 29;
@@ -143,9 +153,11 @@ package bmb_pkg;
   localparam int DESC_OFF_KVBASE = 44;
   localparam int DESC_OFF_SCALEBASE = 49;
   localparam int DESC_OFF_APPPTR = 54;
+  localparam int DESC_OFF_SUMBTPTR = 59;
   localparam int DESC_FLAG_D128 = 0;
   localparam int DESC_FLAG_CAUSAL = 1;
   localparam int DESC_FLAG_KV_FORMAT = 2;
+  localparam int DESC_FLAG_SUMMARY = 4;
   localparam int KV_FORMAT_W = 2;
   localparam logic [KV_FORMAT_W-1:0] KV_FORMAT_INT8 = 2'd0;
   localparam logic [KV_FORMAT_W-1:0] KV_FORMAT_FP8 = 2'd1;
@@ -160,6 +172,8 @@ package bmb_pkg;
     pos_t q_pos;
     pos_t ctx_len;
     pos_t window;
+    logic [7:0] top_k;
+    logic [7:0] local_pages;
     page_t pool_pages;
     addr_t q_ptr;
     addr_t out_ptr;
@@ -168,10 +182,9 @@ package bmb_pkg;
     addr_t kv_base;
     addr_t scale_base;
     addr_t app_ptr;
+    addr_t sum_bt_ptr;
   } desc_t;
 
-  // The reserved bytes 59 to 63 are not decoded
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic desc_t desc_unpack(input logic [DESC_W-1:0] raw);
     desc_t d;
     d.seq_id = raw[8*DESC_OFF_SEQ+:16];
@@ -181,7 +194,9 @@ package bmb_pkg;
     d.app_count = raw[8*DESC_OFF_APPCOUNT+:16];
     d.q_pos = raw[8*DESC_OFF_QPOS+:32];
     d.ctx_len = raw[8*DESC_OFF_CTXLEN+:32];
-    d.window = raw[8*DESC_OFF_WINDOW+:32];
+    d.window = pos_t'(raw[8*DESC_OFF_WINDOW+:16]);
+    d.top_k = raw[8*DESC_OFF_TOPK+:8];
+    d.local_pages = raw[8*DESC_OFF_LOCAL+:8];
     d.pool_pages = raw[8*DESC_OFF_POOLPAGES+:32];
     d.q_ptr = raw[8*DESC_OFF_QPTR+:AXI_ADDR_W];
     d.out_ptr = raw[8*DESC_OFF_OUTPTR+:AXI_ADDR_W];
@@ -190,9 +205,9 @@ package bmb_pkg;
     d.kv_base = raw[8*DESC_OFF_KVBASE+:AXI_ADDR_W];
     d.scale_base = raw[8*DESC_OFF_SCALEBASE+:AXI_ADDR_W];
     d.app_ptr = raw[8*DESC_OFF_APPPTR+:AXI_ADDR_W];
+    d.sum_bt_ptr = raw[8*DESC_OFF_SUMBTPTR+:AXI_ADDR_W];
     return d;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read requests to bmb_rdma
   typedef enum logic [1:0] {
@@ -248,17 +263,21 @@ package bmb_pkg;
   } desc_cmd_t;
 
   // Block-table walk job and its translations
+  // summary names the summary block table, whose lines are tagged apart from the KV table's
   typedef struct packed {
     qid_t qid;
+    logic summary;
     page_t first_page;
     page_t last_page;
     addr_t bt_ptr;
     page_t pool_pages;
   } walk_job_t;
 
-  // skip marks a translation of an aborted entry or of a line whose read failed
+  // skip marks a translation of an aborted entry or of a line whose read failed, and lpage
+  // is the logical page (table index) it translates
   typedef struct packed {
     qid_t qid;
+    logic [LPAGE_W-1:0] lpage;
     page_t page;
     logic out_of_range;
     logic skip;
@@ -309,6 +328,7 @@ package bmb_pkg;
     logic tile_last;
     logic release_slot;
     logic no_pages;
+    logic summary;
   } mac_cmd_t;
 
   typedef struct packed {
@@ -327,7 +347,27 @@ package bmb_pkg;
     logic tile_first;
     logic tile_last;
     logic no_pages;
+    logic score;
+    logic score_abort;
+    logic [LPAGE_W-1:0] cand;
+    logic [TOPK_W-1:0] top_k;
   } smax_cmd_t;
+
+  // Summary entries scored by bmb_smax, one a cycle, for bmb_topk
+  typedef struct packed {
+    logic signed [KEY_W-1:0] key;
+    logic [LPAGE_W-1:0] page;
+    logic keep;
+    logic last;
+    logic aborted;
+    logic [TOPK_W-1:0] top_k;
+  } cand_t;
+
+  // One selection per scoring phase, pages in rank order
+  typedef struct packed {
+    logic [TOPK_W-1:0] count;
+    logic [TOPK_MAX-1:0][LPAGE_W-1:0] pages;
+  } selection_t;
 
   typedef struct packed {
     logic desc_end;
@@ -351,6 +391,7 @@ package bmb_pkg;
     logic d128;
     logic fp8;
     logic int4;
+    logic summary;
     addr_t kv_base;
     addr_t scale_base;
     page_t page0;

@@ -6,9 +6,6 @@ package bmb_sched_pkg;
   localparam int BEAT_ADDR_W = AXI_ADDR_W - 5;
   localparam int SCALE_LINE_W = AXI_ADDR_W - 6;
 
-  // Logical pages of a context of at most 32768 tokens
-  localparam int LPAGE_W = 11;
-
   // Pending-append table. The key is the page number within the 40-bit address space, 29
   // bits at D = 64 and 28 at D = 128, one more for INT4 pages of half the size, so two pages
   // of one head size and format share a key only when they share memory. An entry counts
@@ -32,15 +29,22 @@ package bmb_sched_pkg;
   localparam int CHUNK_TOKENS_D64 = 8;
   localparam int CHUNK_TOKENS_D128 = 4;
 
-  typedef enum logic [1:0] {
-    REC_DESC  = 2'd0,
-    REC_CHUNK = 2'd1,
-    REC_TILE  = 2'd2,
-    REC_END   = 2'd3
+  // A sparse tile with candidates is a scoring phase S and an attention phase A, and the
+  // planner may put the next tile's S between them
+  typedef enum logic [2:0] {
+    REC_DESC   = 3'd0,
+    REC_CHUNK  = 3'd1,
+    REC_TILE   = 3'd2,
+    REC_END    = 3'd3,
+    REC_SPHASE = 3'd4,
+    REC_APHASE = 3'd5
   } rec_kind_e;
 
+  // resume marks a descriptor record repeated ahead of an A phase that was held over the
+  // next descriptor's first items; it reports no status
   typedef struct packed {
     qid_t qid;
+    logic resume;
     logic malformed;
     logic d128;
     logic fp8;
@@ -65,6 +69,7 @@ package bmb_sched_pkg;
     logic two_pages;
     logic new_page;
     logic first;
+    logic summary;
     addr_t src_addr;
   } rec_chunk_t;
 
@@ -79,12 +84,40 @@ package bmb_sched_pkg;
     logic no_pages;
   } rec_tile_t;
 
+  // Scoring phase: Q rows, then summary pages 0 to (cand - 1) / 16 from the summary table
+  typedef struct packed {
+    addr_t q_addr;
+    row_t rows_m1;
+    logic [LPAGE_W-1:0] cand;
+    logic [TOPK_W-1:0] top_k;
+  } rec_sphase_t;
+
+  // Attention phase: sel_count selected pages in rank order, then the window pages
+  // first_page to last_page, translations in that order
+  typedef struct packed {
+    addr_t out_addr;
+    addr_t lse_addr;
+    row_t rows_m1;
+    pos_t row_pos;
+    logic [LPAGE_W-1:0] first_page;
+    logic [LPAGE_W-1:0] last_page;
+    logic [TOPK_W-1:0] sel_count;
+  } rec_aphase_t;
+
   localparam int REC_DESC_W = $bits(rec_desc_t);
   localparam int REC_CHUNK_W = $bits(rec_chunk_t);
   localparam int REC_TILE_W = $bits(rec_tile_t);
-  localparam int REC_PAYLOAD_W = (REC_DESC_W > REC_TILE_W) ?
-      ((REC_DESC_W > REC_CHUNK_W) ? REC_DESC_W : REC_CHUNK_W) :
-      ((REC_TILE_W > REC_CHUNK_W) ? REC_TILE_W : REC_CHUNK_W);
+  localparam int REC_SPHASE_W = $bits(rec_sphase_t);
+  localparam int REC_APHASE_W = $bits(rec_aphase_t);
+
+  function automatic int max_width(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  localparam int REC_PAYLOAD_W = max_width(
+      max_width(REC_DESC_W, REC_CHUNK_W),
+      max_width(REC_TILE_W, max_width(REC_SPHASE_W, REC_APHASE_W))
+  );
 
   typedef struct packed {
     rec_kind_e kind;
@@ -94,13 +127,15 @@ package bmb_sched_pkg;
   // One slot's worth of contiguous reads, plus the page's scale line when scale is set. An
   // INT4 page segment also reads sub-scales from its side entry (scale_line, always even
   // there) into slot word 32: the K block (sub_v clear) or the V block, one beat, or both
-  // blocks in two beats when sub_two is set.
+  // blocks in two beats when sub_two is set. A summary page reads only the K scales, the
+  // first beat of its scale line (scale_one).
   typedef struct packed {
     logic [BEAT_ADDR_W-1:0] beat_addr;
     logic [SEG_BEATS_W-1:0] beats_m1;
     slot_t slot;
     qid_t qid;
     logic scale;
+    logic scale_one;
     logic sub;
     logic sub_v;
     logic sub_two;
@@ -118,6 +153,7 @@ package bmb_sched_pkg;
     slot_t slot;
     qid_t qid;
     logic scale;
+    logic scale_one;
     logic sub;
     logic sub_v;
     logic sub_two;
@@ -125,8 +161,11 @@ package bmb_sched_pkg;
     logic [PEND_ENTRIES-1:0] mask;
   } park_t;
 
-  // Table count of a page's tokens, and the room an entry needs for it
-  function automatic logic [PEND_ADD_W-1:0] pend_add(input logic [3:0] tokens, input logic int4);
+  // Table count of a page's tokens, and the room an entry needs for it. A summary entry is
+  // two writes, its row and its scale.
+  function automatic logic [PEND_ADD_W-1:0] pend_add(input logic [3:0] tokens, input logic int4,
+                                                     input logic summary);
+    if (summary) return PEND_ADD_W'({tokens, 1'd0});
     return PEND_ADD_W'({tokens, 2'd0}) + (int4 ? PEND_ADD_W'({tokens, 1'd0}) : '0);
   endfunction
 
@@ -192,6 +231,10 @@ package bmb_sched_pkg;
     logic tile_first;
     logic tile_last;
     logic no_pages;
+    logic score;
+    logic score_abort;
+    logic [LPAGE_W-1:0] cand;
+    logic [TOPK_W-1:0] top_k;
   } smax_entry_t;
 
   typedef struct packed {
@@ -216,6 +259,7 @@ package bmb_sched_pkg;
     logic d128;
     logic fp8;
     logic int4;
+    logic summary;
     logic [AXI_ADDR_W-1:KV_ALIGN_W] kv_base;
     logic [AXI_ADDR_W-1:SCALE_ALIGN_W] scale_base;
     page_t page0;
@@ -243,6 +287,10 @@ package bmb_sched_pkg;
     entry.tile_first = cmd.tile_first;
     entry.tile_last = cmd.tile_last;
     entry.no_pages = cmd.no_pages;
+    entry.score = cmd.score;
+    entry.score_abort = cmd.score_abort;
+    entry.cand = cmd.cand;
+    entry.top_k = cmd.top_k;
     return entry;
   endfunction
 
@@ -271,6 +319,7 @@ package bmb_sched_pkg;
     entry.d128 = cmd.d128;
     entry.fp8 = cmd.fp8;
     entry.int4 = cmd.int4;
+    entry.summary = cmd.summary;
     entry.kv_base = cmd.kv_base[AXI_ADDR_W-1:KV_ALIGN_W];
     entry.scale_base = cmd.scale_base[AXI_ADDR_W-1:SCALE_ALIGN_W];
     entry.page0 = cmd.page0;
@@ -298,6 +347,10 @@ package bmb_sched_pkg;
     cmd.tile_first = entry.tile_first;
     cmd.tile_last = entry.tile_last;
     cmd.no_pages = entry.no_pages;
+    cmd.score = entry.score;
+    cmd.score_abort = entry.score_abort;
+    cmd.cand = entry.cand;
+    cmd.top_k = entry.top_k;
     return cmd;
   endfunction
 
@@ -326,6 +379,7 @@ package bmb_sched_pkg;
     cmd.d128 = entry.d128;
     cmd.fp8 = entry.fp8;
     cmd.int4 = entry.int4;
+    cmd.summary = entry.summary;
     cmd.kv_base = {entry.kv_base, KV_ALIGN_W'(0)};
     cmd.scale_base = {entry.scale_base, SCALE_ALIGN_W'(0)};
     cmd.page0 = entry.page0;

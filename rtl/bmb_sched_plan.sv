@@ -177,8 +177,8 @@ module bmb_sched_plan
   assign page_room = 5'd16 - 5'(chunk_pos_r[3:0]);
   assign page0_tokens = (5'(chunk_tokens) < page_room) ? chunk_tokens : page_room[3:0];
   assign int4 = kv_format == KV_FORMAT_INT4;
-  assign add0 = pend_add(page0_tokens, int4);
-  assign add1 = pend_add(chunk_tokens - page0_tokens, int4);
+  assign add0 = pend_add(page0_tokens, int4, 1'b0);
+  assign add1 = pend_add(chunk_tokens - page0_tokens, int4, 1'b0);
 
   always_comb begin
     chunk_rec = '0;
