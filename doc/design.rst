@@ -1675,6 +1675,119 @@ each, or about 16 bursts at 7 a page, so about 16 of the 24 read IDs are busy.
 The area that INT4 adds, in the decoder, the quantizer and the sequencer and kvapp
 control, is measured by make synth.
 
+Sparse page selection
+---------------------
+
+A sparse descriptor (top_k above 0) splits each tile with candidates (c above 0) into two
+phases. The scoring phase S(n) loads the tile's Q rows and runs QK over its summary
+pages, smax turns the scores into one key per candidate, and bmb_topk keeps the best
+top_k. The attention phase A(n) is an ordinary tile over the selected pages and the
+window pages, in the order of Interface, Sparse page selection. A tile with c = 0 is a
+dense tile and has no scoring phase. The selection of a tile depends on compute, so the
+engine runs the next tile's scoring phase while it waits for this one's selection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Sparse work
+   * - bmb_sched_plan
+     - New descriptor checks, c per tile, the phase order and the held attention
+       phase, the selection list of 32 page indices, walk jobs on the summary table and
+       single-page jobs, summary append records
+   * - bmb_sched_seq
+     - Summary steps, attention steps from a page count, the tile-info FIFO that pairs
+       phases, phase markers, summary append chunks
+   * - bmb_bwalk
+     - Lines of the summary table tagged apart, the logical page in every translation
+   * - bmb_mac
+     - Summary pages as QK-only INT8 pages that never spend the Q buffer
+   * - bmb_smax
+     - The scoring mode: summary scores, their maximum over the tile's rows, the key,
+       and the candidate stream
+   * - bmb_topk
+     - Up to 32 ranked entries, one selection per scoring phase
+   * - bmb_kvapp
+     - Summary rows quantized as INT8 K rows and written to the summary pages
+
+Phase order
+~~~~~~~~~~~
+
+Program order for sparse tiles is S(0), S(1), A(0), S(2), A(1), and so on. The planner
+writes a REC_SPHASE record and its summary-table walk job for a tile and holds the
+tile's attention phase back. When the next item is the scoring phase of another tile, it
+writes that first and then the held phase. Before any other item (a dense tile, the end
+record, a descriptor it may not pass) it writes the held phase at once. To write an
+attention phase the planner takes the tile's selection from bmb_topk into its list,
+sends bwalk one single-page job per selected page in rank order and one range job for
+the window, and writes a REC_APHASE record with the number of selected pages. At most
+one attention phase is held, so at most two tiles are live (tile n between S(n) and
+A(n), and tile n + 1 from S(n + 1)), which the two Q buffers cover.
+
+The held phase may wait across a descriptor boundary. When the held tile is the last of
+descriptor D and cmdq already offers the next descriptor D', the planner takes D' on
+if D' is well formed and of another sequence, keeping what D's attention phase and end
+record need in registers. The records then go out as D', its append chunks and its first
+scoring phase, then a repeated descriptor record of D (resume), A(D), the end record of
+D, a repeated record of D' and the rest of D'. The sequencer takes a resume record like
+a descriptor record but reports no status. A later descriptor of the same sequence is
+never taken on, because its appends wait for D's reads under the write-after-read rule,
+and its scoring phase reads the summary pages those appends write. With it ahead of
+A(D) the array would wait for its scoring phase while A(D)'s pages waited for slots,
+which is the hang of TOPK-1.
+
+In the target case every descriptor is one decode tile of its own sequence, so the
+scoring phase of the next descriptor always runs ahead, and the port reads summary pages
+of one sequence while the attention pages of the one before are still being chosen.
+
+Markers and aborts
+~~~~~~~~~~~~~~~~~~
+
+Every phase that the planner writes reaches every consumer that pairs with it, also when
+it has no work. The sequencer keeps a 2-entry tile-info FIFO of {started, qbuf,
+acc_half, acc_full}, pushed by each scoring phase and popped by its attention phase.
+
+- A scoring phase whose descriptor is aborted before its Q step sends smax one marker
+  command, pushes a tile-info entry with started clear and does nothing else. smax turns
+  the marker into one candidate beat with the last and aborted flags, so bmb_topk still
+  hands over one selection, an empty one.
+- An abort after the Q step closes the scoring phase at its next summary step, whose slot
+  has no bursts, as a K step closes a dense tile. Its smax command carries the abort.
+- An attention phase whose tile never started is skipped. One whose descriptor is
+  aborted sends mac the no_pages marker, smax a no_pages command and norm its command,
+  which is exactly the empty tile of Tiling, so the Q buffer goes back and the tile and
+  accumulator-half counters move on.
+
+mac sets a Q buffer's spent flag only on the tile's last attention QK or its marker,
+never on a summary page, so the scoring and attention phases of a tile consume one fill
+of the buffer between them.
+
+Deadlock freedom
+~~~~~~~~~~~~~~~~
+
+The slot-pool argument of Slot pool still holds, because slots are allocated and every
+consumer takes its work in program order. The new order adds three waits, and each of
+them waits only on items that come earlier in program order.
+
+1. The planner writes A(n) only when it has the selection of tile n. The selection
+   needs S(n)'s QK, scoring and ranking. S(n)'s summary slots and its Q fill were
+   allocated before A(n), and its compute needs only earlier items.
+2. bmb_topk refuses the candidates of S(k + 1) while it holds the selection of tile k,
+   which the planner takes when its list is free and it has reached A(k). The list is
+   free once A(k - 1)'s walk jobs have gone to bwalk, and bwalk takes them as A(k - 1)'s
+   page steps take translations, which needs only items up to A(k - 1). The program
+   order is S(k), A(k - 1), S(k + 1), A(k), so A(k - 1) comes before the scoring phase
+   that waits.
+3. S(n + 2)'s Q fill waits for A(n) to hand its buffer back. A(n) comes before S(n + 2).
+
+Appends keep their rule: a parked read waits only for appends that were pushed before it.
+A later descriptor of the same sequence is never hoisted, so no scoring phase that the
+array needs before A(n) can wait on appends that wait for A(n)'s reads. Summary-page
+reads are counted as reads of their descriptor, so the write-after-read rule covers them.
+An abort in any phase leaves the pairing intact (Markers and aborts), and a reset clears
+the planner, the sequencer, bmb_topk, smax and bwalk together.
+
 Throughput
 ----------
 

@@ -9,7 +9,7 @@ way before their RTL, by a reviewer who had only the requirements and the change
 specification, which added RV-1 to RV-16. A code review of the RTL found RV-18 to RV-20,
 and a design review of the changes that answer them found RV-17 and RV-21 to RV-28. The
 plan of the FP8 KV format was reviewed in the same way before its RTL, which added FP8-1 to
-FP8-3. The 4-bit format has a section of its own below. Each row gives the failing case
+FP8-3. The 4-bit format and sparse page selection have sections of their own below. Each row gives the failing case
 as it held for the reviewed text, how the design answers it, and the test or run that
 covers it.
 
@@ -451,3 +451,71 @@ fault there.
        INT4 encode).
      - int4_zero_tokens and int4_zero_tokens_bp, all-zero K and V tokens checked byte
        for byte in memory
+
+Sparse page selection
+---------------------
+
+The plan of top-k page selection was reviewed by one reviewer with the requirements and
+the whole plan, before design work, which added TOPK-1 to TOPK-4. The reviewer also
+recomputed the read-port budget of the target case with the scoring phase run ahead of
+the attention phase (about 97 %) and found it sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TOPK-1
+     - The scoring phase of the next tile runs ahead of the attention phase of the
+       current one. Take two queued sparse prefill descriptors D1 and D2 of one sequence,
+       where D2 appends KV page 39 and the summary page that holds page 39's summary, and
+       D1's last tile reads page 39. D2's appends wait for D1's reads under the
+       write-after-read rule, D2's scoring phase waits for the summary page's pending
+       writes, D1's last attention phase waits for page 39 behind them, and the array
+       waits for D2's scoring phase with every slot full. The engine hangs.
+     - High
+     - The scoring phase of a tile goes ahead of the attention phase before it only when
+       both tiles belong to one descriptor or to descriptors of different sequences. A
+       later descriptor of the same sequence keeps its appends and its scoring phase
+       behind, and summary-page reads count as page reads for the write-after-read rule
+       (Design, Sparse page selection, Phase order).
+     - topk1_same_seq_prefill and topk1_same_seq_mixed, bit-exact, OK and without a
+       hang, and the planner's assertion that nothing is hoisted over a descriptor of
+       the same sequence
+   * - TOPK-2
+     - Tiles with no scoring or attention items. A sparse tile with c = 0 has no scoring
+       phase, so the sequencer waits for a selection that never comes or pairs the next
+       tile's selection with this one. An abort after the scoring phase and before the
+       attention phase leaves no page on which smax could finish the tile, so its Q
+       buffer is never handed back and every sequence hangs. An error response on the
+       first summary-table beat leaves the scoring phase with no item at all.
+     - High
+     - A tile with c = 0 is a dense tile and expects no selection. Every scoring phase
+       that the sequencer starts, or skips after an abort, sends smax at least one
+       command, so bmb_topk hands over exactly one selection per scoring phase, empty
+       for an aborted one. An aborted attention phase sends the marker of an empty tile,
+       which hands the Q buffer back and moves the tile and accumulator-half counters on
+       (Design, Sparse page selection, Markers and aborts).
+     - topk2_c0, topk2_abort_between and topk2_err_first_sumtable, with the right
+       status and the other sequences bit-exact, and the assertions of bmb_sched_seq
+       and bmb_topk that pair scoring phases with selections
+   * - TOPK-3
+     - With selection, c and the row maximum of each summary score depend on which rows
+       share a tile, so 20 query tokens at G = 1 cut as 16 + 4 or as 10 + 10 select
+       different pages. Design stated TQ = floor(16 / G), and Interface did not.
+     - Medium
+     - Interface states the tile cut (Descriptor), and the reference model follows it.
+     - topk3_g1_20 and topk3_g3_9, sparse prefill of 20 tokens at G = 1 and of 9 tokens
+       at G = 3, bit-exact
+   * - TOPK-4
+     - The requirement that every page of the context is read exactly once per tile
+       fails on every sparse tile, and the plan did not say what to check instead.
+     - Low
+     - For a sparse tile, each selected page and each window page exactly once, each
+       summary page 0 to ceil(c / 16) - 1 exactly once, and nothing else (Interface,
+       Sparse page selection).
+     - The testbench monitor's per-tile read check in that form, on every sparse test

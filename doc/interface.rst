@@ -252,7 +252,8 @@ A descriptor is 64 bytes at ring base + 64 x index. Fields are little-endian.
    * - 2
      - flags
      - Bit 0 D128 (head dimension 128, else 64), bit 1 CAUSAL, bits 3:2 KV_FORMAT (0 INT8,
-       1 FP8 E4M3, 2 INT4, 3 reserved), other bits 0
+       1 FP8 E4M3, 2 INT4, 3 reserved), bit 4 SUMMARY (the sequence keeps page summaries),
+       other bits 0
    * - 3
      - group
      - Query heads per KV head G, 1 to 16
@@ -268,9 +269,15 @@ A descriptor is 64 bytes at ring base + 64 x index. Fields are little-endian.
    * - 12-15
      - ctx_len
      - Context length after the append, 1 to 32,768
-   * - 16-19
+   * - 16-17
      - window
      - Sliding window W in tokens, 0 for none
+   * - 18
+     - top_k
+     - Pages selected per tile, 0 for dense attention, 1 to 32 for sparse attention
+   * - 19
+     - local
+     - Local window L in pages of a sparse descriptor, 1 to 255
    * - 20-23
      - pool_pages
      - Physical pages in the KV pool
@@ -296,15 +303,18 @@ A descriptor is 64 bytes at ring base + 64 x index. Fields are little-endian.
      - app_ptr
      - BF16 K and V rows to append
    * - 59-63
-     - reserved
-     - 0
+     - sum_bt_ptr
+     - Summary block table, read only when SUMMARY is set
 
 Pointers are 40-bit byte addresses, 32-byte aligned unless the table says otherwise. A
 descriptor is malformed when a reserved flag bit is set, KV_FORMAT is 3, G is 0 or above
 16, ctx_len is 0 or above 32,768, app_count exceeds ctx_len, or a pointer is misaligned.
 The alignment of scale_base depends on the format, so an INT4 descriptor whose
 scale_base is 64-byte but not 128-byte aligned is malformed, and the same scale_base is
-correct for INT8 or FP8. A malformed descriptor reads and writes nothing and completes
+correct for INT8 or FP8. sum_bt_ptr is checked only when SUMMARY is set. A sparse
+descriptor is also malformed when top_k is above 32, or when top_k is not 0 and SUMMARY
+is clear, W is not 0 or L is 0. A dense or append-only descriptor may set SUMMARY, and
+L is ignored when top_k is 0. A malformed descriptor reads and writes nothing and completes
 with status MALFORMED.
 
 The context holds positions 0 to ctx_len - 1, and the appended tokens take the last
@@ -312,6 +322,12 @@ app_count of them. Query token i sits at position q_pos + i, and its G query hea
 rows i x G to i x G + G - 1. A key at position t is visible to a query at position p
 when t < ctx_len, when t <= p if CAUSAL is set, and when p - t < W if W is not 0. A query
 position may lie beyond the context. A row with no visible key is empty.
+
+The query tokens are cut into tiles of TQ = floor(16 / G) tokens in position order, and
+the last tile takes the rest, so a tile has at most 16 rows. Row r of a tile is query
+token r / G of the tile and head r mod G. For example G = 3 with q_count = 12 gives tiles
+of 5, 5 and 2 tokens. A dense tile's outputs do not depend on the cut, but a sparse
+tile's selection does (Sparse page selection).
 
 Memory layouts
 --------------
@@ -531,6 +547,99 @@ its whole side entry, the sub-scale blocks included. An error response on any of
 reads is a READ_ERROR of the descriptor, and one on any of the six writes a WRITE_ERROR,
 as Errors and abort describes.
 
+Sparse page selection
+---------------------
+
+A descriptor with top_k above 0 is sparse. Each of its tiles attends to the top_k pages
+of its context whose summaries score highest against the tile's queries, plus a local
+window of the newest L pages, instead of to every page. The choice is part of this
+specification, bit for bit, so the outputs of a sparse descriptor are as exact as those
+of a dense one.
+
+A sequence that uses selection keeps one summary row per full page of its context. The
+host decides what the row is, for example the mean of the page's 16 K rows. The engine
+stores, quantizes and scores it. Summary rows live in summary pages, which are ordinary
+physical pages of the descriptor's pool. The summary block table at sum_bt_ptr lists
+them as 32-bit page numbers, so summary page j, which holds the summaries of logical
+pages 16j to 16j + 15, is physical page sum_bt[j]. Like the KV block table it must be
+padded to 32 bytes. Summary pages are INT8 whatever KV_FORMAT says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Data
+     - Address
+     - Contents
+   * - Summary row of logical page L
+     - kv_base + B x P + D x (L mod 16), with P = sum_bt[L / 16]
+     - D INT8 bytes
+   * - Scale of that row
+     - scale_base + E x P + 2 x (L mod 16)
+     - BF16, at the K scale position of token slot L mod 16
+
+B is the page size of the pool, 32 x D for INT8 and FP8 and 16 x D for INT4, and E is
+the side entry size, 64 or 128. So a summary row sits where the K row of token slot
+L mod 16 would sit in an INT8 page, and the rest of the summary page and its side entry
+is unused.
+
+Tiles of a sparse descriptor are cut as for any descriptor (Descriptor). For a tile whose
+first query token is at position p0, let e be the logical page of min(p0, ctx_len - 1)
+when CAUSAL is set, and of ctx_len - 1 otherwise. The candidates are the logical pages 0
+to c - 1, with c = max(0, e - L + 1). Every candidate is full and visible to every row of
+the tile. The window is the pages from c to the last page that a row of the tile can see,
+which is at least one page.
+
+- When c is 0, the tile is dense: it reads pages 0 to its last as Numerics, Masks and
+  page ranges, gives them.
+- Otherwise the tile reads summary pages 0 to ceil(c / 16) - 1 and scores every candidate
+  as Numerics, Page selection, defines. The selected pages are the first min(top_k, c)
+  candidates in rank order. The tile then attends to its page list, the selected pages in
+  rank order followed by the window pages in increasing order, with the usual masks.
+
+For example, a decode step at position 4,095 with L = 2 and top_k = 32 has e = 255 and
+c = 254. It reads summary pages 0 to 15 (254 candidates), selects 32 of pages 0 to 253,
+and attends to those 32 pages and then to pages 254 and 255.
+
+Each tile of a sparse descriptor reads each of its selected pages and window pages
+exactly once, each of its summary pages exactly once (the 16 x D bytes of summary rows
+and the 32 bytes of their scales), and nothing else. A tile with c = 0 reads as a dense
+tile.
+
+A descriptor with SUMMARY set that appends tokens also appends summaries. Every appended
+position p with p mod 16 = 15 completes logical page p / 16, and the payload brings that
+page's BF16 summary row after the appended K and V rows, at
+app_ptr + 4 x D x app_count + 2 x D x i for the i-th completed page in position order.
+The engine quantizes the row as an INT8 K row (Numerics, Row quantizer) and writes it and
+its scale to the summary page as two writes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Write
+     - Address
+     - Beats and strobes
+   * - Summary row
+     - kv_base + B x P + D x (L mod 16)
+     - D / 32 beats, every strobe set
+   * - Its scale
+     - scale_base + E x P
+     - 1 beat, strobes of bytes 2 (L mod 16) and 2 (L mod 16) + 1
+
+A descriptor's summary writes come after its KV appends, and the rules of Ordering apply
+to summary pages as to any page. So a summary page is read only after every summary write
+to it by the same or an earlier descriptor has its B response, and a summary write waits
+until the earlier descriptors of its sequence have read what they read. The host may
+also write summary rows itself, in the same format. A summary page that is also a KV page
+of the sequence, or that another sequence uses, is a host error that the engine does not
+look for.
+
+An error response on a summary page, on its scale beat or on a summary-table beat is a
+READ_ERROR of the descriptor, one on a summary write is a WRITE_ERROR, and a summary-table
+entry that the descriptor uses at or above pool_pages is PAGE_RANGE. Abort works as for
+any page.
+
 Ordering
 --------
 
@@ -577,15 +686,16 @@ completion record carries the status of that event:
      - Descriptors aborted
    * - An error response (SLVERR or DECERR) to a read of the descriptor's work: a
        K or V page burst, a scale line, an INT4 sub-scale burst, Q rows, append source
-       rows or block-table beats
+       rows, block-table beats, or a summary page, its scales or summary-table beats
      - READ_ERROR
      - This one and every later one of its sequence
    * - An error response to a write of the descriptor: output rows, log-sum-exp
-       values, appended K or V rows, their scales or their INT4 sub-scales
+       values, appended K or V rows, their scales or their INT4 sub-scales, or appended
+       summary rows and their scales
      - WRITE_ERROR
      - This one and every later one of its sequence
-   * - A block-table entry of a page that the descriptor appends to or reads is at or
-       above pool_pages (other entries in the same block-table beats are not checked)
+   * - A block-table or summary-table entry of a page that the descriptor appends to or
+       reads is at or above pool_pages (other entries in the same block-table beats are not checked)
      - PAGE_RANGE
      - This one and every later one of its sequence
    * - A logical page of the append range has the same block-table entry as the logical

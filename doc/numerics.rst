@@ -266,6 +266,32 @@ rows: from ``max(0, p_first - W + 1)`` (or 0 without a window) to
 ``min(ctx_len - 1, p_last)`` (or ``ctx_len - 1`` without CAUSAL), in whole pages. When the
 first is above the last the tile reads no page and every row is empty.
 
+Page selection
+--------------
+
+A sparse tile scores each candidate page by its summary row. The summary row is INT8
+with its BF16 scale, so the score of tile row r against the summary of logical page L is
+the score S of Scores with the summary row in place of a K row and Et = 15, that is
+KEXP = ef - 134. The tile's own quantized query rows and residual rows are used, and no
+mask applies. The candidate's key is the largest score over the tile's R rows, taken
+down to 16 bits:
+
+.. code-block:: text
+
+   Mx  = max over r < R of S(r, L)                  24-bit signed, 10 fraction bits
+   key = max(-32768, min(32767, Mx >> 4))            16-bit signed, 6 fraction bits
+
+The key saturates for scores of 512 log2 units or more in magnitude. Candidates are
+ranked by key, the largest first, and candidates with equal keys keep increasing page
+order, so the lower page ranks first. The selection is the first min(top_k, c) pages of
+that order. For example, with top_k = 2 and keys 40, 75, 40 and 75 for pages 0 to 3, the
+rank order is 1, 3, 0, 2 and pages 1 and 3 are selected, ranked in that order.
+
+The tile's online softmax then runs over its page list (Interface, Sparse page selection)
+exactly as Online softmax describes, with the row state cleared at the first selected
+page. Selected pages are full and visible to every row, so every score on them takes
+part. An appended summary row is quantized as an INT8 K row by Row quantizer.
+
 Online softmax
 --------------
 
