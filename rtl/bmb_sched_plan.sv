@@ -52,6 +52,7 @@ module bmb_sched_plan
   logic desc_done;
   logic d128;
   logic causal;
+  logic summary;
   logic [KV_FORMAT_W-1:0] kv_format;
   logic [GROUP_W-1:0] group;
 
@@ -125,10 +126,11 @@ module bmb_sched_plan
     end
   end
 
-  assign desc   = desc_cmd_r.desc;
-  assign d128   = desc.flags[DESC_FLAG_D128];
-  assign causal = desc.flags[DESC_FLAG_CAUSAL];
-  assign group  = desc.group[GROUP_W-1:0];
+  assign desc    = desc_cmd_r.desc;
+  assign d128    = desc.flags[DESC_FLAG_D128];
+  assign causal  = desc.flags[DESC_FLAG_CAUSAL];
+  assign summary = desc.flags[DESC_FLAG_SUMMARY];
+  assign group   = desc.group[GROUP_W-1:0];
 
   assign kv_format = desc.flags[DESC_FLAG_KV_FORMAT+:KV_FORMAT_W];
 
@@ -153,7 +155,7 @@ module bmb_sched_plan
   // Descriptor checks
   always_comb begin
     malformed = 1'b0;
-    if (desc.flags[7:DESC_FLAG_KV_FORMAT+KV_FORMAT_W] != '0) malformed = 1'b1;
+    if (desc.flags[7:DESC_FLAG_SUMMARY+1] != '0) malformed = 1'b1;
     if (kv_format != KV_FORMAT_INT8 && kv_format != KV_FORMAT_FP8 &&
         kv_format != KV_FORMAT_INT4) begin
       malformed = 1'b1;
@@ -167,6 +169,11 @@ module bmb_sched_plan
     if (desc.bt_ptr[4:0] != '0 || desc.app_ptr[4:0] != '0) malformed = 1'b1;
     if (desc.kv_base[11:0] != '0 || desc.scale_base[5:0] != '0) malformed = 1'b1;
     if (kv_format == KV_FORMAT_INT4 && desc.scale_base[INT4_SIDE_ALIGN_W-1]) malformed = 1'b1;
+    if (desc.top_k > 8'(TOPK_MAX)) malformed = 1'b1;
+    if (desc.top_k != '0 && (!summary || desc.window != '0 || desc.local_pages == '0)) begin
+      malformed = 1'b1;
+    end
+    if (summary && desc.sum_bt_ptr[4:0] != '0) malformed = 1'b1;
   end
 
   assign app_pos = COUNT_W'(desc.ctx_len) - desc.app_count;
