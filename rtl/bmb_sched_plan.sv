@@ -1,9 +1,9 @@
 // Descriptor planner: checks each descriptor and cuts it into scheduler records.
 // We take each descriptor from cmdq into a register and work from there, so cmdq can
 // hand over the next one while we plan. A descriptor record is followed by the append
-// chunks, then by one record per tile with its page range, then by an end record. Walk
-// jobs go to bmb_bwalk from here, so translations can be fetched while earlier records
-// issue.
+// chunks and summary chunks, then by one record per tile with its page range, then by an
+// end record. Walk jobs go to bmb_bwalk from here, so translations can be fetched while
+// earlier records issue.
 module bmb_sched_plan
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -31,11 +31,16 @@ module bmb_sched_plan
   localparam int ROW_COUNT_W = COUNT_W + ROW_W + 1;
   localparam int TILE_TOKENS_W = 5;
   localparam int CTX_POS_W = 15;
+  localparam int CTX_PAGES_W = LPAGE_W + 1;
+  localparam int KV_CHUNK_BYTES = 2048;
+  localparam int SUMMARY_CHUNK_BYTES = 1024;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     P_IDLE,
     P_APPEND_JOB,
     P_CHUNK,
+    P_SUMMARY_JOB,
+    P_SUMMARY_CHUNK,
     P_TILE_SIZE,
     P_TILE_RANGE,
     P_TILE_PUSH,
@@ -61,8 +66,12 @@ module bmb_sched_plan
 
   logic job_valid_r;
   logic job_load;
+  logic [LPAGE_W-1:0] job_first;
+  logic [LPAGE_W-1:0] job_last;
+  logic job_summary;
   logic [LPAGE_W-1:0] job_first_r;
   logic [LPAGE_W-1:0] job_last_r;
+  logic job_summary_r;
   qid_t job_qid_r;
   addr_t job_bt_ptr_r;
   page_t job_pool_pages_r;
@@ -81,8 +90,15 @@ module bmb_sched_plan
   logic [4:0] page_room;
   logic [3:0] page0_tokens;
   logic int4;
+  logic summary_chunk;
   logic [PEND_ADD_W-1:0] add0;
   logic [PEND_ADD_W-1:0] add1;
+
+  // Summary appends
+  logic [CTX_PAGES_W-1:0] ctx_pages;
+  logic [LPAGE_W-1:0] app_first_page;
+  logic summary_append;
+  addr_t summary_src;
 
   logic [COUNT_W-1:0] tokens_left_r;
   logic [POS_EXT_W-1:0] first_pos_r;
@@ -178,14 +194,22 @@ module bmb_sched_plan
 
   assign app_pos = COUNT_W'(desc.ctx_len) - desc.app_count;
 
-  // Append chunk
+  // Summaries of the pages the appends complete, pages app_pos / 16 to ctx_len / 16 - 1
+  assign ctx_pages = CTX_PAGES_W'(desc.ctx_len >> 4);
+  assign app_first_page = LPAGE_W'(app_pos >> 4);
+  assign summary_append = summary && ctx_pages > CTX_PAGES_W'(app_first_page);
+  assign summary_src = desc.app_ptr +
+      (d128 ? addr_t'({desc.app_count, 9'd0}) : addr_t'({desc.app_count, 8'd0}));
+
+  // Append chunk, of tokens or of summary entries
+  assign summary_chunk = state_r == P_SUMMARY_CHUNK;
   assign chunk_limit = d128 ? 4'(CHUNK_TOKENS_D128) : 4'(CHUNK_TOKENS_D64);
   assign chunk_tokens = (chunk_left_r < COUNT_W'(chunk_limit)) ? chunk_left_r[3:0] : chunk_limit;
   assign page_room = 5'd16 - 5'(chunk_pos_r[3:0]);
   assign page0_tokens = (5'(chunk_tokens) < page_room) ? chunk_tokens : page_room[3:0];
   assign int4 = kv_format == KV_FORMAT_INT4;
-  assign add0 = pend_add(page0_tokens, int4, 1'b0);
-  assign add1 = pend_add(chunk_tokens - page0_tokens, int4, 1'b0);
+  assign add0 = pend_add(page0_tokens, int4, summary_chunk);
+  assign add1 = pend_add(chunk_tokens - page0_tokens, int4, summary_chunk);
 
   always_comb begin
     chunk_rec = '0;
@@ -198,6 +222,7 @@ module bmb_sched_plan
     chunk_rec.two_pages = chunk_tokens != page0_tokens;
     chunk_rec.new_page = chunk_first_r || chunk_pos_r[3:0] == '0;
     chunk_rec.first = chunk_first_r;
+    chunk_rec.summary = summary_chunk;
     chunk_rec.src_addr = chunk_src_r;
   end
 
@@ -249,10 +274,30 @@ module bmb_sched_plan
   always_comb begin
     o_job = '0;
     o_job.qid = job_qid_r;
+    o_job.summary = job_summary_r;
     o_job.first_page = page_t'(job_first_r);
     o_job.last_page = page_t'(job_last_r);
     o_job.bt_ptr = job_bt_ptr_r;
     o_job.pool_pages = job_pool_pages_r;
+  end
+
+  // Page ranges of the next job
+  always_comb begin
+    job_first = low_pos_r[CTX_POS_W-1:4];
+    job_last = high_pos_r[CTX_POS_W-1:4];
+    job_summary = 1'b0;
+    case (state_r)
+      P_APPEND_JOB: begin
+        job_first = LPAGE_W'(chunk_pos_r[COUNT_W-1:4]);
+        job_last  = ctx_last_page_r;
+      end
+      P_SUMMARY_JOB: begin
+        job_first   = LPAGE_W'(app_first_page[LPAGE_W-1:4]);
+        job_last    = LPAGE_W'(LPAGE_W'(ctx_pages - CTX_PAGES_W'(1)) >> 4);
+        job_summary = 1'b1;
+      end
+      default: ;
+    endcase
   end
 
   // Records
@@ -281,6 +326,22 @@ module bmb_sched_plan
       end
 
       P_CHUNK: begin
+        o_rec_valid = 1'b1;
+        o_rec.kind = REC_CHUNK;
+        o_rec.payload = REC_PAYLOAD_W'(chunk_rec);
+        if (i_rec_ready && chunk_left_r == COUNT_W'(chunk_tokens)) begin
+          if (summary_append) state_nxt = P_SUMMARY_JOB;
+          else if (desc.q_count != '0) state_nxt = P_TILE_SIZE;
+          else state_nxt = P_END;
+        end
+      end
+
+      P_SUMMARY_JOB: begin
+        job_load = !job_valid_r;
+        if (!job_valid_r) state_nxt = P_SUMMARY_CHUNK;
+      end
+
+      P_SUMMARY_CHUNK: begin
         o_rec_valid = 1'b1;
         o_rec.kind = REC_CHUNK;
         o_rec.payload = REC_PAYLOAD_W'(chunk_rec);
@@ -323,13 +384,14 @@ module bmb_sched_plan
       job_valid_r <= 1'b0;
       job_first_r <= '0;
       job_last_r <= '0;
+      job_summary_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (job_load) begin
         job_valid_r <= 1'b1;
-        job_first_r <= (state_r == P_APPEND_JOB) ? LPAGE_W'(chunk_pos_r[COUNT_W-1:4]) :
-            low_pos_r[CTX_POS_W-1:4];
-        job_last_r <= (state_r == P_APPEND_JOB) ? ctx_last_page_r : high_pos_r[CTX_POS_W-1:4];
+        job_first_r <= job_first;
+        job_last_r <= job_last;
+        job_summary_r <= job_summary;
       end else if (o_job_valid && i_job_ready) begin
         job_valid_r <= 1'b0;
       end
@@ -339,7 +401,7 @@ module bmb_sched_plan
   always_ff @(posedge i_clk) begin
     if (job_load) begin
       job_qid_r <= desc_cmd_r.qid;
-      job_bt_ptr_r <= desc.bt_ptr;
+      job_bt_ptr_r <= job_summary ? desc.sum_bt_ptr : desc.bt_ptr;
       job_pool_pages_r <= desc.pool_pages;
     end
   end
@@ -374,12 +436,21 @@ module bmb_sched_plan
         first_row_r <= '0;
       end
 
-      // Next chunk, 2 KB of source rows further on
-      if (state_r == P_CHUNK && rec_push) begin
-        chunk_pos_r   <= chunk_pos_r + COUNT_W'(chunk_tokens);
-        chunk_left_r  <= chunk_left_r - COUNT_W'(chunk_tokens);
-        chunk_src_r   <= chunk_src_r + addr_t'(2048);
+      // Next chunk, 2 KB of source rows further on, or 1 KB of summary rows
+      if ((state_r == P_CHUNK || state_r == P_SUMMARY_CHUNK) && rec_push) begin
+        chunk_pos_r <= chunk_pos_r + COUNT_W'(chunk_tokens);
+        chunk_left_r <= chunk_left_r - COUNT_W'(chunk_tokens);
+        chunk_src_r   <= chunk_src_r + (summary_chunk ? addr_t'(SUMMARY_CHUNK_BYTES) :
+            addr_t'(KV_CHUNK_BYTES));
         chunk_first_r <= 1'b0;
+      end
+
+      // Summary entries follow the token rows of the payload
+      if (state_r == P_SUMMARY_JOB && job_load) begin
+        chunk_pos_r   <= COUNT_W'(app_first_page);
+        chunk_left_r  <= COUNT_W'(ctx_pages - CTX_PAGES_W'(app_first_page));
+        chunk_src_r   <= summary_src;
+        chunk_first_r <= 1'b1;
       end
 
       if (state_r == P_TILE_SIZE) begin
@@ -430,7 +501,8 @@ module bmb_sched_plan
   a_job_of_desc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_job_valid |-> desc_valid_r && o_job.qid == desc_cmd_r.qid &&
-      o_job.bt_ptr == desc.bt_ptr && o_job.pool_pages == desc.pool_pages)
+      o_job.bt_ptr == (o_job.summary ? desc.sum_bt_ptr : desc.bt_ptr) &&
+      o_job.pool_pages == desc.pool_pages)
   else $error("bmb_sched_plan: walk job fields differ from the descriptor in work");
 
   a_tile_rows :
@@ -440,18 +512,36 @@ module bmb_sched_plan
 
   a_chunk_pages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == P_CHUNK |-> chunk_tokens != '0 && chunk_tokens <= chunk_limit)
+      state_r inside {P_CHUNK, P_SUMMARY_CHUNK} |-> chunk_tokens != '0 && chunk_tokens <= chunk_limit)
   else $error("bmb_sched_plan: empty or oversized chunk");
 
   a_chunk_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == P_CHUNK && rec_push |-> COUNT_W'(chunk_tokens) <= chunk_left_r)
+      state_r inside {P_CHUNK, P_SUMMARY_CHUNK} && rec_push |->
+      COUNT_W'(chunk_tokens) <= chunk_left_r)
   else $error("bmb_sched_plan: chunk of %0d tokens with %0d left", chunk_tokens, chunk_left_r);
 
   a_tokens_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == P_TILE_PUSH && rec_push |-> COUNT_W'(tile_tokens_r) <= tokens_left_r)
   else $error("bmb_sched_plan: tile of %0d tokens with %0d left", tile_tokens_r, tokens_left_r);
+
+  // Summary chunks stay inside the completed pages
+  a_summary_pages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_SUMMARY_CHUNK |-> chunk_pos_r + COUNT_W'(chunk_left_r) ==
+      COUNT_W'(ctx_pages) && chunk_left_r != '0)
+  else $error("bmb_sched_plan: summary chunk outside the completed pages");
+
+  a_summary_only_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {P_SUMMARY_JOB, P_SUMMARY_CHUNK} |-> summary && !malformed)
+  else $error("bmb_sched_plan: summary append without SUMMARY");
+
+  a_summary_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_load && job_summary |-> state_r == P_SUMMARY_JOB)
+  else $error("bmb_sched_plan: summary table job outside a summary step");
 `endif
 
 endmodule
