@@ -24,6 +24,11 @@ module bmb_sched
     input  logic      [QUEUE_DEPTH-1:0] i_abort,
     input  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_older,
 
+    // topk selections
+    input  logic       i_sel_valid,
+    output logic       o_sel_ready,
+    input  selection_t i_sel,
+
     // kvbuf allocation
     output logic                      o_alloc_valid,
     input  logic                      i_alloc_ready,
@@ -162,6 +167,9 @@ module bmb_sched
       .i_desc_valid (i_desc_valid),
       .o_desc_ready (o_desc_ready),
       .i_desc       (i_desc),
+      .i_sel_valid  (i_sel_valid),
+      .o_sel_ready  (o_sel_ready),
+      .i_sel        (i_sel),
       .o_job_valid  (o_job_valid),
       .i_job_ready  (i_job_ready),
       .o_job        (o_job),

@@ -2,8 +2,10 @@
 // We take each descriptor from cmdq into a register and work from there, so cmdq can
 // hand over the next one while we plan. A descriptor record is followed by the append
 // chunks and summary chunks, then by one record per tile with its page range, then by an
-// end record. Walk jobs go to bmb_bwalk from here, so translations can be fetched while
-// earlier records issue.
+// end record. A sparse tile with candidates is a scoring record and an attention record
+// that we hold until the next tile's scoring record is out, and then send with the pages
+// bmb_topk selected. Walk jobs go to bmb_bwalk from here in the order their translations
+// are used.
 module bmb_sched_plan
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -15,6 +17,11 @@ module bmb_sched_plan
     input  logic      i_desc_valid,
     output logic      o_desc_ready,
     input  desc_cmd_t i_desc,
+
+    // Selections
+    input  logic       i_sel_valid,
+    output logic       o_sel_ready,
+    input  selection_t i_sel,
 
     // Walk jobs
     output logic      o_job_valid,
@@ -32,6 +39,7 @@ module bmb_sched_plan
   localparam int TILE_TOKENS_W = 5;
   localparam int CTX_POS_W = 15;
   localparam int CTX_PAGES_W = LPAGE_W + 1;
+  localparam int LSE_ALIGN_W = 2;
   localparam int KV_CHUNK_BYTES = 2048;
   localparam int SUMMARY_CHUNK_BYTES = 1024;
 
@@ -44,8 +52,22 @@ module bmb_sched_plan
     P_TILE_SIZE,
     P_TILE_RANGE,
     P_TILE_PUSH,
-    P_END
+    P_HOLD,
+    P_END,
+    P_SELECT,
+    P_APHASE,
+    P_APHASE_JOBS
   } state_e;
+
+  // Held attention phase
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:OUT_ALIGN_W] out_addr;
+    logic [AXI_ADDR_W-1:LSE_ALIGN_W] lse_addr;
+    row_t rows_m1;
+    pos_t row_pos;
+    logic [LPAGE_W-1:0] first_page;
+    logic [LPAGE_W-1:0] last_page;
+  } held_t;
 
   // seq_id and the ring index are cmdq's business
   /* verilator lint_off UNUSEDSIGNAL */
@@ -60,6 +82,7 @@ module bmb_sched_plan
   logic summary;
   logic [KV_FORMAT_W-1:0] kv_format;
   logic [GROUP_W-1:0] group;
+  logic [TOPK_W-1:0] top_k;
 
   state_e state_r;
   state_e state_nxt;
@@ -111,18 +134,42 @@ module bmb_sched_plan
   logic [POS_EXT_W-1:0] low_pos_r;
   logic [CTX_POS_W-1:0] high_pos_r;
   logic no_pages;
+  logic tile_last;
+  logic tile_advance;
+
+  // Candidates of a sparse tile
+  logic [LPAGE_W-1:0] cand_page;
+  logic [LPAGE_W:0] cand_diff;
+  logic [LPAGE_W-1:0] cand_r;
+  logic sparse_tile;
+
+  // Held attention phase and the flush that sends it
+  held_t held_r;
+  logic hold_r;
+  logic flush_start;
+  state_e flush_return;
+  state_e after_flush_r;
+
+  // Selected pages
+  logic sel_take;
+  logic [TOPK_MAX-1:0][LPAGE_W-1:0] list_r;
+  logic [TOPK_W-1:0] list_count_r;
+  logic [TOPK_W-1:0] list_index_r;
+  logic list_left;
 
   logic [ROW_COUNT_W+8-1:0] row_offset;
   rec_desc_t desc_rec;
   rec_chunk_t chunk_rec;
   rec_tile_t tile_rec;
+  rec_sphase_t sphase_rec;
+  rec_aphase_t aphase_rec;
 
   logic rec_push;
 
   // Descriptor register. The planner's adders and checks would otherwise start at
   // cmdq's port. The next descriptor is taken in the cycle the end record goes, which
   // lets cmdq fetch it from its RAM while this one is planned.
-  assign desc_done = state_r == P_END && i_rec_ready && !job_valid_r;
+  assign desc_done = state_r == P_END && !hold_r && i_rec_ready && !job_valid_r;
   assign o_desc_ready = !desc_valid_r || desc_done;
   assign desc_take = i_desc_valid && o_desc_ready;
 
@@ -147,6 +194,7 @@ module bmb_sched_plan
   assign causal  = desc.flags[DESC_FLAG_CAUSAL];
   assign summary = desc.flags[DESC_FLAG_SUMMARY];
   assign group   = desc.group[GROUP_W-1:0];
+  assign top_k   = desc.top_k[TOPK_W-1:0];
 
   assign kv_format = desc.flags[DESC_FLAG_KV_FORMAT+:KV_FORMAT_W];
 
@@ -235,6 +283,13 @@ module bmb_sched_plan
   assign last_pos = first_pos_r + POS_EXT_W'(tile_tokens_r) - POS_EXT_W'(1);
   assign low_pos = $signed(first_pos_r + POS_EXT_W'(1) - POS_EXT_W'(desc.window));
   assign no_pages = low_pos_r > POS_EXT_W'(high_pos_r);
+  assign tile_last = tokens_left_r == COUNT_W'(tile_tokens_r);
+
+  // Candidates are the pages before the local window of the tile's first query token
+  assign cand_page = (causal && first_pos_r < POS_EXT_W'(ctx_last_pos_r)) ?
+      first_pos_r[CTX_POS_W-1:4] : ctx_last_pos_r[CTX_POS_W-1:4];
+  assign cand_diff = {1'b0, cand_page} - (LPAGE_W + 1)'(desc.local_pages - 8'd1);
+  assign sparse_tile = top_k != '0 && cand_r != '0;
 
   assign row_offset = d128 ? {first_row_r, 8'd0} : {1'b0, first_row_r, 7'd0};
 
@@ -251,6 +306,25 @@ module bmb_sched_plan
   end
 
   always_comb begin
+    sphase_rec = '0;
+    sphase_rec.q_addr = tile_rec.q_addr;
+    sphase_rec.rows_m1 = tile_rec.rows_m1;
+    sphase_rec.cand = cand_r;
+    sphase_rec.top_k = top_k;
+  end
+
+  always_comb begin
+    aphase_rec = '0;
+    aphase_rec.out_addr = {held_r.out_addr, OUT_ALIGN_W'(0)};
+    aphase_rec.lse_addr = {held_r.lse_addr, LSE_ALIGN_W'(0)};
+    aphase_rec.rows_m1 = held_r.rows_m1;
+    aphase_rec.row_pos = held_r.row_pos;
+    aphase_rec.first_page = held_r.first_page;
+    aphase_rec.last_page = held_r.last_page;
+    aphase_rec.sel_count = list_count_r;
+  end
+
+  always_comb begin
     desc_rec = '0;
     desc_rec.qid = desc_cmd_r.qid;
     desc_rec.malformed = malformed;
@@ -264,6 +338,11 @@ module bmb_sched_plan
     desc_rec.kv_base = desc.kv_base;
     desc_rec.scale_base = desc.scale_base;
   end
+
+  // Selection list
+  assign o_sel_ready = state_r == P_SELECT;
+  assign sel_take = i_sel_valid && o_sel_ready;
+  assign list_left = list_index_r != list_count_r;
 
   // Walk job register. Records must not wait for the job handshake, because a job can
   // wait behind bmb_bwalk's current one while that one emits translations. A long job
@@ -296,6 +375,17 @@ module bmb_sched_plan
         job_last    = LPAGE_W'(LPAGE_W'(ctx_pages - CTX_PAGES_W'(1)) >> 4);
         job_summary = 1'b1;
       end
+      P_TILE_PUSH: begin
+        if (sparse_tile) begin
+          job_first   = '0;
+          job_last    = LPAGE_W'((cand_r - LPAGE_W'(1)) >> 4);
+          job_summary = 1'b1;
+        end
+      end
+      P_APHASE_JOBS: begin
+        job_first = list_left ? list_r[list_index_r[TOPK_W-2:0]] : held_r.first_page;
+        job_last  = list_left ? list_r[list_index_r[TOPK_W-2:0]] : held_r.last_page;
+      end
       default: ;
     endcase
   end
@@ -305,6 +395,8 @@ module bmb_sched_plan
     o_rec_valid = 1'b0;
     o_rec = '0;
     job_load = 1'b0;
+    flush_start = 1'b0;
+    flush_return = P_IDLE;
     state_nxt = state_r;
 
     case (state_r)
@@ -354,39 +446,88 @@ module bmb_sched_plan
 
       P_TILE_RANGE: state_nxt = P_TILE_PUSH;
 
+      // A scoring phase goes ahead of the held attention phase, anything else after it
       P_TILE_PUSH: begin
-        o_rec_valid = no_pages || !job_valid_r;
-        o_rec.kind = REC_TILE;
-        o_rec.payload = REC_PAYLOAD_W'(tile_rec);
-        job_load = i_rec_ready && !no_pages && !job_valid_r;
-        if (i_rec_ready && o_rec_valid) begin
-          state_nxt = (tokens_left_r == COUNT_W'(tile_tokens_r)) ? P_END : P_TILE_SIZE;
+        if (sparse_tile) begin
+          o_rec_valid = !job_valid_r;
+          o_rec.kind = REC_SPHASE;
+          o_rec.payload = REC_PAYLOAD_W'(sphase_rec);
+          job_load = i_rec_ready && !job_valid_r;
+          if (i_rec_ready && o_rec_valid) begin
+            if (hold_r) begin
+              flush_start  = 1'b1;
+              flush_return = P_HOLD;
+            end else begin
+              state_nxt = P_HOLD;
+            end
+          end
+        end else if (hold_r) begin
+          flush_start  = 1'b1;
+          flush_return = P_TILE_PUSH;
+        end else begin
+          o_rec_valid = no_pages || !job_valid_r;
+          o_rec.kind = REC_TILE;
+          o_rec.payload = REC_PAYLOAD_W'(tile_rec);
+          job_load = i_rec_ready && !no_pages && !job_valid_r;
+          if (i_rec_ready && o_rec_valid) begin
+            state_nxt = tile_last ? P_END : P_TILE_SIZE;
+          end
         end
       end
 
+      P_HOLD: state_nxt = tile_last ? P_END : P_TILE_SIZE;
+
       // The descriptor stays until its last walk job is taken
       P_END: begin
-        o_rec_valid = !job_valid_r;
-        o_rec.kind  = REC_END;
-        if (desc_done) state_nxt = P_IDLE;
+        o_rec.kind = REC_END;
+        if (!hold_r) begin
+          o_rec_valid = !job_valid_r;
+          if (desc_done) state_nxt = P_IDLE;
+        end else begin
+          flush_start  = 1'b1;
+          flush_return = P_END;
+        end
+      end
+
+      // Flush of the held phase
+      P_SELECT: begin
+        if (i_sel_valid) state_nxt = P_APHASE;
+      end
+
+      P_APHASE: begin
+        o_rec_valid = 1'b1;
+        o_rec.kind = REC_APHASE;
+        o_rec.payload = REC_PAYLOAD_W'(aphase_rec);
+        if (i_rec_ready) state_nxt = P_APHASE_JOBS;
+      end
+
+      // Selected pages one job each, then the window
+      P_APHASE_JOBS: begin
+        job_load = !job_valid_r;
+        if (!job_valid_r && !list_left) state_nxt = after_flush_r;
       end
 
       default: state_nxt = P_IDLE;
     endcase
+
+    if (flush_start) state_nxt = P_SELECT;
   end
 
   assign rec_push = o_rec_valid && i_rec_ready;
+  assign tile_advance = (state_r == P_TILE_PUSH && rec_push && !sparse_tile) || state_r == P_HOLD;
 
   // State
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= P_IDLE;
+      after_flush_r <= P_IDLE;
       job_valid_r <= 1'b0;
       job_first_r <= '0;
       job_last_r <= '0;
       job_summary_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      if (flush_start) after_flush_r <= flush_return;
       if (job_load) begin
         job_valid_r <= 1'b1;
         job_first_r <= job_first;
@@ -406,6 +547,46 @@ module bmb_sched_plan
     end
   end
 
+  // Held phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else if (state_r == P_HOLD) begin
+      hold_r <= 1'b1;
+    end else if (state_r == P_APHASE_JOBS && job_load && !list_left) begin
+      hold_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == P_HOLD) begin
+      held_r.out_addr <= tile_rec.out_addr[AXI_ADDR_W-1:OUT_ALIGN_W];
+      held_r.lse_addr <= tile_rec.lse_addr[AXI_ADDR_W-1:LSE_ALIGN_W];
+      held_r.rows_m1 <= tile_rec.rows_m1;
+      held_r.row_pos <= tile_rec.row_pos;
+      held_r.first_page <= cand_r;
+      held_r.last_page <= tile_rec.last_page;
+    end
+  end
+
+  // Selection list
+  always_ff @(posedge i_clk) begin
+    if (sel_take) begin
+      list_r <= i_sel.pages;
+      list_count_r <= i_sel.count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_index_r <= '0;
+    end else if (sel_take) begin
+      list_index_r <= '0;
+    end else if (state_r == P_APHASE_JOBS && job_load && list_left) begin
+      list_index_r <= list_index_r + TOPK_W'(1);
+    end
+  end
+
   // Working registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -422,9 +603,10 @@ module bmb_sched_plan
       tile_rows_r <= '0;
       low_pos_r <= '0;
       high_pos_r <= '0;
+      cand_r <= '0;
     end else begin
       // New descriptor
-      if (state_r == P_IDLE && desc_valid_r && i_rec_ready) begin
+      if (state_r == P_IDLE && rec_push) begin
         ctx_last_pos_r <= CTX_POS_W'(desc.ctx_len - pos_t'(1));
         ctx_last_page_r <= LPAGE_W'((desc.ctx_len - pos_t'(1)) >> 4);
         chunk_pos_r <= app_pos;
@@ -463,9 +645,10 @@ module bmb_sched_plan
         low_pos_r <= (desc.window == '0 || low_pos < 0) ? '0 : $unsigned(low_pos);
         high_pos_r <= (causal && last_pos < POS_EXT_W'(ctx_last_pos_r)) ?
             CTX_POS_W'(last_pos) : ctx_last_pos_r;
+        cand_r <= cand_diff[LPAGE_W] || cand_diff == '0 ? '0 : cand_diff[LPAGE_W-1:0];
       end
 
-      if (state_r == P_TILE_PUSH && rec_push) begin
+      if (tile_advance) begin
         tokens_left_r <= tokens_left_r - COUNT_W'(tile_tokens_r);
         first_pos_r   <= first_pos_r + POS_EXT_W'(tile_tokens_r);
         first_row_r   <= first_row_r + ROW_COUNT_W'(tile_rows_r);
@@ -523,10 +706,10 @@ module bmb_sched_plan
 
   a_tokens_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == P_TILE_PUSH && rec_push |-> COUNT_W'(tile_tokens_r) <= tokens_left_r)
+      tile_advance |-> COUNT_W'(tile_tokens_r) <= tokens_left_r)
   else $error("bmb_sched_plan: tile of %0d tokens with %0d left", tile_tokens_r, tokens_left_r);
 
-  // Summary chunks stay inside the completed pages
+  // Summary chunks stay inside the completed pages and their table
   a_summary_pages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == P_SUMMARY_CHUNK |-> chunk_pos_r + COUNT_W'(chunk_left_r) ==
@@ -538,10 +721,115 @@ module bmb_sched_plan
       state_r inside {P_SUMMARY_JOB, P_SUMMARY_CHUNK} |-> summary && !malformed)
   else $error("bmb_sched_plan: summary append without SUMMARY");
 
+  // Sparse tiles
+  a_sparse_well_formed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_TILE_PUSH && sparse_tile |-> summary && desc.window == '0 && !no_pages &&
+      cand_r <= tile_rec.last_page && top_k <= TOPK_W'(TOPK_MAX))
+  else $error("bmb_sched_plan: scoring phase of a tile without a valid window");
+
+  // Held phase
+  a_one_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == P_HOLD |-> !hold_r)
+  else $error("bmb_sched_plan: second attention phase held");
+
+  a_flush_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {P_SELECT, P_APHASE} |-> hold_r)
+  else $error("bmb_sched_plan: flush without a held phase");
+
+  a_sel_take_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_take |-> hold_r)
+  else $error("bmb_sched_plan: selection taken with no attention phase to flush");
+
+  // One selection per scoring phase, taken in order, at most two owed
+  logic [2:0] sel_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_owed_r <= '0;
+    end else begin
+      sel_owed_r <= sel_owed_r + 3'(state_r == P_TILE_PUSH && rec_push && sparse_tile) -
+          3'(sel_take);
+    end
+  end
+
+  a_sel_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_owed_r <= 3'd2 && (!sel_take || sel_owed_r != '0) &&
+      (state_r != P_HOLD || sel_owed_r == 3'd1) &&
+      (!hold_r || state_r inside {P_APHASE, P_APHASE_JOBS} || sel_owed_r != '0))
+  else $error("bmb_sched_plan: %0d selections owed", sel_owed_r);
+
+  a_sel_none_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_IDLE && !hold_r |-> sel_owed_r == '0)
+  else $error("bmb_sched_plan: selection owed with no attention phase held");
+
+  // The list holds at most top_k candidates of the held tile, in rank order
+  logic [TOPK_W-1:0] held_top_k_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == P_HOLD) held_top_k_r <= top_k;
+  end
+
+  function automatic logic pages_below(input selection_t sel, input logic [LPAGE_W-1:0] cand);
+    for (int i = 0; i < TOPK_MAX; i++) begin
+      if (i < int'(sel.count) && sel.pages[i] >= cand) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_sel_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_take |-> i_sel.count <= held_top_k_r && LPAGE_W'(i_sel.count) <= held_r.first_page &&
+      pages_below(
+      i_sel, held_r.first_page
+  ))
+  else
+    $error(
+        "bmb_sched_plan: selection of %0d pages for top_k %0d and %0d candidates",
+        i_sel.count,
+        held_top_k_r,
+        held_r.first_page
+    );
+
+  // Attention jobs: one per selected page, then the window, after the phase's record
+  logic [TOPK_W:0] a_jobs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == P_APHASE) a_jobs_r <= '0;
+    else if (state_r == P_APHASE_JOBS && job_load) a_jobs_r <= a_jobs_r + (TOPK_W + 1)'(1);
+  end
+
+  a_a_jobs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_APHASE_JOBS && job_load |-> a_jobs_r == (TOPK_W + 1)'(list_index_r) &&
+      (list_left ? job_first == job_last : job_first == held_r.first_page))
+  else $error("bmb_sched_plan: attention jobs out of order");
+
+  a_window_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_APHASE_JOBS && job_load && !list_left |->
+      held_r.first_page <= held_r.last_page && a_jobs_r == (TOPK_W + 1)'(list_count_r))
+  else $error("bmb_sched_plan: window job of the held phase is empty or early");
+
+  a_job_with_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_load && state_r == P_TILE_PUSH |-> rec_push)
+  else $error("bmb_sched_plan: tile job without its record");
+
   a_summary_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_load && job_summary |-> state_r == P_SUMMARY_JOB)
+      job_load && job_summary |-> state_r == P_SUMMARY_JOB ||
+      state_r == P_TILE_PUSH && o_rec.kind == REC_SPHASE)
   else $error("bmb_sched_plan: summary table job outside a summary step");
+
+  a_held_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_HOLD |-> tile_rec.out_addr[OUT_ALIGN_W-1:0] == '0 &&
+      tile_rec.lse_addr[LSE_ALIGN_W-1:0] == '0 && desc.ctx_len <= pos_t'(MAX_CONTEXT))
+  else $error("bmb_sched_plan: held phase drops address bits");
 `endif
 
 endmodule
