@@ -1,9 +1,11 @@
 // Descriptor planner: checks each descriptor and cuts it into scheduler records.
 // We take each descriptor from cmdq into a register and work from there, so cmdq can
 // hand over the next one while we plan. A descriptor record is followed by the append
-// chunks, then by one record per tile with its page range, then by an end record. Walk
-// jobs go to bmb_bwalk from here, so translations can be fetched while earlier records
-// issue.
+// chunks and summary chunks, then by one record per tile with its page range, then by an
+// end record. A sparse tile with candidates is a scoring record and an attention record
+// that we hold until the next tile's scoring record is out, and then send with the pages
+// bmb_topk selected. Walk jobs go to bmb_bwalk from here in the order their translations
+// are used.
 module bmb_sched_plan
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -15,6 +17,11 @@ module bmb_sched_plan
     input  logic      i_desc_valid,
     output logic      o_desc_ready,
     input  desc_cmd_t i_desc,
+
+    // Selections
+    input  logic       i_sel_valid,
+    output logic       o_sel_ready,
+    input  selection_t i_sel,
 
     // Walk jobs
     output logic      o_job_valid,
@@ -31,16 +38,36 @@ module bmb_sched_plan
   localparam int ROW_COUNT_W = COUNT_W + ROW_W + 1;
   localparam int TILE_TOKENS_W = 5;
   localparam int CTX_POS_W = 15;
+  localparam int CTX_PAGES_W = LPAGE_W + 1;
+  localparam int LSE_ALIGN_W = 2;
+  localparam int KV_CHUNK_BYTES = 2048;
+  localparam int SUMMARY_CHUNK_BYTES = 1024;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     P_IDLE,
     P_APPEND_JOB,
     P_CHUNK,
+    P_SUMMARY_JOB,
+    P_SUMMARY_CHUNK,
     P_TILE_SIZE,
     P_TILE_RANGE,
     P_TILE_PUSH,
-    P_END
+    P_HOLD,
+    P_END,
+    P_SELECT,
+    P_APHASE,
+    P_APHASE_JOBS
   } state_e;
+
+  // Held attention phase
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:OUT_ALIGN_W] out_addr;
+    logic [AXI_ADDR_W-1:LSE_ALIGN_W] lse_addr;
+    row_t rows_m1;
+    pos_t row_pos;
+    logic [LPAGE_W-1:0] first_page;
+    logic [LPAGE_W-1:0] last_page;
+  } held_t;
 
   // seq_id and the ring index are cmdq's business
   /* verilator lint_off UNUSEDSIGNAL */
@@ -52,16 +79,22 @@ module bmb_sched_plan
   logic desc_done;
   logic d128;
   logic causal;
+  logic summary;
   logic [KV_FORMAT_W-1:0] kv_format;
   logic [GROUP_W-1:0] group;
+  logic [TOPK_W-1:0] top_k;
 
   state_e state_r;
   state_e state_nxt;
 
   logic job_valid_r;
   logic job_load;
+  logic [LPAGE_W-1:0] job_first;
+  logic [LPAGE_W-1:0] job_last;
+  logic job_summary;
   logic [LPAGE_W-1:0] job_first_r;
   logic [LPAGE_W-1:0] job_last_r;
+  logic job_summary_r;
   qid_t job_qid_r;
   addr_t job_bt_ptr_r;
   page_t job_pool_pages_r;
@@ -80,8 +113,15 @@ module bmb_sched_plan
   logic [4:0] page_room;
   logic [3:0] page0_tokens;
   logic int4;
+  logic summary_chunk;
   logic [PEND_ADD_W-1:0] add0;
   logic [PEND_ADD_W-1:0] add1;
+
+  // Summary appends
+  logic [CTX_PAGES_W-1:0] ctx_pages;
+  logic [LPAGE_W-1:0] app_first_page;
+  logic summary_append;
+  addr_t summary_src;
 
   logic [COUNT_W-1:0] tokens_left_r;
   logic [POS_EXT_W-1:0] first_pos_r;
@@ -94,18 +134,42 @@ module bmb_sched_plan
   logic [POS_EXT_W-1:0] low_pos_r;
   logic [CTX_POS_W-1:0] high_pos_r;
   logic no_pages;
+  logic tile_last;
+  logic tile_advance;
+
+  // Candidates of a sparse tile
+  logic [LPAGE_W-1:0] cand_page;
+  logic [LPAGE_W:0] cand_diff;
+  logic [LPAGE_W-1:0] cand_r;
+  logic sparse_tile;
+
+  // Held attention phase and the flush that sends it
+  held_t held_r;
+  logic hold_r;
+  logic flush_start;
+  state_e flush_return;
+  state_e after_flush_r;
+
+  // Selected pages
+  logic sel_take;
+  logic [TOPK_MAX-1:0][LPAGE_W-1:0] list_r;
+  logic [TOPK_W-1:0] list_count_r;
+  logic [TOPK_W-1:0] list_index_r;
+  logic list_left;
 
   logic [ROW_COUNT_W+8-1:0] row_offset;
   rec_desc_t desc_rec;
   rec_chunk_t chunk_rec;
   rec_tile_t tile_rec;
+  rec_sphase_t sphase_rec;
+  rec_aphase_t aphase_rec;
 
   logic rec_push;
 
   // Descriptor register. The planner's adders and checks would otherwise start at
   // cmdq's port. The next descriptor is taken in the cycle the end record goes, which
   // lets cmdq fetch it from its RAM while this one is planned.
-  assign desc_done = state_r == P_END && i_rec_ready && !job_valid_r;
+  assign desc_done = state_r == P_END && !hold_r && i_rec_ready && !job_valid_r;
   assign o_desc_ready = !desc_valid_r || desc_done;
   assign desc_take = i_desc_valid && o_desc_ready;
 
@@ -125,10 +189,12 @@ module bmb_sched_plan
     end
   end
 
-  assign desc   = desc_cmd_r.desc;
-  assign d128   = desc.flags[DESC_FLAG_D128];
-  assign causal = desc.flags[DESC_FLAG_CAUSAL];
-  assign group  = desc.group[GROUP_W-1:0];
+  assign desc    = desc_cmd_r.desc;
+  assign d128    = desc.flags[DESC_FLAG_D128];
+  assign causal  = desc.flags[DESC_FLAG_CAUSAL];
+  assign summary = desc.flags[DESC_FLAG_SUMMARY];
+  assign group   = desc.group[GROUP_W-1:0];
+  assign top_k   = desc.top_k[TOPK_W-1:0];
 
   assign kv_format = desc.flags[DESC_FLAG_KV_FORMAT+:KV_FORMAT_W];
 
@@ -153,7 +219,7 @@ module bmb_sched_plan
   // Descriptor checks
   always_comb begin
     malformed = 1'b0;
-    if (desc.flags[7:DESC_FLAG_KV_FORMAT+KV_FORMAT_W] != '0) malformed = 1'b1;
+    if (desc.flags[7:DESC_FLAG_SUMMARY+1] != '0) malformed = 1'b1;
     if (kv_format != KV_FORMAT_INT8 && kv_format != KV_FORMAT_FP8 &&
         kv_format != KV_FORMAT_INT4) begin
       malformed = 1'b1;
@@ -167,18 +233,31 @@ module bmb_sched_plan
     if (desc.bt_ptr[4:0] != '0 || desc.app_ptr[4:0] != '0) malformed = 1'b1;
     if (desc.kv_base[11:0] != '0 || desc.scale_base[5:0] != '0) malformed = 1'b1;
     if (kv_format == KV_FORMAT_INT4 && desc.scale_base[INT4_SIDE_ALIGN_W-1]) malformed = 1'b1;
+    if (desc.top_k > 8'(TOPK_MAX)) malformed = 1'b1;
+    if (desc.top_k != '0 && (!summary || desc.window != '0 || desc.local_pages == '0)) begin
+      malformed = 1'b1;
+    end
+    if (summary && desc.sum_bt_ptr[4:0] != '0) malformed = 1'b1;
   end
 
   assign app_pos = COUNT_W'(desc.ctx_len) - desc.app_count;
 
-  // Append chunk
+  // Summaries of the pages the appends complete, pages app_pos / 16 to ctx_len / 16 - 1
+  assign ctx_pages = CTX_PAGES_W'(desc.ctx_len >> 4);
+  assign app_first_page = LPAGE_W'(app_pos >> 4);
+  assign summary_append = summary && ctx_pages > CTX_PAGES_W'(app_first_page);
+  assign summary_src = desc.app_ptr +
+      (d128 ? addr_t'({desc.app_count, 9'd0}) : addr_t'({desc.app_count, 8'd0}));
+
+  // Append chunk, of tokens or of summary entries
+  assign summary_chunk = state_r == P_SUMMARY_CHUNK;
   assign chunk_limit = d128 ? 4'(CHUNK_TOKENS_D128) : 4'(CHUNK_TOKENS_D64);
   assign chunk_tokens = (chunk_left_r < COUNT_W'(chunk_limit)) ? chunk_left_r[3:0] : chunk_limit;
   assign page_room = 5'd16 - 5'(chunk_pos_r[3:0]);
   assign page0_tokens = (5'(chunk_tokens) < page_room) ? chunk_tokens : page_room[3:0];
   assign int4 = kv_format == KV_FORMAT_INT4;
-  assign add0 = pend_add(page0_tokens, int4, 1'b0);
-  assign add1 = pend_add(chunk_tokens - page0_tokens, int4, 1'b0);
+  assign add0 = pend_add(page0_tokens, int4, summary_chunk);
+  assign add1 = pend_add(chunk_tokens - page0_tokens, int4, summary_chunk);
 
   always_comb begin
     chunk_rec = '0;
@@ -191,6 +270,7 @@ module bmb_sched_plan
     chunk_rec.two_pages = chunk_tokens != page0_tokens;
     chunk_rec.new_page = chunk_first_r || chunk_pos_r[3:0] == '0;
     chunk_rec.first = chunk_first_r;
+    chunk_rec.summary = summary_chunk;
     chunk_rec.src_addr = chunk_src_r;
   end
 
@@ -203,6 +283,13 @@ module bmb_sched_plan
   assign last_pos = first_pos_r + POS_EXT_W'(tile_tokens_r) - POS_EXT_W'(1);
   assign low_pos = $signed(first_pos_r + POS_EXT_W'(1) - POS_EXT_W'(desc.window));
   assign no_pages = low_pos_r > POS_EXT_W'(high_pos_r);
+  assign tile_last = tokens_left_r == COUNT_W'(tile_tokens_r);
+
+  // Candidates are the pages before the local window of the tile's first query token
+  assign cand_page = (causal && first_pos_r < POS_EXT_W'(ctx_last_pos_r)) ?
+      first_pos_r[CTX_POS_W-1:4] : ctx_last_pos_r[CTX_POS_W-1:4];
+  assign cand_diff = {1'b0, cand_page} - (LPAGE_W + 1)'(desc.local_pages - 8'd1);
+  assign sparse_tile = top_k != '0 && cand_r != '0;
 
   assign row_offset = d128 ? {first_row_r, 8'd0} : {1'b0, first_row_r, 7'd0};
 
@@ -216,6 +303,25 @@ module bmb_sched_plan
     tile_rec.first_page = low_pos_r[CTX_POS_W-1:4];
     tile_rec.last_page = high_pos_r[CTX_POS_W-1:4];
     tile_rec.no_pages = no_pages;
+  end
+
+  always_comb begin
+    sphase_rec = '0;
+    sphase_rec.q_addr = tile_rec.q_addr;
+    sphase_rec.rows_m1 = tile_rec.rows_m1;
+    sphase_rec.cand = cand_r;
+    sphase_rec.top_k = top_k;
+  end
+
+  always_comb begin
+    aphase_rec = '0;
+    aphase_rec.out_addr = {held_r.out_addr, OUT_ALIGN_W'(0)};
+    aphase_rec.lse_addr = {held_r.lse_addr, LSE_ALIGN_W'(0)};
+    aphase_rec.rows_m1 = held_r.rows_m1;
+    aphase_rec.row_pos = held_r.row_pos;
+    aphase_rec.first_page = held_r.first_page;
+    aphase_rec.last_page = held_r.last_page;
+    aphase_rec.sel_count = list_count_r;
   end
 
   always_comb begin
@@ -233,6 +339,11 @@ module bmb_sched_plan
     desc_rec.scale_base = desc.scale_base;
   end
 
+  // Selection list
+  assign o_sel_ready = state_r == P_SELECT;
+  assign sel_take = i_sel_valid && o_sel_ready;
+  assign list_left = list_index_r != list_count_r;
+
   // Walk job register. Records must not wait for the job handshake, because a job can
   // wait behind bmb_bwalk's current one while that one emits translations. A long job
   // would otherwise fill the translation FIFO with no record to consume it. Every job
@@ -242,10 +353,41 @@ module bmb_sched_plan
   always_comb begin
     o_job = '0;
     o_job.qid = job_qid_r;
+    o_job.summary = job_summary_r;
     o_job.first_page = page_t'(job_first_r);
     o_job.last_page = page_t'(job_last_r);
     o_job.bt_ptr = job_bt_ptr_r;
     o_job.pool_pages = job_pool_pages_r;
+  end
+
+  // Page ranges of the next job
+  always_comb begin
+    job_first = low_pos_r[CTX_POS_W-1:4];
+    job_last = high_pos_r[CTX_POS_W-1:4];
+    job_summary = 1'b0;
+    case (state_r)
+      P_APPEND_JOB: begin
+        job_first = LPAGE_W'(chunk_pos_r[COUNT_W-1:4]);
+        job_last  = ctx_last_page_r;
+      end
+      P_SUMMARY_JOB: begin
+        job_first   = LPAGE_W'(app_first_page[LPAGE_W-1:4]);
+        job_last    = LPAGE_W'(LPAGE_W'(ctx_pages - CTX_PAGES_W'(1)) >> 4);
+        job_summary = 1'b1;
+      end
+      P_TILE_PUSH: begin
+        if (sparse_tile) begin
+          job_first   = '0;
+          job_last    = LPAGE_W'((cand_r - LPAGE_W'(1)) >> 4);
+          job_summary = 1'b1;
+        end
+      end
+      P_APHASE_JOBS: begin
+        job_first = list_left ? list_r[list_index_r[TOPK_W-2:0]] : held_r.first_page;
+        job_last  = list_left ? list_r[list_index_r[TOPK_W-2:0]] : held_r.last_page;
+      end
+      default: ;
+    endcase
   end
 
   // Records
@@ -253,6 +395,8 @@ module bmb_sched_plan
     o_rec_valid = 1'b0;
     o_rec = '0;
     job_load = 1'b0;
+    flush_start = 1'b0;
+    flush_return = P_IDLE;
     state_nxt = state_r;
 
     case (state_r)
@@ -278,6 +422,22 @@ module bmb_sched_plan
         o_rec.kind = REC_CHUNK;
         o_rec.payload = REC_PAYLOAD_W'(chunk_rec);
         if (i_rec_ready && chunk_left_r == COUNT_W'(chunk_tokens)) begin
+          if (summary_append) state_nxt = P_SUMMARY_JOB;
+          else if (desc.q_count != '0) state_nxt = P_TILE_SIZE;
+          else state_nxt = P_END;
+        end
+      end
+
+      P_SUMMARY_JOB: begin
+        job_load = !job_valid_r;
+        if (!job_valid_r) state_nxt = P_SUMMARY_CHUNK;
+      end
+
+      P_SUMMARY_CHUNK: begin
+        o_rec_valid = 1'b1;
+        o_rec.kind = REC_CHUNK;
+        o_rec.payload = REC_PAYLOAD_W'(chunk_rec);
+        if (i_rec_ready && chunk_left_r == COUNT_W'(chunk_tokens)) begin
           state_nxt = (desc.q_count != '0) ? P_TILE_SIZE : P_END;
         end
       end
@@ -286,43 +446,93 @@ module bmb_sched_plan
 
       P_TILE_RANGE: state_nxt = P_TILE_PUSH;
 
+      // A scoring phase goes ahead of the held attention phase, anything else after it
       P_TILE_PUSH: begin
-        o_rec_valid = no_pages || !job_valid_r;
-        o_rec.kind = REC_TILE;
-        o_rec.payload = REC_PAYLOAD_W'(tile_rec);
-        job_load = i_rec_ready && !no_pages && !job_valid_r;
-        if (i_rec_ready && o_rec_valid) begin
-          state_nxt = (tokens_left_r == COUNT_W'(tile_tokens_r)) ? P_END : P_TILE_SIZE;
+        if (sparse_tile) begin
+          o_rec_valid = !job_valid_r;
+          o_rec.kind = REC_SPHASE;
+          o_rec.payload = REC_PAYLOAD_W'(sphase_rec);
+          job_load = i_rec_ready && !job_valid_r;
+          if (i_rec_ready && o_rec_valid) begin
+            if (hold_r) begin
+              flush_start  = 1'b1;
+              flush_return = P_HOLD;
+            end else begin
+              state_nxt = P_HOLD;
+            end
+          end
+        end else if (hold_r) begin
+          flush_start  = 1'b1;
+          flush_return = P_TILE_PUSH;
+        end else begin
+          o_rec_valid = no_pages || !job_valid_r;
+          o_rec.kind = REC_TILE;
+          o_rec.payload = REC_PAYLOAD_W'(tile_rec);
+          job_load = i_rec_ready && !no_pages && !job_valid_r;
+          if (i_rec_ready && o_rec_valid) begin
+            state_nxt = tile_last ? P_END : P_TILE_SIZE;
+          end
         end
       end
 
+      P_HOLD: state_nxt = tile_last ? P_END : P_TILE_SIZE;
+
       // The descriptor stays until its last walk job is taken
       P_END: begin
-        o_rec_valid = !job_valid_r;
-        o_rec.kind  = REC_END;
-        if (desc_done) state_nxt = P_IDLE;
+        o_rec.kind = REC_END;
+        if (!hold_r) begin
+          o_rec_valid = !job_valid_r;
+          if (desc_done) state_nxt = P_IDLE;
+        end else begin
+          flush_start  = 1'b1;
+          flush_return = P_END;
+        end
+      end
+
+      // Flush of the held phase
+      P_SELECT: begin
+        if (i_sel_valid) state_nxt = P_APHASE;
+      end
+
+      P_APHASE: begin
+        o_rec_valid = 1'b1;
+        o_rec.kind = REC_APHASE;
+        o_rec.payload = REC_PAYLOAD_W'(aphase_rec);
+        if (i_rec_ready) state_nxt = P_APHASE_JOBS;
+      end
+
+      // Selected pages one job each, then the window
+      P_APHASE_JOBS: begin
+        job_load = !job_valid_r;
+        if (!job_valid_r && !list_left) state_nxt = after_flush_r;
       end
 
       default: state_nxt = P_IDLE;
     endcase
+
+    if (flush_start) state_nxt = P_SELECT;
   end
 
   assign rec_push = o_rec_valid && i_rec_ready;
+  assign tile_advance = (state_r == P_TILE_PUSH && rec_push && !sparse_tile) || state_r == P_HOLD;
 
   // State
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= P_IDLE;
+      after_flush_r <= P_IDLE;
       job_valid_r <= 1'b0;
       job_first_r <= '0;
       job_last_r <= '0;
+      job_summary_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      if (flush_start) after_flush_r <= flush_return;
       if (job_load) begin
         job_valid_r <= 1'b1;
-        job_first_r <= (state_r == P_APPEND_JOB) ? LPAGE_W'(chunk_pos_r[COUNT_W-1:4]) :
-            low_pos_r[CTX_POS_W-1:4];
-        job_last_r <= (state_r == P_APPEND_JOB) ? ctx_last_page_r : high_pos_r[CTX_POS_W-1:4];
+        job_first_r <= job_first;
+        job_last_r <= job_last;
+        job_summary_r <= job_summary;
       end else if (o_job_valid && i_job_ready) begin
         job_valid_r <= 1'b0;
       end
@@ -332,8 +542,48 @@ module bmb_sched_plan
   always_ff @(posedge i_clk) begin
     if (job_load) begin
       job_qid_r <= desc_cmd_r.qid;
-      job_bt_ptr_r <= desc.bt_ptr;
+      job_bt_ptr_r <= job_summary ? desc.sum_bt_ptr : desc.bt_ptr;
       job_pool_pages_r <= desc.pool_pages;
+    end
+  end
+
+  // Held phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else if (state_r == P_HOLD) begin
+      hold_r <= 1'b1;
+    end else if (state_r == P_APHASE_JOBS && job_load && !list_left) begin
+      hold_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == P_HOLD) begin
+      held_r.out_addr <= tile_rec.out_addr[AXI_ADDR_W-1:OUT_ALIGN_W];
+      held_r.lse_addr <= tile_rec.lse_addr[AXI_ADDR_W-1:LSE_ALIGN_W];
+      held_r.rows_m1 <= tile_rec.rows_m1;
+      held_r.row_pos <= tile_rec.row_pos;
+      held_r.first_page <= cand_r;
+      held_r.last_page <= tile_rec.last_page;
+    end
+  end
+
+  // Selection list
+  always_ff @(posedge i_clk) begin
+    if (sel_take) begin
+      list_r <= i_sel.pages;
+      list_count_r <= i_sel.count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_index_r <= '0;
+    end else if (sel_take) begin
+      list_index_r <= '0;
+    end else if (state_r == P_APHASE_JOBS && job_load && list_left) begin
+      list_index_r <= list_index_r + TOPK_W'(1);
     end
   end
 
@@ -353,9 +603,10 @@ module bmb_sched_plan
       tile_rows_r <= '0;
       low_pos_r <= '0;
       high_pos_r <= '0;
+      cand_r <= '0;
     end else begin
       // New descriptor
-      if (state_r == P_IDLE && desc_valid_r && i_rec_ready) begin
+      if (state_r == P_IDLE && rec_push) begin
         ctx_last_pos_r <= CTX_POS_W'(desc.ctx_len - pos_t'(1));
         ctx_last_page_r <= LPAGE_W'((desc.ctx_len - pos_t'(1)) >> 4);
         chunk_pos_r <= app_pos;
@@ -367,12 +618,21 @@ module bmb_sched_plan
         first_row_r <= '0;
       end
 
-      // Next chunk, 2 KB of source rows further on
-      if (state_r == P_CHUNK && rec_push) begin
-        chunk_pos_r   <= chunk_pos_r + COUNT_W'(chunk_tokens);
-        chunk_left_r  <= chunk_left_r - COUNT_W'(chunk_tokens);
-        chunk_src_r   <= chunk_src_r + addr_t'(2048);
+      // Next chunk, 2 KB of source rows further on, or 1 KB of summary rows
+      if ((state_r == P_CHUNK || state_r == P_SUMMARY_CHUNK) && rec_push) begin
+        chunk_pos_r <= chunk_pos_r + COUNT_W'(chunk_tokens);
+        chunk_left_r <= chunk_left_r - COUNT_W'(chunk_tokens);
+        chunk_src_r   <= chunk_src_r + (summary_chunk ? addr_t'(SUMMARY_CHUNK_BYTES) :
+            addr_t'(KV_CHUNK_BYTES));
         chunk_first_r <= 1'b0;
+      end
+
+      // Summary entries follow the token rows of the payload
+      if (state_r == P_SUMMARY_JOB && job_load) begin
+        chunk_pos_r   <= COUNT_W'(app_first_page);
+        chunk_left_r  <= COUNT_W'(ctx_pages - CTX_PAGES_W'(app_first_page));
+        chunk_src_r   <= summary_src;
+        chunk_first_r <= 1'b1;
       end
 
       if (state_r == P_TILE_SIZE) begin
@@ -385,9 +645,10 @@ module bmb_sched_plan
         low_pos_r <= (desc.window == '0 || low_pos < 0) ? '0 : $unsigned(low_pos);
         high_pos_r <= (causal && last_pos < POS_EXT_W'(ctx_last_pos_r)) ?
             CTX_POS_W'(last_pos) : ctx_last_pos_r;
+        cand_r <= cand_diff[LPAGE_W] || cand_diff == '0 ? '0 : cand_diff[LPAGE_W-1:0];
       end
 
-      if (state_r == P_TILE_PUSH && rec_push) begin
+      if (tile_advance) begin
         tokens_left_r <= tokens_left_r - COUNT_W'(tile_tokens_r);
         first_pos_r   <= first_pos_r + POS_EXT_W'(tile_tokens_r);
         first_row_r   <= first_row_r + ROW_COUNT_W'(tile_rows_r);
@@ -423,7 +684,8 @@ module bmb_sched_plan
   a_job_of_desc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_job_valid |-> desc_valid_r && o_job.qid == desc_cmd_r.qid &&
-      o_job.bt_ptr == desc.bt_ptr && o_job.pool_pages == desc.pool_pages)
+      o_job.bt_ptr == (o_job.summary ? desc.sum_bt_ptr : desc.bt_ptr) &&
+      o_job.pool_pages == desc.pool_pages)
   else $error("bmb_sched_plan: walk job fields differ from the descriptor in work");
 
   a_tile_rows :
@@ -433,18 +695,141 @@ module bmb_sched_plan
 
   a_chunk_pages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == P_CHUNK |-> chunk_tokens != '0 && chunk_tokens <= chunk_limit)
+      state_r inside {P_CHUNK, P_SUMMARY_CHUNK} |-> chunk_tokens != '0 && chunk_tokens <= chunk_limit)
   else $error("bmb_sched_plan: empty or oversized chunk");
 
   a_chunk_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == P_CHUNK && rec_push |-> COUNT_W'(chunk_tokens) <= chunk_left_r)
+      state_r inside {P_CHUNK, P_SUMMARY_CHUNK} && rec_push |->
+      COUNT_W'(chunk_tokens) <= chunk_left_r)
   else $error("bmb_sched_plan: chunk of %0d tokens with %0d left", chunk_tokens, chunk_left_r);
 
   a_tokens_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == P_TILE_PUSH && rec_push |-> COUNT_W'(tile_tokens_r) <= tokens_left_r)
+      tile_advance |-> COUNT_W'(tile_tokens_r) <= tokens_left_r)
   else $error("bmb_sched_plan: tile of %0d tokens with %0d left", tile_tokens_r, tokens_left_r);
+
+  // Summary chunks stay inside the completed pages and their table
+  a_summary_pages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_SUMMARY_CHUNK |-> chunk_pos_r + COUNT_W'(chunk_left_r) ==
+      COUNT_W'(ctx_pages) && chunk_left_r != '0)
+  else $error("bmb_sched_plan: summary chunk outside the completed pages");
+
+  a_summary_only_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {P_SUMMARY_JOB, P_SUMMARY_CHUNK} |-> summary && !malformed)
+  else $error("bmb_sched_plan: summary append without SUMMARY");
+
+  // Sparse tiles
+  a_sparse_well_formed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_TILE_PUSH && sparse_tile |-> summary && desc.window == '0 && !no_pages &&
+      cand_r <= tile_rec.last_page && top_k <= TOPK_W'(TOPK_MAX))
+  else $error("bmb_sched_plan: scoring phase of a tile without a valid window");
+
+  // Held phase
+  a_one_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == P_HOLD |-> !hold_r)
+  else $error("bmb_sched_plan: second attention phase held");
+
+  a_flush_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {P_SELECT, P_APHASE} |-> hold_r)
+  else $error("bmb_sched_plan: flush without a held phase");
+
+  a_sel_take_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_take |-> hold_r)
+  else $error("bmb_sched_plan: selection taken with no attention phase to flush");
+
+  // One selection per scoring phase, taken in order, at most two owed
+  logic [2:0] sel_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_owed_r <= '0;
+    end else begin
+      sel_owed_r <= sel_owed_r + 3'(state_r == P_TILE_PUSH && rec_push && sparse_tile) -
+          3'(sel_take);
+    end
+  end
+
+  a_sel_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_owed_r <= 3'd2 && (!sel_take || sel_owed_r != '0) &&
+      (state_r != P_HOLD || sel_owed_r == 3'd1) &&
+      (!hold_r || state_r inside {P_APHASE, P_APHASE_JOBS} || sel_owed_r != '0))
+  else $error("bmb_sched_plan: %0d selections owed", sel_owed_r);
+
+  a_sel_none_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_IDLE && !hold_r |-> sel_owed_r == '0)
+  else $error("bmb_sched_plan: selection owed with no attention phase held");
+
+  // The list holds at most top_k candidates of the held tile, in rank order
+  logic [TOPK_W-1:0] held_top_k_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == P_HOLD) held_top_k_r <= top_k;
+  end
+
+  function automatic logic pages_below(input selection_t sel, input logic [LPAGE_W-1:0] cand);
+    for (int i = 0; i < TOPK_MAX; i++) begin
+      if (i < int'(sel.count) && sel.pages[i] >= cand) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_sel_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_take |-> i_sel.count <= held_top_k_r && LPAGE_W'(i_sel.count) <= held_r.first_page &&
+      pages_below(
+      i_sel, held_r.first_page
+  ))
+  else
+    $error(
+        "bmb_sched_plan: selection of %0d pages for top_k %0d and %0d candidates",
+        i_sel.count,
+        held_top_k_r,
+        held_r.first_page
+    );
+
+  // Attention jobs: one per selected page, then the window, after the phase's record
+  logic [TOPK_W:0] a_jobs_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == P_APHASE) a_jobs_r <= '0;
+    else if (state_r == P_APHASE_JOBS && job_load) a_jobs_r <= a_jobs_r + (TOPK_W + 1)'(1);
+  end
+
+  a_a_jobs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_APHASE_JOBS && job_load |-> a_jobs_r == (TOPK_W + 1)'(list_index_r) &&
+      (list_left ? job_first == job_last : job_first == held_r.first_page))
+  else $error("bmb_sched_plan: attention jobs out of order");
+
+  a_window_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_APHASE_JOBS && job_load && !list_left |->
+      held_r.first_page <= held_r.last_page && a_jobs_r == (TOPK_W + 1)'(list_count_r))
+  else $error("bmb_sched_plan: window job of the held phase is empty or early");
+
+  a_job_with_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_load && state_r == P_TILE_PUSH |-> rec_push)
+  else $error("bmb_sched_plan: tile job without its record");
+
+  a_summary_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_load && job_summary |-> state_r == P_SUMMARY_JOB ||
+      state_r == P_TILE_PUSH && o_rec.kind == REC_SPHASE)
+  else $error("bmb_sched_plan: summary table job outside a summary step");
+
+  a_held_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_HOLD |-> tile_rec.out_addr[OUT_ALIGN_W-1:0] == '0 &&
+      tile_rec.lse_addr[LSE_ALIGN_W-1:0] == '0 && desc.ctx_len <= pos_t'(MAX_CONTEXT))
+  else $error("bmb_sched_plan: held phase drops address bits");
 `endif
 
 endmodule
