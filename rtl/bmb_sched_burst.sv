@@ -1,7 +1,7 @@
 // Read issue: splits the sequencer's segments into bursts for bmb_rdma, one request per cycle.
 // Data bursts end at every 512-byte boundary, which keeps them to 16 beats inside a 4 KB page,
 // and a page segment ends with its INT4 sub-scale burst, if it has one, and its 2-beat scale
-// burst. Page segments that still wait on appends are parked, and the park head goes first
+// burst, or the 1-beat K-scale burst of a summary page. Page segments that still wait on appends are parked, and the park head goes first
 // once the table entries in its mask have drained. Before each burst we check the abort flag
 // of the entry, and on abort the rest of the segment is dropped and the slot cancelled with
 // the bursts issued.
@@ -79,6 +79,7 @@ module bmb_sched_burst
   slot_t slot_r;
   qid_t qid_r;
   logic scale_r;
+  logic scale_one_r;
   logic sub_r;
   logic sub_v_r;
   logic sub_two_r;
@@ -152,6 +153,7 @@ module bmb_sched_burst
     park_seg.slot = park_leave.slot;
     park_seg.qid = park_leave.qid;
     park_seg.scale = park_leave.scale;
+    park_seg.scale_one = park_leave.scale_one;
     park_seg.sub = park_leave.sub;
     park_seg.sub_v = park_leave.sub_v;
     park_seg.sub_two = park_leave.sub_two;
@@ -187,6 +189,7 @@ module bmb_sched_burst
         park_r[k].slot <= i_seg.slot;
         park_r[k].qid <= i_seg.qid;
         park_r[k].scale <= i_seg.scale;
+        park_r[k].scale_one <= i_seg.scale_one;
         park_r[k].sub <= i_seg.sub;
         park_r[k].sub_v <= i_seg.sub_v;
         park_r[k].sub_two <= i_seg.sub_two;
@@ -213,7 +216,7 @@ module bmb_sched_burst
     case (phase_r)
       PH_SCALE: begin
         o_rd_req.addr = {scale_line_r, 6'd0};
-        o_rd_req.len = BURST_LEN_W'(1);
+        o_rd_req.len = BURST_LEN_W'(!scale_one_r);
         o_rd_req.dest = DEST_SCALE;
         o_rd_req.dest_word = word_addr_t'({slot_r, 1'b0});
       end
@@ -274,6 +277,7 @@ module bmb_sched_burst
       slot_r <= next_seg.slot;
       qid_r <= next_seg.qid;
       scale_r <= next_seg.scale;
+      scale_one_r <= next_seg.scale_one;
       sub_r <= next_seg.sub;
       sub_v_r <= next_seg.sub_v;
       sub_two_r <= next_seg.sub_two;
@@ -351,6 +355,12 @@ module bmb_sched_burst
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_r |-> (phase_r != PH_SUB || sub_r) && (phase_r != PH_SCALE || scale_r))
   else $error("bmb_sched_burst: phase %0d for a segment without it", phase_r);
+
+  // A summary page reads only the K scales, and never sub-scales
+  a_scale_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seg_valid && i_seg.scale_one |-> i_seg.scale && !i_seg.sub)
+  else $error("bmb_sched_burst: one-beat scale burst on a segment of the wrong kind");
 
   a_park_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(park_count_r) <= PARK_DEPTH)

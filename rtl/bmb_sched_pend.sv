@@ -1,7 +1,7 @@
 // Pending-append table: outstanding append writes per physical page and descriptor.
 // An entry is live while its count is non-zero. The sequencer adds 4 per appended token, 6
-// per INT4 token, before the chunk goes to bmb_kvapp, and kvapp B responses and withdraws
-// take counts off the entry named by their tag. The page compare against the staged
+// per INT4 token and 2 per summary row, before the chunk goes to bmb_kvapp, and kvapp B
+// responses and withdraws take counts off the entry named by their tag. The page compare against the staged
 // translation is registered, so a lookup is usable only while o_fresh says neither side has
 // changed.
 module bmb_sched_pend
@@ -47,6 +47,7 @@ module bmb_sched_pend
     input logic [  WITHDRAW_W-1:0] i_withdraw_count,
 
     // Checks only
+    input logic i_add_summary = 1'b0,
     input logic i_lookup_used,
     input qid_t i_queue_head,
     input logic i_retire_valid,
@@ -218,12 +219,20 @@ module bmb_sched_pend
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> i_add_count != '0)
   else $error("bmb_sched_pend: add of zero");
 
-  // Whole tokens only: six writes each for INT4, four otherwise
+  // Whole tokens only: six writes each for INT4, four otherwise, and two per summary row
+  // of a chunk of at most eight
   a_add_tokens :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_add_valid |-> (i_add_int4 ? 32'(i_add_count) % 6 == 0 && i_add_count <= PEND_ADD_W'(48) :
+      i_add_valid |-> (i_add_summary ? !i_add_count[0] && i_add_count <= PEND_ADD_W'(16) :
+      i_add_int4 ? 32'(i_add_count) % 6 == 0 && i_add_count <= PEND_ADD_W'(48) :
       i_add_count[1:0] == '0 && i_add_count <= PEND_ADD_W'(32)))
-  else $error("bmb_sched_pend: add of %0d for int4 %0d", i_add_count, i_add_int4);
+  else
+    $error(
+        "bmb_sched_pend: add of %0d for int4 %0d summary %0d",
+        i_add_count,
+        i_add_int4,
+        i_add_summary
+    );
 
   for (genvar i = 0; i < PEND_ENTRIES; i++) begin : g_count
     a_count_limit :
