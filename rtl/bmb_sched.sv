@@ -120,6 +120,7 @@ module bmb_sched
   logic [PEND_PAGE_W-1:0] pend_add_page;
   logic [PEND_ADD_W-1:0] pend_add_count;
   logic pend_add_int4;
+  logic pend_add_summary;
 
   // Segments and abort flags
   logic seg_push_valid;
@@ -216,6 +217,7 @@ module bmb_sched
       .o_pend_add_page  (pend_add_page),
       .o_pend_add_count (pend_add_count),
       .o_pend_add_int4  (pend_add_int4),
+      .o_pend_add_summary(pend_add_summary),
       .o_alloc_valid    (o_alloc_valid),
       .i_alloc_ready    (i_alloc_ready),
       .o_alloc_users    (o_alloc_users),
@@ -271,6 +273,7 @@ module bmb_sched
       .i_add_page      (pend_add_page),
       .i_add_count     (pend_add_count),
       .i_add_int4      (pend_add_int4),
+      .i_add_summary   (pend_add_summary),
       .i_wr_resp_valid (i_wr_resp_valid),
       .i_wr_resp       (i_wr_resp),
       .i_withdraw_valid(i_withdraw_valid),

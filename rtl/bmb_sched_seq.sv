@@ -4,7 +4,9 @@
 // writes) and then does all of it in one cycle. A page segment whose page still owes appends goes
 // to the park queue, so only its read falls behind. After an abort, items not yet started are
 // skipped, a started item finishes, an open tile closes at its next page, and translations of the
-// entry are dropped.
+// entry are dropped. A sparse tile comes as a scoring phase (its Q rows, then one QK step per
+// summary page) and later an attention phase over its selected and window pages, which takes
+// the tile's Q buffer and accumulator half from a two-entry FIFO the scoring phase filled.
 module bmb_sched_seq
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -48,6 +50,7 @@ module bmb_sched_seq
     output logic [ PEND_PAGE_W-1:0] o_pend_add_page,
     output logic [  PEND_ADD_W-1:0] o_pend_add_count,
     output logic                    o_pend_add_int4,
+    output logic                    o_pend_add_summary,
 
     // Slot allocation
     output logic                      o_alloc_valid,
@@ -98,8 +101,17 @@ module bmb_sched_seq
     S_CHUNK_ISSUE,
     S_Q_SECOND,
     S_FETCH,
-    S_LATE
+    S_LATE,
+    S_SUMMARY
   } state_e;
+
+  // What a scoring phase leaves for its attention phase
+  typedef struct packed {
+    logic started;
+    logic qbuf;
+    logic acc_half;
+    logic acc_full;
+  } tile_info_t;
 
   typedef struct packed {
     slot_t slot;
@@ -117,7 +129,12 @@ module bmb_sched_seq
   rec_desc_t rec_desc;
   rec_chunk_t rec_chunk;
   rec_tile_t rec_tile;
+  rec_sphase_t rec_sphase;
+  rec_aphase_t rec_aphase;
+  // resume matters only in the record's own step
+  /* verilator lint_off UNUSEDSIGNAL */
   rec_desc_t desc_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Abort state
   logic [QUEUE_DEPTH-1:0] local_abort_r;
@@ -126,6 +143,7 @@ module bmb_sched_seq
   // Staged translation and the spare behind it
   logic xlat_valid_r;
   qid_t xlat_qid_r;
+  logic [LPAGE_W-1:0] xlat_lpage_r;
   page_t xlat_page_r;
   logic xlat_range_r;
   logic xlat_skip_r;
@@ -158,7 +176,18 @@ module bmb_sched_seq
   logic tag_full;
   logic chunk_alias;
 
-  // Tile and pages
+  // Tile and pages. The tile fields come from the record at the head, a dense tile or
+  // one of the two phases of a sparse tile.
+  logic s_rec;
+  logic a_rec;
+  row_t tile_rows_m1;
+  logic [BEAT_ADDR_W-1:0] tile_q_beat;
+  pos_t tile_row_pos;
+  addr_t tile_out_addr;
+  addr_t tile_lse_addr;
+  logic [LPAGE_W-1:0] tile_last_page;
+  logic tile_empty;
+  logic [SUM_PAGE_W-1:0] sum_last;
   slot_t q_slot0_r;
   logic tile_qbuf_r;
   logic tile_half_r;
@@ -170,6 +199,7 @@ module bmb_sched_seq
   smax_cmd_t empty_smax;
   mac_cmd_t empty_mac;
   logic [LPAGE_W-1:0] lpage_r;
+  logic first_r;
   logic fetch_first;
   logic fetch_last;
   logic fetch_end;
@@ -188,6 +218,14 @@ module bmb_sched_seq
   logic [SCALE_LINE_W-1:0] scale_line;
   logic [SLOT_BURSTS_W-1:0] page_bursts;
 
+  // Tile-info FIFO
+  logic info_push;
+  logic info_push_ready;
+  tile_info_t info_in;
+  logic info_valid;
+  logic info_pop;
+  tile_info_t info_head;
+
   // Step control
   logic need_xlat;
   logic use_xlat;
@@ -204,6 +242,8 @@ module bmb_sched_seq
   logic want_norm;
   logic want_kvapp;
   logic want_add;
+  logic want_info;
+  logic want_info_pop;
   logic hold;
   logic seg_path_ready;
   logic step_ready;
@@ -226,6 +266,8 @@ module bmb_sched_seq
   assign rec_desc = rec_desc_t'(i_rec.payload[REC_DESC_W-1:0]);
   assign rec_chunk = rec_chunk_t'(i_rec.payload[REC_CHUNK_W-1:0]);
   assign rec_tile = rec_tile_t'(i_rec.payload[REC_TILE_W-1:0]);
+  assign rec_sphase = rec_sphase_t'(i_rec.payload[REC_SPHASE_W-1:0]);
+  assign rec_aphase = rec_aphase_t'(i_rec.payload[REC_APHASE_W-1:0]);
 
   // Translation stage. Translations of aborted entries are dropped on the way in and
   // while staged, except one held by a step whose slot request is up. A bad page number
@@ -246,6 +288,7 @@ module bmb_sched_seq
     if (!i_rst_n) begin
       xlat_valid_r <= 1'b0;
       xlat_qid_r   <= '0;
+      xlat_lpage_r <= '0;
       xlat_page_r  <= '0;
       xlat_range_r <= 1'b0;
       xlat_skip_r  <= 1'b0;
@@ -253,6 +296,7 @@ module bmb_sched_seq
       xlat_valid_r <= xlat_load;
       if (xlat_load) begin
         xlat_qid_r   <= xlat_next.qid;
+        xlat_lpage_r <= xlat_next.lpage;
         xlat_page_r  <= xlat_next.page;
         xlat_range_r <= xlat_next.out_of_range;
         xlat_skip_r  <= xlat_next.skip;
@@ -304,10 +348,27 @@ module bmb_sched_seq
   assign fold_known = desc_abort_r || xlat_bad || page_repeat;
   assign chunk_fold = fold_known || hit_full;
 
-  // A D128 tile of more than 8 rows takes two Q slots and the whole accumulator
-  assign tile_full = desc_r.d128 && rec_tile.rows_m1[3];
-  assign fetch_first = lpage_r == rec_tile.first_page;
-  assign fetch_last = lpage_r == rec_tile.last_page;
+  // Tile fields of the record at the head
+  assign s_rec = i_rec.kind == REC_SPHASE;
+  assign a_rec = i_rec.kind == REC_APHASE;
+  assign tile_rows_m1 = a_rec ? rec_aphase.rows_m1 : s_rec ? rec_sphase.rows_m1 : rec_tile.rows_m1;
+  assign tile_q_beat = s_rec ? rec_sphase.q_addr[AXI_ADDR_W-1:5] : rec_tile.q_addr[AXI_ADDR_W-1:5];
+  assign tile_row_pos = a_rec ? rec_aphase.row_pos : rec_tile.row_pos;
+  assign tile_out_addr = a_rec ? rec_aphase.out_addr : rec_tile.out_addr;
+  assign tile_lse_addr = a_rec ? rec_aphase.lse_addr : rec_tile.lse_addr;
+  assign tile_last_page = a_rec ? rec_aphase.last_page : rec_tile.last_page;
+  assign tile_empty = !s_rec && rec_tile.no_pages;
+
+  // Summary page j holds the entries of logical pages 16 j to 16 j + 15
+  assign sum_last = SUM_PAGE_W'((rec_sphase.cand - LPAGE_W'(1)) >> 4);
+
+  // A D128 tile of more than 8 rows takes two Q slots and the whole accumulator. An
+  // attention phase counts its selected pages in lpage_r up to first_page, so its last
+  // page is found as a dense tile's.
+  assign tile_full = desc_r.d128 && tile_rows_m1[3];
+  assign fetch_first = first_r;
+  assign fetch_last = (state_r == S_SUMMARY) ? lpage_r[SUM_PAGE_W-1:0] == sum_last :
+      lpage_r == tile_last_page;
   assign closing = desc_abort_r || xlat_bad;
   assign fetch_end = fetch_last || closing;
 
@@ -348,7 +409,7 @@ module bmb_sched_seq
     empty_mac.d128 = desc_r.d128;
     empty_mac.fp8 = desc_r.fp8;
     empty_mac.int4 = desc_r.int4;
-    empty_mac.rows_m1 = rec_tile.rows_m1;
+    empty_mac.rows_m1 = tile_rows_m1;
     empty_mac.qbuf = tile_bit_r;
     empty_mac.tile_first = 1'b1;
     empty_mac.tile_last = 1'b1;
@@ -361,9 +422,9 @@ module bmb_sched_seq
     empty_smax.fp8 = desc_r.fp8;
     empty_smax.bank = page_bit_r;
     empty_smax.qbuf = tile_bit_r;
-    empty_smax.rows_m1 = rec_tile.rows_m1;
+    empty_smax.rows_m1 = tile_rows_m1;
     empty_smax.group = desc_r.group;
-    empty_smax.row_pos = rec_tile.row_pos;
+    empty_smax.row_pos = tile_row_pos;
     empty_smax.ctx_len = desc_r.ctx_len;
     empty_smax.window = desc_r.window;
     empty_smax.causal = desc_r.causal;
@@ -371,6 +432,12 @@ module bmb_sched_seq
     empty_smax.tile_last = 1'b1;
     empty_smax.no_pages = 1'b1;
   end
+
+  // Tile info of a scoring phase, or of one skipped by an abort
+  assign info_in.started = want_qload;
+  assign info_in.qbuf = tile_bit_r;
+  assign info_in.acc_half = !tile_full && half_bit_r;
+  assign info_in.acc_full = tile_full;
 
   // Step decode
   always_comb begin
@@ -389,6 +456,8 @@ module bmb_sched_seq
     want_norm = 1'b0;
     want_kvapp = 1'b0;
     want_add = 1'b0;
+    want_info = 1'b0;
+    want_info_pop = 1'b0;
     hold = 1'b0;
     last_step = 1'b0;
     alias_found = 1'b0;
@@ -408,7 +477,7 @@ module bmb_sched_seq
     o_qload = '0;
     o_qload.slot0 = tile_full ? q_slot0_r : i_alloc_slot;
     o_qload.slot1 = i_alloc_slot;
-    o_qload.rows_m1 = rec_tile.rows_m1;
+    o_qload.rows_m1 = tile_rows_m1;
     o_qload.d128 = desc_r.d128;
     o_qload.qbuf = tile_bit_r;
 
@@ -416,7 +485,7 @@ module bmb_sched_seq
     o_mac.d128 = desc_r.d128;
     o_mac.fp8 = desc_r.fp8;
     o_mac.int4 = desc_r.int4;
-    o_mac.rows_m1 = rec_tile.rows_m1;
+    o_mac.rows_m1 = tile_rows_m1;
     o_mac.qbuf = tile_qbuf_r;
     o_mac.acc_half = tile_half_r;
     o_mac.acc_full = tile_full_r;
@@ -427,10 +496,10 @@ module bmb_sched_seq
     o_smax.fp8 = desc_r.fp8;
     o_smax.bank = page_bit_r;
     o_smax.qbuf = tile_qbuf_r;
-    o_smax.rows_m1 = rec_tile.rows_m1;
+    o_smax.rows_m1 = tile_rows_m1;
     o_smax.group = desc_r.group;
-    o_smax.row_pos = rec_tile.row_pos;
-    o_smax.key_pos = pos_t'({lpage_r, 4'd0});
+    o_smax.row_pos = tile_row_pos;
+    o_smax.key_pos = pos_t'({a_rec ? xlat_lpage_r : lpage_r, 4'd0});
     o_smax.ctx_len = desc_r.ctx_len;
     o_smax.window = desc_r.window;
     o_smax.causal = desc_r.causal;
@@ -439,10 +508,10 @@ module bmb_sched_seq
 
     o_norm = '0;
     o_norm.qid = desc_r.qid;
-    o_norm.rows_m1 = rec_tile.rows_m1;
+    o_norm.rows_m1 = tile_rows_m1;
     o_norm.d128 = desc_r.d128;
-    o_norm.out_addr = rec_tile.out_addr;
-    o_norm.lse_addr = rec_tile.lse_addr;
+    o_norm.out_addr = tile_out_addr;
+    o_norm.lse_addr = tile_lse_addr;
     o_norm.acc_full = tile_full;
     o_norm.acc_half = !tile_full && half_bit_r;
     o_norm.no_pages = rec_tile.no_pages;
@@ -454,8 +523,9 @@ module bmb_sched_seq
     o_kvapp.tokens_m1 = rec_chunk.tokens_m1;
     o_kvapp.pos = rec_chunk.pos;
     o_kvapp.d128 = desc_r.d128;
-    o_kvapp.fp8 = desc_r.fp8;
+    o_kvapp.fp8 = desc_r.fp8 && !rec_chunk.summary;
     o_kvapp.int4 = desc_r.int4;
+    o_kvapp.summary = rec_chunk.summary;
     o_kvapp.kv_base = desc_r.kv_base;
     o_kvapp.scale_base = desc_r.scale_base;
     o_kvapp.page0 = phys0_r;
@@ -496,31 +566,66 @@ module bmb_sched_seq
               end
             end
 
-            // Q rows, first slot, or the skip of a tile not started
-            REC_TILE: begin
+            // Q rows, first slot, or the skip of a tile not started. A scoring phase has
+            // no norm command, and one skipped still gives topk an empty selection and its
+            // attention phase a tile-info entry to skip on.
+            REC_TILE, REC_SPHASE: begin
+              want_info = s_rec && (!tile_full || desc_abort_r);
               if (desc_abort_r) begin
+                want_smax = s_rec;
                 last_step = 1'b1;
+                o_smax = empty_smax;
+                o_smax.fp8 = 1'b0;
+                o_smax.row_pos = '0;
+                o_smax.score = 1'b1;
+                o_smax.score_abort = 1'b1;
+                o_smax.cand = rec_sphase.cand;
+                o_smax.top_k = rec_sphase.top_k;
               end else begin
                 need_alloc = 1'b1;
                 need_seg = 1'b1;
-                o_seg.beat_addr = rec_tile.q_addr[AXI_ADDR_W-1:5];
+                o_seg.beat_addr = tile_q_beat;
                 if (!desc_r.d128) begin
-                  o_seg.beats_m1 = {rec_tile.rows_m1, 2'b11};
+                  o_seg.beats_m1 = {tile_rows_m1, 2'b11};
                 end else if (!tile_full) begin
-                  o_seg.beats_m1 = {rec_tile.rows_m1[2:0], 3'b111};
+                  o_seg.beats_m1 = {tile_rows_m1[2:0], 3'b111};
                 end
                 if (!tile_full) begin
                   want_qload = 1'b1;
-                  want_norm = 1'b1;
-                  want_mac = rec_tile.no_pages;
-                  want_smax = rec_tile.no_pages;
-                  last_step = rec_tile.no_pages;
-                  state_nxt = rec_tile.no_pages ? S_FIRST : S_FETCH;
+                  want_norm = !s_rec;
+                  want_mac = tile_empty;
+                  want_smax = tile_empty;
+                  last_step = tile_empty;
+                  state_nxt = s_rec ? S_SUMMARY : tile_empty ? S_FIRST : S_FETCH;
                   o_mac = empty_mac;
                   o_smax = empty_smax;
                 end else begin
                   state_nxt = S_Q_SECOND;
                 end
+              end
+            end
+
+            // Attention phase: skipped with its scoring phase, or closed by the markers of
+            // a tile without pages on the Q buffer its scoring phase filled if aborted
+            // since, else a step that takes its tile info ahead of the pages
+            REC_APHASE: begin
+              want_info_pop = 1'b1;
+              if (!info_head.started) begin
+                last_step = 1'b1;
+              end else if (desc_abort_r) begin
+                want_mac = 1'b1;
+                want_smax = 1'b1;
+                want_norm = 1'b1;
+                last_step = 1'b1;
+                o_mac = empty_mac;
+                o_mac.qbuf = info_head.qbuf;
+                o_smax = empty_smax;
+                o_smax.qbuf = info_head.qbuf;
+                o_norm.acc_full = info_head.acc_full;
+                o_norm.acc_half = info_head.acc_half;
+                o_norm.no_pages = 1'b1;
+              end else begin
+                state_nxt = S_FETCH;
               end
             end
 
@@ -538,7 +643,7 @@ module bmb_sched_seq
               o_kvapp.int4 = desc_r.int4;
             end
 
-            // Unreachable, the case lists all four record kinds
+            // Unreachable, the case lists all six record kinds
             /* verilator coverage_off */
             default: ;
             /* verilator coverage_on */
@@ -565,14 +670,19 @@ module bmb_sched_seq
         state_nxt = S_CHUNK_ISSUE;
       end
 
+      // A summary entry's source row is 2 D bytes, half a token's K and V rows
       S_CHUNK_ISSUE: begin
         need_alloc = 1'b1;
         need_seg = !desc_abort_r;
         want_kvapp = 1'b1;
         last_step = 1'b1;
         o_seg.beat_addr = rec_chunk.src_addr[AXI_ADDR_W-1:5];
-        o_seg.beats_m1 = desc_r.d128 ? {rec_chunk.tokens_m1[1:0], 4'hf} :
-            {rec_chunk.tokens_m1, 3'b111};
+        case ({rec_chunk.summary, desc_r.d128})
+          2'b00:   o_seg.beats_m1 = {rec_chunk.tokens_m1, 3'b111};
+          2'b01:   o_seg.beats_m1 = {rec_chunk.tokens_m1[1:0], 4'hf};
+          2'b10:   o_seg.beats_m1 = SEG_BEATS_W'({rec_chunk.tokens_m1, 2'b11});
+          default: o_seg.beats_m1 = SEG_BEATS_W'({rec_chunk.tokens_m1[1:0], 3'b111});
+        endcase
         state_nxt = S_FIRST;
       end
 
@@ -581,19 +691,21 @@ module bmb_sched_seq
         need_alloc = 1'b1;
         need_seg = !desc_abort_r;
         want_qload = 1'b1;
-        want_norm = 1'b1;
-        want_mac = rec_tile.no_pages;
-        want_smax = rec_tile.no_pages;
-        last_step = rec_tile.no_pages;
+        want_norm = !s_rec;
+        want_info = s_rec;
+        want_mac = tile_empty;
+        want_smax = tile_empty;
+        last_step = tile_empty;
         o_mac = empty_mac;
         o_smax = empty_smax;
-        o_seg.beat_addr = rec_tile.q_addr[AXI_ADDR_W-1:5] + BEAT_ADDR_W'(PAGE_BEATS);
-        o_seg.beats_m1 = {rec_tile.rows_m1[2:0], 3'b111};
-        state_nxt = rec_tile.no_pages ? S_FIRST : S_FETCH;
+        o_seg.beat_addr = tile_q_beat + BEAT_ADDR_W'(PAGE_BEATS);
+        o_seg.beats_m1 = {tile_rows_m1[2:0], 3'b111};
+        state_nxt = s_rec ? S_SUMMARY : tile_empty ? S_FIRST : S_FETCH;
       end
 
       // K half, or the whole page at D64, with its scale line. After an abort this step
-      // closes the tile with an empty slot.
+      // closes the tile with an empty slot. The first page of an attention phase brings
+      // the tile's norm command.
       S_FETCH: begin
         need_xlat = !desc_abort_r;
         use_xlat = need_xlat;
@@ -606,6 +718,7 @@ module bmb_sched_seq
         hold = !closing && !i_pend_fresh;
         want_mac = 1'b1;
         want_smax = 1'b1;
+        want_norm = a_rec && fetch_first;
         o_alloc_users = SLOT_USERS_W'(2);
         o_seg.beat_addr = page_base;
         o_seg.beats_m1 = page_beats_m1;
@@ -620,6 +733,9 @@ module bmb_sched_seq
         o_mac.tile_first = fetch_first;
         o_mac.tile_last = fetch_end;
         o_mac.release_slot = desc_r.d128;
+        o_norm.acc_full = tile_full_r;
+        o_norm.acc_half = tile_half_r;
+        o_norm.no_pages = 1'b0;
         state_nxt = (fetch_first && !fetch_end) ? S_FETCH : S_LATE;
       end
 
@@ -649,6 +765,49 @@ module bmb_sched_seq
         else if (!fetched_last_r) state_nxt = S_FETCH;
       end
 
+      // Summary page j of a scoring phase: the INT8 rows of its 16 entries and their K
+      // scales, scored like a K page and never used for PV. After an abort this step
+      // closes the phase with an empty slot, and smax passes the abort on to topk.
+      S_SUMMARY: begin
+        need_xlat = !desc_abort_r;
+        use_xlat = need_xlat;
+        consume_xlat = need_xlat;
+        need_alloc = 1'b1;
+        need_seg = !closing;
+        page_seg = 1'b1;
+        zero_bursts = closing;
+        blocked = i_pend_block != '0;
+        hold = !closing && !i_pend_fresh;
+        want_mac = 1'b1;
+        want_smax = 1'b1;
+        last_step = fetch_end;
+        o_alloc_users = SLOT_USERS_W'(2);
+        o_seg.beat_addr = page_base;
+        o_seg.beats_m1 = desc_r.d128 ? SEG_BEATS_W'(PAGE_BEATS - 1) :
+            SEG_BEATS_W'(PAGE_BEATS / 2 - 1);
+        o_seg.scale = 1'b1;
+        o_seg.scale_one = 1'b1;
+        o_seg.scale_line = scale_line;
+        o_seg_mask = i_pend_block;
+        o_mac.qk = 1'b1;
+        o_mac.summary = 1'b1;
+        o_mac.fp8 = 1'b0;
+        o_mac.int4 = 1'b0;
+        o_mac.slot = i_alloc_slot;
+        o_mac.bank = page_bit_r;
+        o_mac.tile_first = fetch_first;
+        o_mac.tile_last = fetch_end;
+        o_mac.release_slot = 1'b1;
+        o_smax.fp8 = 1'b0;
+        o_smax.row_pos = '0;
+        o_smax.key_pos = pos_t'({lpage_r, 8'd0});
+        o_smax.score = 1'b1;
+        o_smax.score_abort = closing;
+        o_smax.cand = rec_sphase.cand;
+        o_smax.top_k = rec_sphase.top_k;
+        if (fetch_end) state_nxt = S_FIRST;
+      end
+
       default: state_nxt = S_FIRST;
     endcase
   end
@@ -662,16 +821,24 @@ module bmb_sched_seq
       (!need_xlat || xlat_valid_r) && (!need_seg || seg_path_ready) &&
       (!want_qload || i_qload_ready) && (!want_mac || i_mac_ready) &&
       (!want_smax || i_smax_ready) && (!want_vslot || i_vslot_ready) &&
-      (!want_norm || i_norm_ready) && (!want_kvapp || i_kvapp_ready);
+      (!want_norm || i_norm_ready) && (!want_kvapp || i_kvapp_ready) &&
+      (!want_info || info_push_ready) && (!want_info_pop || info_valid);
   assign o_alloc_valid = need_alloc && step_ready;
   assign alloc_wait = o_alloc_valid && !i_alloc_ready;
   assign fire = step_ready && (!need_alloc || i_alloc_ready);
 
   // Page segments start on a 1 KB line of an aligned kv_base, so their bursts depend on the
   // format alone. Taking them from the format keeps the page adder off the slot request.
-  // Other segments have no scale or sub-scale burst.
-  assign page_bursts = desc_r.int4 ? SLOT_BURSTS_W'(3) + SLOT_BURSTS_W'(o_seg.scale) :
-      SLOT_BURSTS_W'(4) + SLOT_BURSTS_W'(o_seg.scale);
+  // Other segments have no scale or sub-scale burst. A summary page has no sub-scales and
+  // half a page of rows at D = 64.
+  always_comb begin
+    if (state_r == S_SUMMARY) begin
+      page_bursts = desc_r.d128 ? SLOT_BURSTS_W'(5) : SLOT_BURSTS_W'(3);
+    end else begin
+      page_bursts = desc_r.int4 ? SLOT_BURSTS_W'(3) + SLOT_BURSTS_W'(o_seg.scale) :
+          SLOT_BURSTS_W'(4) + SLOT_BURSTS_W'(o_seg.scale);
+    end
+  end
   assign o_alloc_bursts = zero_bursts ? '0 : page_seg ? page_bursts :
       segment_bursts(o_seg.beat_addr[3:0], o_seg.beats_m1, 1'b0, 1'b0);
 
@@ -687,7 +854,26 @@ module bmb_sched_seq
   assign o_kvapp_valid = fire && want_kvapp;
   assign o_pend_add_valid = fire && want_add;
   assign o_pend_add_int4 = desc_r.int4;
-  assign o_lookup_used = fire && state_r == S_FETCH && !closing;
+  assign o_pend_add_summary = rec_chunk.summary;
+  assign o_lookup_used = fire && (state_r == S_FETCH || state_r == S_SUMMARY) && !closing;
+
+  // Tile info from each scoring phase to its attention phase
+  assign info_push = fire && want_info;
+  assign info_pop = fire && want_info_pop;
+
+  bmb_sched_fifo #(
+      .WIDTH($bits(tile_info_t)),
+      .DEPTH(2)
+  ) u_info_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(info_push),
+      .o_push_ready(info_push_ready),
+      .i_push_data (info_in),
+      .o_pop_valid (info_valid),
+      .i_pop_ready (info_pop),
+      .o_pop_data  (info_head)
+  );
 
   // A page the step would use that is out of range or skipped aborts the descriptor here
   assign xlat_abort = fire && use_xlat && xlat_bad;
@@ -707,8 +893,10 @@ module bmb_sched_seq
     end
   end
 
+  // A resumed descriptor was checked when it first came, so it reports nothing
   assign status_valid_nxt = report_range || alias_abort ||
-      (fire && state_r == S_FIRST && i_rec.kind == REC_DESC && rec_desc.malformed);
+      (fire && state_r == S_FIRST && i_rec.kind == REC_DESC && rec_desc.malformed &&
+       !rec_desc.resume);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -762,20 +950,32 @@ module bmb_sched_seq
       fetched_last_r <= 1'b0;
       late_final_r <= 1'b0;
       lpage_r <= '0;
+      first_r <= 1'b0;
     end else if (fire) begin
       state_r <= state_nxt;
 
       if (want_qload) begin
         tile_bit_r <= !tile_bit_r;
         if (!tile_full) half_bit_r <= !half_bit_r;
-        lpage_r <= rec_tile.first_page;
+        lpage_r <= s_rec ? '0 : rec_tile.first_page;
+        first_r <= 1'b1;
+      end
+
+      // Attention phase: the selected pages count up to first_page
+      if (state_r == S_FIRST && a_rec && state_nxt == S_FETCH) begin
+        lpage_r <= rec_aphase.first_page - LPAGE_W'(rec_aphase.sel_count);
+        first_r <= 1'b1;
+      end
+
+      if (state_r == S_FETCH || state_r == S_SUMMARY) begin
+        page_bit_r <= !page_bit_r;
+        lpage_r <= lpage_r + LPAGE_W'(1);
+        first_r <= 1'b0;
       end
 
       if (state_r == S_FETCH) begin
-        page_bit_r <= !page_bit_r;
-        lpage_r <= lpage_r + LPAGE_W'(1);
         fetched_last_r <= fetch_end;
-        late_final_r <= fetch_first && fetch_end;
+        late_final_r   <= fetch_first && fetch_end;
       end
 
       if (state_r == S_LATE) begin
@@ -803,7 +1003,7 @@ module bmb_sched_seq
         tag1_r  <= o_pend_add_index;
       end
 
-      if (state_r == S_FIRST && i_rec.kind == REC_TILE) begin
+      if (state_r == S_FIRST && (i_rec.kind == REC_TILE || s_rec)) begin
         q_slot0_r <= i_alloc_slot;
       end
 
@@ -811,6 +1011,12 @@ module bmb_sched_seq
         tile_qbuf_r <= tile_bit_r;
         tile_full_r <= tile_full;
         tile_half_r <= !tile_full && half_bit_r;
+      end
+
+      if (state_r == S_FIRST && a_rec) begin
+        tile_qbuf_r <= info_head.qbuf;
+        tile_full_r <= info_head.acc_full;
+        tile_half_r <= info_head.acc_half;
       end
 
       if (state_r == S_FETCH) begin
@@ -877,18 +1083,34 @@ module bmb_sched_seq
   else $error("bmb_sched_seq: second chunk step lost the first page");
 
   // A tile without pages sends mac its marker in the step of smax's no_pages command,
-  // on the Q buffer that qload fills for it
+  // on the Q buffer that qload fills for it. The marker of a skipped scoring phase goes to
+  // smax alone.
   a_marker_with_empty_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_mac_valid && o_mac.no_pages) == (o_smax_valid && o_smax.no_pages))
+      (o_mac_valid && o_mac.no_pages) == (o_smax_valid && o_smax.no_pages && !o_smax.score))
   else $error("bmb_sched_seq: no_pages marker and smax command apart");
 
   a_marker_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mac_valid && o_mac.no_pages |-> o_qload_valid && o_mac.qbuf == o_qload.qbuf &&
+      o_mac_valid && o_mac.no_pages && !a_rec |-> o_qload_valid && o_mac.qbuf == o_qload.qbuf &&
       o_smax.qbuf == o_qload.qbuf)
   else $error("bmb_sched_seq: no_pages marker on Q buffer %0d, qload fills %0d", o_mac.qbuf,
                   o_qload.qbuf);
+
+  // An aborted attention phase closes on the Q buffer its scoring phase filled
+  a_marker_info_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mac_valid && o_mac.no_pages && a_rec |-> info_pop && info_head.started &&
+      o_mac.qbuf == info_head.qbuf && o_smax.qbuf == info_head.qbuf && o_norm_valid &&
+      o_norm.no_pages)
+  else $error("bmb_sched_seq: attention marker on Q buffer %0d, tile info names %0d",
+                  o_mac.qbuf, info_head.qbuf);
+
+  a_score_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_smax_valid && o_smax.score && o_smax.no_pages |-> s_rec && o_smax.score_abort &&
+      o_smax.tile_first && o_smax.tile_last && info_push && !info_in.started && !o_mac_valid)
+  else $error("bmb_sched_seq: scoring marker outside the skip of a scoring phase");
 
   a_status_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -943,8 +1165,29 @@ module bmb_sched_seq
 
   a_xlat_in_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == S_FETCH |-> lpage_r <= rec_tile.last_page)
+      state_r == S_FETCH |-> lpage_r <= tile_last_page)
   else $error("bmb_sched_seq: page %0d past the tile", lpage_r);
+
+  a_summary_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_SUMMARY |-> lpage_r <= LPAGE_W'(sum_last))
+  else $error("bmb_sched_seq: summary page %0d past the candidates", lpage_r);
+
+  // Translations in the order of the walk jobs: summary page j, then the attention phase's
+  // window pages in order after its selected pages
+  a_summary_lpage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fire && state_r == S_SUMMARY && use_xlat && !xlat_bad |-> xlat_lpage_r == lpage_r)
+  else $error("bmb_sched_seq: summary step %0d took the translation of %0d", lpage_r,
+                  xlat_lpage_r);
+
+  a_window_lpage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fire && state_r == S_FETCH && a_rec && use_xlat && !xlat_bad |->
+      (lpage_r < rec_aphase.first_page ? xlat_lpage_r < rec_aphase.first_page :
+      xlat_lpage_r == lpage_r))
+  else $error("bmb_sched_seq: attention step %0d took the translation of %0d", lpage_r,
+                  xlat_lpage_r);
 
   a_record_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -953,8 +1196,9 @@ module bmb_sched_seq
 
   a_tile_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {S_Q_SECOND, S_FETCH, S_LATE} |->
-      i_rec_valid && i_rec.kind == REC_TILE)
+      state_r != S_FIRST && !(state_r inside {S_CHUNK_PAGE1, S_CHUNK_ISSUE}) |-> i_rec_valid &&
+      (state_r == S_Q_SECOND ? i_rec.kind inside {REC_TILE, REC_SPHASE} :
+      state_r == S_SUMMARY ? s_rec : i_rec.kind inside {REC_TILE, REC_APHASE}))
   else $error("bmb_sched_seq: tile step without its record");
 
   a_malformed_ends :
@@ -993,8 +1237,8 @@ module bmb_sched_seq
     if (!i_rst_n) begin
       vslot_owed_r <= '0;
     end else begin
-      vslot_owed_r <= vslot_owed_r + 2'(o_smax_valid && o_smax.d128 && !o_smax.no_pages) -
-          2'(o_vslot_valid);
+      vslot_owed_r <= vslot_owed_r +
+          2'(o_smax_valid && o_smax.d128 && !o_smax.no_pages && !o_smax.score) - 2'(o_vslot_valid);
     end
   end
 
@@ -1021,8 +1265,72 @@ module bmb_sched_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!o_qload_valid || i_qload_ready) && (!o_mac_valid || i_mac_ready) &&
       (!o_smax_valid || i_smax_ready) && (!o_vslot_valid || i_vslot_ready) &&
-      (!o_norm_valid || i_norm_ready) && (!o_kvapp_valid || i_kvapp_ready))
+      (!o_norm_valid || i_norm_ready) && (!o_kvapp_valid || i_kvapp_ready) &&
+      (!info_push || info_push_ready) && (!info_pop || info_valid))
   else $error("bmb_sched_seq: command pushed into a full FIFO");
+
+  // A scoring phase pushes no PV, V slot or norm command, and its pages are summaries
+  a_summary_qk_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fire && s_rec |-> !o_vslot_valid && !o_norm_valid &&
+      (!o_mac_valid || o_mac.qk && o_mac.summary && o_mac.release_slot && !o_mac.fp8 &&
+      !o_mac.int4) && (!o_smax_valid || o_smax.score && !o_smax.fp8))
+  else $error("bmb_sched_seq: scoring phase step pushes a PV, V slot or norm command");
+
+  a_score_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_smax_valid && o_smax.score || o_mac_valid && o_mac.summary) |-> s_rec)
+  else $error("bmb_sched_seq: summary command outside a scoring phase");
+
+  // One tile-info push per scoring phase and one pop per attention phase
+  logic info_done_r;
+  logic norm_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      info_done_r <= 1'b0;
+      norm_done_r <= 1'b0;
+    end else if (o_rec_ready) begin
+      info_done_r <= 1'b0;
+      norm_done_r <= 1'b0;
+    end else begin
+      if (info_push || info_pop) info_done_r <= 1'b1;
+      if (o_norm_valid) norm_done_r <= 1'b1;
+    end
+  end
+
+  a_info_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!info_push || s_rec) && (!info_pop || a_rec && state_r == S_FIRST))
+  else $error("bmb_sched_seq: tile info moved by a record of kind %0d", i_rec.kind);
+
+  a_info_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      info_push || info_pop |-> !info_done_r)
+  else $error("bmb_sched_seq: second tile-info push or pop in one phase");
+
+  a_info_per_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_ready && (s_rec || a_rec) |-> info_done_r || info_push || info_pop)
+  else $error("bmb_sched_seq: phase of kind %0d ended without its tile info", i_rec.kind);
+
+  // The planner emits an attention phase only behind its scoring phase
+  a_info_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == S_FIRST && i_rec_valid && a_rec |-> info_valid)
+  else $error("bmb_sched_seq: attention phase without a scoring phase before it");
+
+  // An attention phase that started sends norm one command
+  a_norm_per_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_ready && a_rec |-> (norm_done_r || o_norm_valid) ==
+      (state_r != S_FIRST || info_head.started))
+  else $error("bmb_sched_seq: attention phase ended with the wrong norm count");
+
+  a_norm_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_norm_valid && a_rec |-> !norm_done_r)
+  else $error("bmb_sched_seq: second norm command in one attention phase");
 `endif
 
 endmodule

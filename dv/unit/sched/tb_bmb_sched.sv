@@ -286,8 +286,8 @@ module tb_bmb_sched;
 
   // The walker here marks no translation skip and carries no queue entry, so the test
   // marks one chosen page and names the entry from the order of the walk jobs
-  assign dut_xlat = '{qid: xlat_qid_now, page: xlat.page, out_of_range: xlat.out_of_range,
-                      skip: longint'(xlat.page) == skip_phys};
+  assign dut_xlat = '{qid: xlat_qid_now, lpage: xlat.lpage, page: xlat.page,
+                      out_of_range: xlat.out_of_range, skip: longint'(xlat.page) == skip_phys};
 
   bmb_bwalk u_bwalk (
       .i_clk            (clk),
