@@ -3,7 +3,8 @@
 // and fetches only the beats the job needs that the line does not hold yet. The emit side
 // follows up to two lines behind, reads the entries from the line RAM in job order and
 // checks the pool range. Lines stay with their queue entry until it retires, so later
-// jobs of the descriptor hit.
+// jobs of the descriptor hit, and a line of the summary table is tagged apart from the
+// line of the same number in the KV table.
 module bmb_bwalk
   import bmb_pkg::*;
 (
@@ -45,6 +46,7 @@ module bmb_bwalk
   localparam int BEAT_ADDR_W = AXI_ADDR_W - 5;
   localparam int FILLS_W = 2;
   localparam int LOOKAHEAD = 2;
+  localparam int LQ_PTR_W = $clog2(LOOKAHEAD);
   localparam int OUT_DEPTH = 2;
 
   // The line RAM is declared 32 deep so that it maps onto one row of fakeregfile_32x46
@@ -63,6 +65,7 @@ module bmb_bwalk
   // Tags and line state
   logic [LINES-1:0] tag_valid_r;
   qid_t tag_qid_r[LINES];
+  logic [LINES-1:0] tag_summary_r;
   logic [TAG_W-1:0] tag_page_r[LINES];
   logic [1:0] beat_valid_r[LINES];
   logic [1:0] beat_pending_r[LINES];
@@ -115,8 +118,8 @@ module bmb_bwalk
   // Lines waiting to be emitted
   pending_line_t lq_r[LOOKAHEAD];
   logic [LOOKAHEAD-1:0] lq_valid_r;
-  logic lq_head_r;
-  logic lq_tail_r;
+  logic [LQ_PTR_W-1:0] lq_head_r;
+  logic [LQ_PTR_W-1:0] lq_tail_r;
   logic lq_pop;
   pending_line_t lq_head;
 
@@ -133,7 +136,7 @@ module bmb_bwalk
   logic [AXI_DATA_W-1:0] ram_rdata;
   logic read_valid_r;
   qid_t read_qid_r;
-  logic [2:0] read_entry_r;
+  logic [LPAGE_W-1:0] read_lpage_r;
   page_t read_pool_r;
   logic read_skip_r;
   logic read_move;
@@ -183,7 +186,7 @@ module bmb_bwalk
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
       keep[l] = tag_valid_r[l] && !error_r[l] && tag_qid_r[l] == job_r.qid;
-      hit[l] = keep[l] && tag_page_r[l] == look_line;
+      hit[l] = keep[l] && tag_summary_r[l] == job_r.summary && tag_page_r[l] == look_line;
       queued[l] = 1'b0;
       for (int k = 0; k < LOOKAHEAD; k++) begin
         if (lq_valid_r[k] && lq_r[k].line == LINE_W'(l)) queued[l] = 1'b1;
@@ -204,7 +207,8 @@ module bmb_bwalk
   // Victim choice
   // Any line the job's own entry does not hold is taken before one of its own, and the
   // lookup waits for such a line while it is still filling or queued. A descriptor that
-  // touches at most four lines then never loses a line that a later job will use.
+  // touches at most four lines then never loses a line that a later job will use. Lines
+  // of both tables count as the entry's own.
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
       logic [LINES-1:0] others;
@@ -309,6 +313,7 @@ module bmb_bwalk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_valid_r <= '0;
+      tag_summary_r <= '0;
       error_r <= '0;
       for (int l = 0; l < LINES; l++) begin
         beat_valid_r[l] <= '0;
@@ -348,9 +353,10 @@ module bmb_bwalk
         error_r[l] <= error_nxt;
 
         if (claim) begin
-          tag_valid_r[l] <= 1'b1;
-          tag_qid_r[l]   <= job_r.qid;
-          tag_page_r[l]  <= look_line;
+          tag_valid_r[l]   <= 1'b1;
+          tag_qid_r[l]     <= job_r.qid;
+          tag_summary_r[l] <= job_r.summary;
+          tag_page_r[l]    <= look_line;
         end else if (i_retire_valid && tag_qid_r[l] == i_retire_qid) begin
           tag_valid_r[l] <= 1'b0;
         end
@@ -380,16 +386,16 @@ module bmb_bwalk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lq_valid_r <= '0;
-      lq_head_r  <= 1'b0;
-      lq_tail_r  <= 1'b0;
+      lq_head_r  <= '0;
+      lq_tail_r  <= '0;
     end else begin
       if (look_fire) begin
         lq_valid_r[lq_tail_r] <= 1'b1;
-        lq_tail_r <= !lq_tail_r;
+        lq_tail_r <= lq_tail_r + LQ_PTR_W'(1);
       end
       if (lq_pop) begin
         lq_valid_r[lq_head_r] <= 1'b0;
-        lq_head_r <= !lq_head_r;
+        lq_head_r <= lq_head_r + LQ_PTR_W'(1);
       end
     end
   end
@@ -427,7 +433,8 @@ module bmb_bwalk
 
   // Read stage
   // The line can leave the queue as its last entry is read, so the read stage keeps
-  // what the output register needs from it.
+  // what the output register needs from it. A queued line is never claimed, so its tag
+  // still gives the logical page.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
@@ -439,13 +446,13 @@ module bmb_bwalk
   always_ff @(posedge i_clk) begin
     if (emit_fire) begin
       read_qid_r   <= lq_head.qid;
-      read_entry_r <= emit_index[2:0];
+      read_lpage_r <= LPAGE_W'({tag_page_r[lq_head.line], emit_index});
       read_pool_r  <= lq_head.pool_pages;
       read_skip_r  <= error_r[lq_head.line];
     end
   end
 
-  assign read_page = ram_rdata[read_entry_r*PAGE_W+:PAGE_W];
+  assign read_page = ram_rdata[read_lpage_r[2:0]*PAGE_W+:PAGE_W];
 
   // Output FIFO
   // Room is taken from the registered flags only, so sched's ready never reaches the RAM
@@ -475,6 +482,7 @@ module bmb_bwalk
   always_ff @(posedge i_clk) begin
     if (read_move) begin
       out_r[out_wr_r].qid <= read_qid_r;
+      out_r[out_wr_r].lpage <= read_lpage_r;
       out_r[out_wr_r].page <= read_page;
       out_r[out_wr_r].out_of_range <= !read_skip_r && read_page >= read_pool_r;
       out_r[out_wr_r].skip <= read_skip_r;
@@ -566,7 +574,8 @@ module bmb_bwalk
   a_hit_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       look_fire && look_hit |-> tag_valid_r[hit_line] && !error_r[hit_line] &&
-      tag_qid_r[hit_line] == job_r.qid && tag_page_r[hit_line] == look_line)
+      tag_qid_r[hit_line] == job_r.qid && tag_summary_r[hit_line] == job_r.summary &&
+      tag_page_r[hit_line] == look_line)
   else $error("bmb_bwalk: hit on line %0d of another entry", hit_line);
 
   a_fetch_in_job :
@@ -634,11 +643,27 @@ module bmb_bwalk
         fills_r[l] != '0 |-> queued[l] || i_abort[tag_qid_r[l]])
     else $error("bmb_bwalk: line %0d filling with nothing to emit", l);
 
+    a_claim_table :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        look_fire && !look_hit && victim == LINE_W'(l) |=>
+        tag_summary_r[l] == $past(
+        job_r.summary
+    ) && tag_page_r[l] == $past(
+        look_line
+    ))
+    else $error("bmb_bwalk: line %0d claimed with the tag of another table or line", l);
+
     for (genvar m = l + 1; m < LINES; m++) begin : g_pair
       a_order_total :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           older_r[l][m] != older_r[m][l] && !older_r[l][l])
       else $error("bmb_bwalk: recency order of lines %0d and %0d broken", l, m);
+
+      a_tags_apart :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          keep[l] && keep[m] |->
+          {tag_summary_r[l], tag_page_r[l]} != {tag_summary_r[m], tag_page_r[m]})
+      else $error("bmb_bwalk: lines %0d and %0d hold the same table line", l, m);
     end
 
   end
@@ -651,6 +676,88 @@ module bmb_bwalk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (out_wr_r == out_rd_r) == (out_valid_r == '0 || &out_valid_r))
   else $error("bmb_bwalk: output FIFO pointers disagree with its valid bits");
+
+  // Table of every queued line as the lookup saw it, against the line's tag at emit
+  logic [LOOKAHEAD-1:0] lq_summary_r;
+
+  always_ff @(posedge i_clk) begin
+    if (look_fire) lq_summary_r[lq_tail_r] <= job_r.summary;
+  end
+
+  a_emit_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit_fire |-> tag_summary_r[lq_head.line] == lq_summary_r[lq_head_r])
+  else $error("bmb_bwalk: line %0d emitted for the other table", lq_head.line);
+
+  a_lq_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lq_tail_r == lq_head_r) == (lq_valid_r == '0 || &lq_valid_r))
+  else $error("bmb_bwalk: line queue pointers disagree with its valid bits");
+
+  // Logical pages against the jobs taken. A copy of every job in flight, oldest first,
+  // gives the page each translation must carry. An abort lets the walker drop any tail
+  // of its entry's jobs, so the check stops while any entry is aborted and starts again
+  // once the walker is empty.
+  localparam int SHADOW_DEPTH = 8;
+  localparam int SHADOW_W = $clog2(SHADOW_DEPTH + 1);
+
+  walk_job_t shadow_r[SHADOW_DEPTH];
+  logic [SHADOW_W-1:0] shadow_count_r;
+  logic [SHADOW_W-1:0] shadow_count_nxt;
+  logic [LPAGE_W-1:0] shadow_next_r;
+  logic shadow_started_r;
+  logic shadow_armed_r;
+  logic walker_empty;
+  logic shadow_arm;
+  logic shadow_push;
+  logic shadow_pop;
+  logic [LPAGE_W-1:0] expected_lpage;
+
+  assign walker_empty = !job_valid_r && lq_valid_r == '0 && !read_valid_r && out_valid_r == '0;
+  assign shadow_arm = shadow_armed_r || walker_empty && i_abort == '0;
+  assign shadow_push = i_job_valid && o_job_ready && shadow_arm && i_abort == '0;
+  assign shadow_count_nxt = shadow_count_r + SHADOW_W'(shadow_push) - SHADOW_W'(shadow_pop);
+  assign expected_lpage = shadow_started_r ? shadow_next_r : LPAGE_W'(shadow_r[0].first_page);
+  assign shadow_pop = shadow_armed_r && out_pop && o_xlat.lpage == LPAGE_W'(shadow_r[0].last_page);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort != '0) begin
+      shadow_count_r   <= '0;
+      shadow_started_r <= 1'b0;
+      shadow_armed_r   <= 1'b0;
+    end else begin
+      shadow_armed_r <= shadow_arm;
+      if (shadow_armed_r && out_pop) begin
+        shadow_started_r <= !shadow_pop;
+        shadow_next_r <= o_xlat.lpage + LPAGE_W'(1);
+      end
+      for (int k = 0; k < SHADOW_DEPTH; k++) begin
+        if (shadow_pop && k < SHADOW_DEPTH - 1) shadow_r[k] <= shadow_r[k+1];
+      end
+      for (int k = 0; k < SHADOW_DEPTH; k++) begin
+        if (shadow_push && SHADOW_W'(k + 1) == shadow_count_nxt) shadow_r[k] <= i_job;
+      end
+      shadow_count_r <= shadow_count_nxt;
+    end
+  end
+
+  a_lpage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shadow_armed_r && out_pop |-> shadow_count_r != '0 && o_xlat.qid == shadow_r[0].qid &&
+      o_xlat.lpage == expected_lpage)
+  else
+    $error(
+        "bmb_bwalk: translation of entry %0d page %0d, expected entry %0d page %0d",
+        o_xlat.qid,
+        o_xlat.lpage,
+        shadow_r[0].qid,
+        expected_lpage
+    );
+
+  a_shadow_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      shadow_push |-> shadow_count_r < SHADOW_W'(SHADOW_DEPTH) || shadow_pop)
+  else $error("bmb_bwalk: more jobs in flight than the order check holds");
 `endif
 
 endmodule
