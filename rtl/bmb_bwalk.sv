@@ -1,7 +1,7 @@
 // Block-table walker with a 4-line translation cache of 16 page numbers per line.
 // The lookup side takes the lines of the current job in order, hits or claims a line,
 // and fetches only the beats the job needs that the line does not hold yet. The emit side
-// follows up to two lines behind, reads the entries from the line RAM in job order and
+// follows up to four lines behind, reads the entries from the line RAM in job order and
 // checks the pool range. Lines stay with their queue entry until it retires, so later
 // jobs of the descriptor hit, and a line of the summary table is tagged apart from the
 // line of the same number in the KV table.
@@ -45,7 +45,10 @@ module bmb_bwalk
   localparam int TAG_W = $clog2(MAX_CONTEXT / (PAGE_TOKENS * LINE_ENTRIES));
   localparam int BEAT_ADDR_W = AXI_ADDR_W - 5;
   localparam int FILLS_W = 2;
-  localparam int LOOKAHEAD = 2;
+  // The lookup may run as many lines ahead as the cache holds, which keeps four reads in
+  // flight for a run of single-page jobs. A line that is filling or queued is never
+  // claimed, so a fifth line waits until the emit side lets one go.
+  localparam int LOOKAHEAD = LINES;
   localparam int LQ_PTR_W = $clog2(LOOKAHEAD);
   localparam int OUT_DEPTH = 2;
 
