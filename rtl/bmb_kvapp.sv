@@ -6,6 +6,8 @@
 // both page addresses worked out, so the next chunk can start quantizing while
 // this one drains. Every row becomes a row burst followed by a one-beat scale write,
 // and an INT4 row by a third, one-beat write of its sub-scales.
+// A summary chunk has one INT8 K row per entry, the summary of one logical page, written
+// with its scale into the K half of its summary page's token slot.
 // A chunk of an aborted entry still takes its rows from the quantizer, but every
 // burst it has not yet requested is dropped and its count withdrawn on its tag.
 // Quantized beats and the flags of other units pass a register before they meet any
@@ -99,6 +101,7 @@ module bmb_kvapp
   logic       [TOKEN_INDEX_W-1:0] req_token_r;
   logic                           req_value_r;
   logic                           req_done_r;
+  logic                           req_entry_end;
   logic                           req_last;
   logic                           req_aborted;
   logic                           req_fire;
@@ -130,19 +133,30 @@ module bmb_kvapp
   // A desc_end waits until every earlier write has been taken by wdma
   assign end_fire = cmd_valid_r && cmd_r.desc_end && !wr_active_r;
 
-  assign req_last = req_token_r == cmd_r.tokens_m1 && req_value_r;
+  // A summary entry is one K row, a KV token a K and a V row
+  assign req_entry_end = req_value_r || cmd_r.summary;
+  assign req_last = req_token_r == cmd_r.tokens_m1 && req_entry_end;
 
   // Rows of an aborted chunk are never written, so they need not wait for the reads
   assign req_aborted = cmd_r.aborted || abort_r[cmd_r.qid];
   assign o_req_valid = cmd_valid_r && !cmd_r.desc_end && !req_done_r &&
       (war_clear_r[cmd_r.qid] || req_aborted) && slot_ready_r[cmd_r.slot];
   assign o_req.slot = cmd_r.slot;
-  assign o_req.word = cmd_r.d128 ? {req_token_r[1:0], req_value_r, 3'b000}
-                                 : {req_token_r, req_value_r, 2'b00};
+  always_comb begin
+    if (cmd_r.summary) begin
+      o_req.word = cmd_r.d128 ? word_addr_t'({req_token_r[1:0], 3'b000})
+                              : word_addr_t'({req_token_r, 2'b00});
+    end else begin
+      o_req.word = cmd_r.d128 ? {req_token_r[1:0], req_value_r, 3'b000}
+                              : {req_token_r, req_value_r, 2'b00};
+    end
+  end
+
+  // The int4 bit of a summary chunk names the pool format, and its rows are INT8
   assign o_req.d128 = cmd_r.d128;
   assign o_req.q_fold = 1'b0;
-  assign o_req.fp8 = cmd_r.fp8;
-  assign o_req.int4 = cmd_r.int4;
+  assign o_req.fp8 = cmd_r.fp8 && !cmd_r.summary;
+  assign o_req.int4 = cmd_r.int4 && !cmd_r.summary;
   assign o_req.release_slot = req_last;
   assign req_fire = o_req_valid && i_req_ready;
 
@@ -165,8 +179,8 @@ module bmb_kvapp
       req_done_r <= 1'b0;
     end else begin
       if (req_fire) begin
-        req_value_r <= !req_value_r;
-        if (req_value_r) begin
+        req_value_r <= !req_value_r && !cmd_r.summary;
+        if (req_entry_end) begin
           req_token_r <= req_token_r + 1'b1;
         end
         if (req_last) begin
@@ -193,7 +207,8 @@ module bmb_kvapp
   end
 
   // Page bases. kv_base is 4 KB aligned and scale_base 64 byte aligned (128 for
-  // INT4), so the offsets inside a page or scale line are ORed in.
+  // INT4), so the offsets inside a page or scale line are ORed in. They follow the pool
+  // format, also for a summary chunk, whose rows are INT8 in an INT4 pool too.
   page_t page_number[PAGES];
   addr_t page_offset[PAGES];
   addr_t line_offset[PAGES];
@@ -229,6 +244,7 @@ module bmb_kvapp
   logic                           wr_cmd_aborted_r;
   logic                           wr_d128_r;
   logic                           wr_int4_r;
+  logic                           wr_summary_r;
   logic      [ TOKEN_INDEX_W-1:0] wr_tokens_m1_r;
   addr_t                          wr_page_base_r   [PAGES];
   addr_t                          wr_scale_line_r  [PAGES];
@@ -239,6 +255,7 @@ module bmb_kvapp
   logic                           wr_page_r;
   logic      [        BF16_W-1:0] wr_scale_r;
   logic      [SUBSCALE_ROW_W-1:0] wr_subscale_r;
+  logic                           wr_entry_end;
   logic                           wr_last_row;
   logic                           wr_clear;
   logic                           wr_aborted;
@@ -258,7 +275,8 @@ module bmb_kvapp
   addr_t                          subscale_addr;
   logic      [    WITHDRAW_W-1:0] drop_count;
 
-  assign wr_last_row = wr_token_r == wr_tokens_m1_r && wr_value_r;
+  assign wr_entry_end = wr_value_r || wr_summary_r;
+  assign wr_last_row = wr_token_r == wr_tokens_m1_r && wr_entry_end;
   assign wr_clear = war_clear_r[wr_qid_r];
   assign wr_aborted = wr_cmd_aborted_r || abort_r[wr_qid_r];
 
@@ -313,6 +331,7 @@ module bmb_kvapp
       wr_cmd_aborted_r <= 1'b0;
       wr_d128_r <= 1'b0;
       wr_int4_r <= 1'b0;
+      wr_summary_r <= 1'b0;
       wr_tokens_m1_r <= '0;
       wr_token_r <= '0;
       wr_value_r <= 1'b0;
@@ -329,7 +348,8 @@ module bmb_kvapp
       wr_qid_r <= cmd_r.qid;
       wr_cmd_aborted_r <= cmd_r.aborted;
       wr_d128_r <= cmd_r.d128;
-      wr_int4_r <= cmd_r.int4;
+      wr_int4_r <= cmd_r.int4 && !cmd_r.summary;
+      wr_summary_r <= cmd_r.summary;
       wr_tokens_m1_r <= cmd_r.tokens_m1;
       wr_token_r <= '0;
       wr_value_r <= 1'b0;
@@ -374,8 +394,8 @@ module bmb_kvapp
 
       if (wr_row_done) begin
         wr_state_r <= WR_ROW_REQ;
-        wr_value_r <= !wr_value_r;
-        if (wr_value_r) begin
+        wr_value_r <= !wr_value_r && !wr_summary_r;
+        if (wr_entry_end) begin
           wr_token_r <= wr_token_r + 1'b1;
           wr_slot_r  <= wr_slot_r + 1'b1;
           if (wr_slot_r == '1) begin
@@ -655,10 +675,63 @@ module bmb_kvapp
     end
   end
 
+  logic [PEND_COUNT_W-1:0] entry_writes;
+
+  always_comb begin
+    if (wr_summary_r) entry_writes = PEND_COUNT_W'(2);
+    else if (wr_int4_r) entry_writes = PEND_COUNT_W'(6);
+    else entry_writes = PEND_COUNT_W'(4);
+  end
+
   a_chunk_accounted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_finish |-> chunk_bursts_nxt == (PEND_COUNT_W'(wr_tokens_m1_r) + 1'b1) * PEND_COUNT_W'(wr_int4_r ? 6 : 4))
+      wr_finish |-> chunk_bursts_nxt == (PEND_COUNT_W'(wr_tokens_m1_r) + 1'b1) * entry_writes)
   else $error("bmb_kvapp: chunk issued and withdrew %0d bursts", chunk_bursts_nxt);
+
+  // Summary chunks: two writes per entry, both in the K half of the slot, and a withdraw
+  // of 2 for every entry not started. Only an abort between an entry's row and its scale
+  // leaves an odd withdraw, the 1 of that scale.
+  logic [PEND_COUNT_W-1:0] row_bursts_r;
+  logic [PEND_COUNT_W-1:0] row_bursts_nxt;
+
+  assign row_bursts_nxt = row_bursts_r + PEND_COUNT_W'(o_wr_req_valid && i_wr_req_ready) +
+      (wr_drop ? PEND_COUNT_W'(drop_count) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || handoff || wr_row_done) begin
+      row_bursts_r <= '0;
+    end else begin
+      row_bursts_r <= row_bursts_nxt;
+    end
+  end
+
+  a_summary_two_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_active_r && wr_summary_r && wr_row_done |-> row_bursts_nxt == PEND_COUNT_W'(2))
+  else $error("bmb_kvapp: summary entry issued and withdrew %0d writes", row_bursts_nxt);
+
+  a_summary_k_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_active_r && wr_summary_r |-> !wr_value_r && !wr_int4_r)
+  else $error("bmb_kvapp: summary entry written as a V row or an INT4 row");
+
+  a_summary_withdraw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_drop && wr_summary_r |->
+      wr_state_r == WR_ROW_REQ && drop_count == WITHDRAW_W'(2) ||
+      wr_state_r == WR_SCALE_REQ && drop_count == WITHDRAW_W'(1) &&
+      row_bursts_r == PEND_COUNT_W'(1))
+  else $error("bmb_kvapp: summary withdraw of %0d in state %0d", drop_count, wr_state_r);
+
+  a_summary_aborted_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_drop && wr_summary_r && wr_cmd_aborted_r |-> drop_count == WITHDRAW_W'(2))
+  else $error("bmb_kvapp: aborted summary chunk withdrew %0d for an entry", drop_count);
+
+  a_summary_req_int8 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid && cmd_r.summary |-> !o_req.fp8 && !o_req.int4 && !req_value_r)
+  else $error("bmb_kvapp: summary row requested as FP8, INT4 or a V row");
 
   a_no_write_when_aborted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
