@@ -1,10 +1,10 @@
 // Block-table walker with a 4-line translation cache of 16 page numbers per line.
 // The lookup side takes the lines of the current job in order, hits or claims a line,
 // and fetches only the beats the job needs that the line does not hold yet. The emit side
-// follows up to four lines behind, reads the entries from the line RAM in job order and
-// checks the pool range. Lines stay with their queue entry until it retires, so later
-// jobs of the descriptor hit, and a line of the summary table is tagged apart from the
-// line of the same number in the KV table.
+// follows up to four lines behind (two for a range job), reads the entries from the line
+// RAM in job order and checks the pool range. Lines stay with their queue entry until it
+// retires, so later jobs of the descriptor hit, and a line of the summary table is tagged
+// apart from the line of the same number in the KV table.
 module bmb_bwalk
   import bmb_pkg::*;
 (
@@ -45,10 +45,12 @@ module bmb_bwalk
   localparam int TAG_W = $clog2(MAX_CONTEXT / (PAGE_TOKENS * LINE_ENTRIES));
   localparam int BEAT_ADDR_W = AXI_ADDR_W - 5;
   localparam int FILLS_W = 2;
-  // The lookup may run as many lines ahead as the cache holds, which keeps four reads in
-  // flight for a run of single-page jobs. A line that is filling or queued is never
-  // claimed, so a fifth line waits until the emit side lets one go.
+  // A single-page job may be looked up while any line is out of the queue, so a run of
+  // random pages keeps four reads in flight. A line that is filling or queued is never
+  // claimed, so a fifth line waits until the emit side lets one go. The lines of a range
+  // job run at most two ahead, which keeps the read order of dense tiles as it was.
   localparam int LOOKAHEAD = LINES;
+  localparam int RANGE_LOOKAHEAD = 2;
   localparam int LQ_PTR_W = $clog2(LOOKAHEAD);
   localparam int OUT_DEPTH = 2;
 
@@ -79,6 +81,7 @@ module bmb_bwalk
   // Job register
   logic job_valid_r;
   walk_job_t job_r;
+  logic job_single_r;
   logic job_done;
 
   // Lookup side
@@ -103,6 +106,7 @@ module bmb_bwalk
   logic [LINE_W-1:0] victim;
   logic [LINE_W-1:0] look_index;
   logic [1:0] fetch_beats;
+  logic lq_room;
   logic look_drop;
   logic look_fire;
 
@@ -174,6 +178,7 @@ module bmb_bwalk
   always_ff @(posedge i_clk) begin
     if (i_job_valid && o_job_ready) begin
       job_r <= i_job;
+      job_single_r <= i_job.first_page == i_job.last_page;
     end
   end
 
@@ -234,8 +239,9 @@ module bmb_bwalk
   assign fetch_beats = look_hit ?
       look_beats & ~(beat_valid_r[hit_line] | beat_pending_r[hit_line]) : look_beats;
 
+  assign lq_room = job_single_r ? !(&lq_valid_r) : $countones(lq_valid_r) < RANGE_LOOKAHEAD;
   assign look_drop = job_valid_r && i_abort[job_r.qid];
-  assign look_fire = job_valid_r && !look_drop && !(&lq_valid_r) && (look_hit || victim_any) &&
+  assign look_fire = job_valid_r && !look_drop && lq_room && (look_hit || victim_any) &&
       (fetch_beats == '0 || !req_valid_r);
   assign job_done = look_drop || look_fire && look_final;
 
