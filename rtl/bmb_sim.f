@@ -33,6 +33,7 @@ rtl/bmb_sched_pend.sv
 rtl/bmb_sched_plan.sv
 rtl/bmb_sched_seq.sv
 rtl/bmb_smax.sv
+rtl/bmb_smax_cand.sv
 rtl/bmb_smax_ctrl.sv
 rtl/bmb_smax_exp.sv
 rtl/bmb_smax_pquant.sv

@@ -2,7 +2,9 @@
 // and V scales with the token exponents of an FP8 page, and issues the tile's rows of
 // scores from the mac score bank, four scores a cycle, into the score, row, exp and P
 // lanes. It keeps the P rows in the page's bank of the P buffers and streams the row
-// states to norm at the end of a tile.
+// states to norm at the end of a tile. A scoring page goes through the score lanes only,
+// and the candidate stage sends bmb_topk one candidate a cycle, the largest key of each
+// summary entry over the tile's rows.
 module bmb_smax
   import bmb_pkg::*;
   import bmb_smax_pkg::*;
@@ -55,7 +57,11 @@ module bmb_smax
     // norm
     output logic                                                    o_row_valid,
     input  logic                                                    i_row_ready,
-    output row_state_t                                              o_row
+    output row_state_t                                              o_row,
+    // topk
+    output logic                                                    o_cand_valid,
+    input  logic                                                    i_cand_ready,
+    output cand_t                                                   o_cand
 );
 
   // Pipeline links
@@ -68,6 +74,7 @@ module bmb_smax
   logic        [                  1:0][PAGE_TOKENS*BF16_W-1:0] vscale;
   exp_off_t    [                  1:0][       PAGE_TOKENS-1:0] vexp_off;
   logic                                                        score_valid;
+  logic                                                        key_valid;
   smax_grp_t                                                   score_grp;
   score_t      [       SMAX_LANES-1:0]                         score;
   expo_t                                                       row_max;
@@ -97,6 +104,9 @@ module bmb_smax
   logic                                                        state_read;
   row_t                                                        state_row;
   row_state_t                                                  state;
+  logic                                                        claim_valid;
+  cand_claim_t                                                 claim;
+  logic                                                        slot_free;
 
   // Commands, issue, P buffers and the row stream
   bmb_smax_ctrl u_ctrl (
@@ -150,6 +160,9 @@ module bmb_smax
       .o_kexp_off           (kexp_off),
       .o_vscale             (vscale),
       .o_vexp_off           (vexp_off),
+      .o_claim_valid        (claim_valid),
+      .o_claim              (claim),
+      .i_slot_free          (slot_free),
       .i_pw_valid           (pw_valid),
       .i_pw_grp             (pw_grp),
       .i_pw_data            (pw_data),
@@ -175,6 +188,7 @@ module bmb_smax
       .i_kscale   (kscale),
       .i_kexp_off (kexp_off),
       .o_valid    (score_valid),
+      .o_key_valid(key_valid),
       .o_grp      (score_grp),
       .o_score    (score)
   );
@@ -244,5 +258,36 @@ module bmb_smax
       .o_row_block_max (acc_block_max),
       .o_row_block_live(acc_block_live)
   );
+
+  bmb_smax_cand u_cand (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_claim_valid(claim_valid),
+      .i_claim      (claim),
+      .o_slot_free  (slot_free),
+      .i_valid      (key_valid),
+      .i_grp        (score_grp),
+      .i_score      (score),
+      .o_cand_valid (o_cand_valid),
+      .i_cand_ready (i_cand_ready),
+      .o_cand       (o_cand)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Row state, P rows and accumulator control are made only from softmax groups
+  a_score_lanes_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(score_valid && score_grp.score) && !(vfold_valid && vfold_grp.score) &&
+      !(acc_valid && acc_grp.score) && !(ctl_valid && ctl_grp.score))
+  else $error("bmb_smax: scores of a scoring page reached the softmax lanes");
+
+  a_key_scoring_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_valid |-> score_grp.score)
+  else $error("bmb_smax: softmax scores sent to the candidate stage");
+
+  topk_backpressure :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_cand_valid && !i_cand_ready && !o_cand.last);
+`endif
 
 endmodule

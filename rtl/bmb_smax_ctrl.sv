@@ -3,9 +3,10 @@
 // and feeds the score lanes, and each row's P weights wait here for their control before
 // going into the P buffers. At D = 128 the V stage pops the page's V slot and reads the V
 // token exponents of an FP8 page once that slot is READY. At the end of a tile the row
-// states go to norm through a registered stream. No input reaches an output through
-// logic, because the module is laid out on its own with half a period on each side of
-// its ports.
+// states go to norm through a registered stream. A scoring page reads only its K scales
+// and is issued group by group, with a slot of the candidate stage claimed for each
+// group. No input reaches an output through logic, because the module is laid out on its
+// own with half a period on each side of its ports.
 module bmb_smax_ctrl
   import bmb_pkg::*;
   import bmb_smax_pkg::*;
@@ -68,6 +69,10 @@ module bmb_smax_ctrl
     // smax_exp
     output logic        [             1:0][PAGE_TOKENS-1:0][ BF16_W-1:0] o_vscale,
     output exp_off_t    [             1:0][PAGE_TOKENS-1:0]              o_vexp_off,
+    // smax_cand
+    output logic                                                         o_claim_valid,
+    output cand_claim_t                                                  o_claim,
+    input  logic                                                         i_slot_free,
     // smax_pquant
     input  logic                                                         i_pw_valid,
     // Only the group number is needed from the P weight record
@@ -142,6 +147,8 @@ module bmb_smax_ctrl
   logic                                             setup_hand;
   logic                                             empty_start;
   logic       [              1:0]                   marker_count_r;
+  logic       [       KEEP_W-1:0]                   setup_keep_r;
+  logic                                             score_marker_start;
 
   // V stage
   logic                                             v_queue_fp8_r      [V_QUEUE_DEPTH];
@@ -179,6 +186,8 @@ module bmb_smax_ctrl
   expo_t                                            qexp_r;
   logic                                             f1_valid_r;
   smax_grp_t                                        f1_grp_r;
+  logic                                             issue_last_row;
+  logic       [              1:0]                   claims_r;
 
   // Row stream to norm
   logic                                             stream_active_r;
@@ -213,11 +222,16 @@ module bmb_smax_ctrl
   // Command stage
   assign o_cmd_ready = setup_state_r == SETUP_IDLE;
   assign setup_start = setup_state_r == SETUP_WAIT && !setup_cmd_r.no_pages && i_score_full[setup_cmd_r.bank] &&
-      i_qbuf_ready[setup_cmd_r.qbuf] && !p_full_r[setup_cmd_r.bank] && !bank_busy_r[setup_cmd_r.bank] &&
-      !(setup_cmd_r.d128 && v_queue_full);
+      i_qbuf_ready[setup_cmd_r.qbuf] && !bank_busy_r[setup_cmd_r.bank] &&
+      (setup_cmd_r.score || (!p_full_r[setup_cmd_r.bank] && !(setup_cmd_r.d128 && v_queue_full)));
   assign setup_hand = setup_state_r == SETUP_HAND && (!pend_valid_r || issue_load);
-  assign empty_start = setup_state_r == SETUP_EMPTY && i_qbuf_ready[setup_cmd_r.qbuf] &&
+  assign empty_start = setup_state_r == SETUP_EMPTY && !setup_cmd_r.score && i_qbuf_ready[setup_cmd_r.qbuf] &&
       marker_count_r != '0 && !pend_valid_r && !issue_active_r && !tile_hold_r && !stream_active_r;
+
+  // A scoring marker sends its one candidate behind every group of the pages before it,
+  // so it waits until the issuer is empty and both candidate slots are free
+  assign score_marker_start = setup_state_r == SETUP_EMPTY && setup_cmd_r.score && claims_r == '0 &&
+      !pend_valid_r && !issue_active_r;
 
   // Markers mac has taken that no no_pages start has matched yet. An empty tile's
   // buffer goes back only after its marker, and mac takes a marker only on a fresh
@@ -249,7 +263,7 @@ module bmb_smax_ctrl
         end
         SETUP_KEYS: begin
           if (i_scale_rd_grant) begin
-            setup_state_r <= SETUP_VALUES;
+            setup_state_r <= setup_cmd_r.score ? SETUP_LAST : SETUP_VALUES;
           end
         end
         SETUP_VALUES: begin
@@ -266,7 +280,7 @@ module bmb_smax_ctrl
           end
         end
         SETUP_EMPTY: begin
-          if (empty_start) begin
+          if (empty_start || score_marker_start) begin
             setup_state_r <= SETUP_IDLE;
           end
         end
@@ -297,7 +311,26 @@ module bmb_smax_ctrl
     end
   end
 
-  // Scale words: K at 2*slot, V at 2*slot+1, data one cycle after the grant
+  // Entries of a scoring page below the candidate count, from 0 to 16
+  logic [LPAGE_W:0] keep_diff;
+
+  assign keep_diff = {1'b0, setup_cmd_r.cand} -
+      {1'b0, setup_cmd_r.key_pos[SUM_PAGE_LSB+:SUM_PAGE_W], TOKEN_W'(0)};
+
+  always_ff @(posedge i_clk) begin
+    if (setup_state_r == SETUP_WAIT) begin
+      if (keep_diff[LPAGE_W]) begin
+        setup_keep_r <= '0;
+      end else if (keep_diff[LPAGE_W-1:TOKEN_W] != '0) begin
+        setup_keep_r <= KEEP_W'(PAGE_TOKENS);
+      end else begin
+        setup_keep_r <= KEEP_W'(keep_diff[TOKEN_W-1:0]);
+      end
+    end
+  end
+
+  // Scale words: K at 2*slot, V at 2*slot+1, data one cycle after the grant. A scoring
+  // page has no V scales, and its slot holds only the K word.
   assign o_scale_rd_valid = setup_state_r == SETUP_KEYS || setup_state_r == SETUP_VALUES;
   assign o_scale_rd_word  = word_addr_t'({setup_cmd_r.k_slot, setup_state_r == SETUP_VALUES});
   assign o_release_valid  = setup_state_r == SETUP_LAST;
@@ -351,7 +384,7 @@ module bmb_smax_ctrl
   end
 
   // V stage queue: one entry per D = 128 page from its start, in page order
-  assign v_queue_push = setup_start && setup_cmd_r.d128;
+  assign v_queue_push = setup_start && setup_cmd_r.d128 && !setup_cmd_r.score;
   assign v_queue_full = v_queue_count_r == (V_QUEUE_PTR_W + 1)'(V_QUEUE_DEPTH);
   assign o_vslot_ready = v_queue_count_r != '0 && !v_wait_r;
   assign vslot_pop = o_vslot_ready && i_vslot_valid;
@@ -403,7 +436,7 @@ module bmb_smax_ctrl
       for (int bank = 0; bank < 2; bank++) begin
         if (v_data_r && v_bank_r == bank[0]) begin
           v_done_r[bank] <= 1'b1;
-        end else if (issue_load && pend_page_r.bank == bank[0]) begin
+        end else if (issue_load && !pend_page_r.score && pend_page_r.bank == bank[0]) begin
           v_done_r[bank] <= 1'b0;
         end
       end
@@ -418,18 +451,23 @@ module bmb_smax_ctrl
   end
 
   // Page handed to the issuer
-  assign setup_page.bank       = setup_cmd_r.bank;
-  assign setup_page.qbuf       = setup_cmd_r.qbuf;
-  assign setup_page.rows_m1    = setup_cmd_r.rows_m1;
-  assign setup_page.group      = setup_cmd_r.group;
-  assign setup_page.causal     = setup_cmd_r.causal;
-  assign setup_page.window_on  = setup_window_on_r;
-  assign setup_page.tile_first = setup_cmd_r.tile_first;
-  assign setup_page.tile_last  = setup_cmd_r.tile_last;
-  assign setup_page.fp8        = setup_cmd_r.fp8;
-  assign setup_page.causal_gap = setup_causal_gap_r;
-  assign setup_page.window_gap = setup_window_gap_r;
-  assign setup_page.ctx_gap    = setup_ctx_gap_r;
+  assign setup_page.bank          = setup_cmd_r.bank;
+  assign setup_page.qbuf          = setup_cmd_r.qbuf;
+  assign setup_page.rows_m1       = setup_cmd_r.rows_m1;
+  assign setup_page.group         = setup_cmd_r.group;
+  assign setup_page.causal        = setup_cmd_r.causal;
+  assign setup_page.window_on     = setup_window_on_r;
+  assign setup_page.tile_first    = setup_cmd_r.tile_first;
+  assign setup_page.tile_last     = setup_cmd_r.tile_last;
+  assign setup_page.fp8           = setup_cmd_r.fp8;
+  assign setup_page.causal_gap    = setup_causal_gap_r;
+  assign setup_page.window_gap    = setup_window_gap_r;
+  assign setup_page.ctx_gap       = setup_ctx_gap_r;
+  assign setup_page.score         = setup_cmd_r.score;
+  assign setup_page.cand.sum_page = setup_cmd_r.key_pos[SUM_PAGE_LSB+:SUM_PAGE_W];
+  assign setup_page.cand.keep     = setup_keep_r;
+  assign setup_page.cand.aborted  = setup_cmd_r.score_abort;
+  assign setup_page.cand.top_k    = setup_cmd_r.top_k;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -448,7 +486,9 @@ module bmb_smax_ctrl
     end
   end
 
-  // Bank busy from the scale read until the page's last control write
+  // Bank busy from the scale read until the page's last control write, or for a
+  // scoring page until it releases its score bank, so that the next page on the bank
+  // finds the bank's full flag of its own scores
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_busy_r <= '0;
@@ -456,7 +496,8 @@ module bmb_smax_ctrl
       for (int bank = 0; bank < 2; bank++) begin
         if (setup_start && setup_cmd_r.bank == bank[0]) begin
           bank_busy_r[bank] <= 1'b1;
-        end else if (page_done && i_ctl_grp.bank == bank[0]) begin
+        end else if ((page_done && i_ctl_grp.bank == bank[0]) ||
+                     (o_score_release_valid && f1_grp_r.score && f1_grp_r.bank == bank[0])) begin
           bank_busy_r[bank] <= 1'b0;
         end
       end
@@ -468,11 +509,18 @@ module bmb_smax_ctrl
   // the row state is read and written at several stages. An FP8 page at D = 128
   // starts only once its V exponents are in. The fold takes each row's weights as
   // they come, so letting the scores run ahead would need a store of R x 16 weights.
-  assign issue_fire = issue_active_r && (issue_group_r != '0 || !inflight_r[issue_row_r]);
+  //
+  // A scoring page touches no row state and goes group by group instead, all rows of a
+  // group in turn, and the last row of each group waits for a free candidate slot. It
+  // does not wait for the row stream of the tile before.
+  assign issue_last_row = issue_row_r == issue_page_r.rows_m1;
+  assign issue_fire = issue_active_r && (issue_page_r.score ? (!issue_last_row || claims_r != 2'd2) :
+      (issue_group_r != '0 || !inflight_r[issue_row_r]));
   assign issue_row_end = issue_fire && issue_group_r == LAST_GROUP;
-  assign issue_page_end = issue_row_end && issue_row_r == issue_page_r.rows_m1;
-  assign issue_load = pend_valid_r && !tile_hold_r && (!pend_v_wait_r || v_done_r[pend_page_r.bank]) &&
-      (!issue_active_r || (issue_page_end && !issue_page_r.tile_last));
+  assign issue_page_end = issue_row_end && issue_last_row;
+  assign issue_load = pend_valid_r && (pend_page_r.score || !tile_hold_r) &&
+      (!pend_v_wait_r || v_done_r[pend_page_r.bank]) &&
+      (!issue_active_r || (issue_page_end && (issue_page_r.score || !issue_page_r.tile_last)));
 
   for (genvar lane = 0; lane < SMAX_LANES; lane++) begin : g_mask
     gap_t token;
@@ -493,7 +541,7 @@ module bmb_smax_ctrl
       end else if (issue_page_end) begin
         issue_active_r <= 1'b0;
       end
-      if ((issue_page_end && issue_page_r.tile_last) || empty_start) begin
+      if ((issue_page_end && issue_page_r.tile_last && !issue_page_r.score) || empty_start) begin
         tile_hold_r <= 1'b1;
       end else if (stream_load && stream_row_r == stream_last_r) begin
         tile_hold_r <= 1'b0;
@@ -511,6 +559,11 @@ module bmb_smax_ctrl
       issue_row_r   <= '0;
       issue_group_r <= '0;
       issue_head_r  <= '0;
+    end else if (issue_fire && issue_page_r.score) begin
+      issue_row_r <= issue_last_row ? '0 : issue_row_r + 1'b1;
+      if (issue_last_row) begin
+        issue_group_r <= issue_group_r + 1'b1;
+      end
     end else if (issue_fire) begin
       issue_group_r <= issue_group_r + 1'b1;
       if (issue_row_end) begin
@@ -527,7 +580,7 @@ module bmb_smax_ctrl
   always_ff @(posedge i_clk) begin
     if (issue_load) begin
       issue_page_r <= pend_page_r;
-    end else if (issue_row_end && issue_head_r == issue_page_r.group - 1'b1) begin
+    end else if (issue_row_end && !issue_page_r.score && issue_head_r == issue_page_r.group - 1'b1) begin
       issue_page_r.causal_gap <= issue_page_r.causal_gap + 1'b1;
       issue_page_r.window_gap <= issue_page_r.window_gap + 1'b1;
     end
@@ -538,7 +591,7 @@ module bmb_smax_ctrl
       inflight_r <= '0;
     end else begin
       for (int row = 0; row < MAX_ROWS; row++) begin
-        if (issue_fire && issue_group_r == '0 && issue_row_r == row_t'(row)) begin
+        if (issue_fire && !issue_page_r.score && issue_group_r == '0 && issue_row_r == row_t'(row)) begin
           inflight_r[row] <= 1'b1;
         end else if (i_ctl_valid && i_ctl_grp.row == row_t'(row)) begin
           inflight_r[row] <= 1'b0;
@@ -569,6 +622,32 @@ module bmb_smax_ctrl
     f1_grp_r.tile_first <= issue_page_r.tile_first;
     f1_grp_r.tile_last  <= issue_page_r.tile_last;
     f1_grp_r.masked     <= issue_masked;
+    f1_grp_r.score      <= issue_page_r.score;
+  end
+
+  // Candidate slots, one claimed by the last row of every scoring group and freed as its
+  // fourth candidate leaves. A scoring marker claims one for its single beat.
+  assign o_claim_valid = (issue_fire && issue_page_r.score && issue_last_row) || score_marker_start;
+  assign o_claim = score_marker_start ?
+      '{
+          marker: 1'b1,
+          group: '0,
+          last: 1'b1,
+          page: '{sum_page: '0, keep: '0, aborted: 1'b1, top_k: setup_cmd_r.top_k}
+      } :
+      '{
+          marker: 1'b0,
+          group: issue_group_r,
+          last: issue_page_r.tile_last && issue_group_r == LAST_GROUP,
+          page: issue_page_r.cand
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claims_r <= '0;
+    end else begin
+      claims_r <= claims_r + 2'(o_claim_valid) - 2'(i_slot_free);
+    end
   end
 
   assign o_score_release_valid = f1_valid_r && f1_grp_r.last_row && f1_grp_r.group == LAST_GROUP;
@@ -599,7 +678,8 @@ module bmb_smax_ctrl
   // bmb_smax_score. A buffer's scales hold still from its setup to its release, so the
   // value is the one the issue cycle would have selected.
   assign issue_qbuf_nxt = issue_load ? pend_page_r.qbuf : issue_page_r.qbuf;
-  assign issue_row_nxt  = issue_load ? '0 : issue_row_r + row_t'(issue_row_end);
+  assign issue_row_nxt = issue_load ? '0 : !issue_page_r.score ? issue_row_r + row_t'(issue_row_end) :
+      !issue_fire ? issue_row_r : issue_last_row ? '0 : issue_row_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     qmant_r <= i_qscale_mant[issue_qbuf_nxt][issue_row_nxt];
@@ -655,7 +735,7 @@ module bmb_smax_ctrl
   );
 
   always_ff @(posedge i_clk) begin
-    if (issue_load) begin
+    if (issue_load && !pend_page_r.score) begin
       p_rows_m1_r[pend_page_r.bank] <= pend_page_r.rows_m1;
     end
   end
@@ -876,7 +956,7 @@ module bmb_smax_ctrl
 
   a_issue_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_fire && issue_group_r != LAST_GROUP |=> issue_fire)
+      issue_fire && !issue_page_r.score && issue_group_r != LAST_GROUP |=> issue_fire)
   else $error("bmb_smax_ctrl: gap inside a row");
 
   a_qscale_early :
@@ -887,7 +967,7 @@ module bmb_smax_ctrl
 
   a_state_read_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_state_read |-> tile_hold_r && !issue_active_r && !f1_valid_r)
+      o_state_read |-> tile_hold_r && !(issue_active_r && !issue_page_r.score) && !(f1_valid_r && !f1_grp_r.score))
   else $error("bmb_smax_ctrl: row state read while rows of the tile may be in the pipeline");
 
   a_stream_drained :
@@ -937,7 +1017,7 @@ module bmb_smax_ctrl
     if (!i_rst_n) begin
       vslot_owed_r <= '0;
     end else begin
-      vslot_owed_r <= vslot_owed_r + 4'(o_cmd_ready && i_cmd_valid && i_cmd.d128 && !i_cmd.no_pages) -
+      vslot_owed_r <= vslot_owed_r + 4'(o_cmd_ready && i_cmd_valid && i_cmd.d128 && !i_cmd.no_pages && !i_cmd.score) -
           4'(vslot_pop);
     end
   end
@@ -983,6 +1063,79 @@ module bmb_smax_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_fire && !issue_page_r.fp8 |-> o_vexp_off[issue_page_r.bank] == '0)
   else $error("bmb_smax_ctrl: V exponent add on an INT8 page");
+
+  // Scoring pages
+  a_score_int8 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_start && setup_cmd_r.score |-> !setup_cmd_r.fp8)
+  else $error("bmb_smax_ctrl: scoring page with fp8 set");
+
+  a_score_page_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      setup_start && setup_cmd_r.score |-> setup_cmd_r.key_pos[SUM_PAGE_LSB-1:0] == '0 &&
+      setup_cmd_r.key_pos[POS_W-1:SUM_PAGE_LSB+SUM_PAGE_W] == '0)
+  else $error("bmb_smax_ctrl: scoring page at key_pos %0d", setup_cmd_r.key_pos);
+
+  a_score_no_values :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_scale_rd_valid && setup_cmd_r.score |-> setup_state_r == SETUP_KEYS)
+  else $error("bmb_smax_ctrl: V scale word read for a scoring page");
+
+  a_score_no_p_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctl_valid |-> !i_ctl_grp.score)
+  else $error("bmb_smax_ctrl: P row and accumulator control from a scoring page");
+
+  a_score_no_weights :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pw_valid |-> !i_pw_grp.score)
+  else $error("bmb_smax_ctrl: P weights from a scoring page");
+
+  a_score_no_v_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v_queue_push |-> !setup_cmd_r.score)
+  else $error("bmb_smax_ctrl: V slot queued for a scoring page");
+
+  a_score_no_hand_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tile_done || empty_start) |-> !(empty_start && setup_cmd_r.score) && !(tile_done && i_ctl_grp.score))
+  else $error("bmb_smax_ctrl: Q buffer handed back by a scoring command");
+
+  a_claim_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim_valid |-> claims_r != 2'd2)
+  else $error("bmb_smax_ctrl: candidate slot claimed with both in use");
+
+  a_claim_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_free |-> claims_r != '0)
+  else $error("bmb_smax_ctrl: candidate slot freed without a claim");
+
+  // One open scoring phase at most: it opens with its tile_first page and closes with the
+  // last group of its tile_last page, which carries the phase's one last candidate
+  logic score_phase_r;
+  logic score_phase_open;
+
+  assign score_phase_open = score_phase_r && !(issue_page_end && issue_page_r.score && issue_page_r.tile_last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      score_phase_r <= 1'b0;
+    end else if (issue_load && pend_page_r.score) begin
+      score_phase_r <= 1'b1;
+    end else if (issue_page_end && issue_page_r.score && issue_page_r.tile_last) begin
+      score_phase_r <= 1'b0;
+    end
+  end
+
+  a_score_phase_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_load && pend_page_r.score |-> pend_page_r.tile_first == !score_phase_open)
+  else $error("bmb_smax_ctrl: scoring page with tile_first %0d", pend_page_r.tile_first);
+
+  a_score_marker_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) score_marker_start |-> !score_phase_r)
+  else $error("bmb_smax_ctrl: scoring marker inside an open scoring phase");
+
+  a_last_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_claim_valid && o_claim.last |-> o_claim.marker ||
+      (issue_page_r.tile_last && issue_group_r == LAST_GROUP && issue_last_row))
+  else $error("bmb_smax_ctrl: last candidate claimed outside the phase's last group");
 
   fp8_fold_waits_v_slot :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -58,6 +58,7 @@ package bmb_smax_pkg;
     logic tile_first;
     logic tile_last;
     logic [SMAX_LANES-1:0] masked;
+    logic score;
   } smax_grp_t;
 
   // A page as handed from the command stage to the row issuer. The gaps are the
@@ -66,6 +67,29 @@ package bmb_smax_pkg;
   localparam int GAP_W = POS_W + 3;
 
   typedef logic signed [GAP_W-1:0] gap_t;
+
+  // Scoring pages. Summary page j holds the entries of logical pages 16 j to 16 j + 15, so
+  // its key_pos is 256 j.
+  localparam int SUM_PAGE_LSB = 2 * TOKEN_W;
+  localparam int KEEP_W = TOKEN_W + 1;
+
+  // What a scoring page carries for its candidates: its summary page, how many of its
+  // entries lie below the candidate count, and the fields that go with every candidate
+  typedef struct packed {
+    logic [SUM_PAGE_W-1:0] sum_page;
+    logic [KEEP_W-1:0] keep;
+    logic aborted;
+    logic [TOPK_W-1:0] top_k;
+  } cand_page_t;
+
+  // A group of four candidates, claimed by the row issuer before its scores come out of
+  // the lanes, or the single beat of a scoring marker
+  typedef struct packed {
+    logic marker;
+    logic [SMAX_GROUP_W-1:0] group;
+    logic last;
+    cand_page_t page;
+  } cand_claim_t;
 
   typedef struct packed {
     logic bank;
@@ -80,6 +104,8 @@ package bmb_smax_pkg;
     gap_t causal_gap;
     gap_t window_gap;
     gap_t ctx_gap;
+    logic score;
+    cand_page_t cand;
   } smax_page_t;
 
 endpackage

@@ -480,6 +480,10 @@ module bmb_smax_row
       i_state_read |-> !ceil_valid_r && !ref_valid_r && !i_acc_valid)
   else $error("bmb_smax_row: row state read for norm while row %0d is in the pipeline", i_state_row);
 
+  a_softmax_rows_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !i_grp.score)
+  else $error("bmb_smax_row: row %0d of a scoring page reached the row state", i_grp.row);
+
   a_bound_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       acc_4_valid_r && acc_4_live_r |-> next_sum < BOUND_W'(ACC_BOUND))

@@ -2,7 +2,8 @@
 // the fixed-point log2 score S = sign(dot) * sat(|dot| * QM * KM * 2^sh). The
 // scales and the K token exponent adds come one cycle ahead of their group, with the
 // score read, and are registered at the port. The wide product is formed in two
-// stages, and the shift-and-round follows in three more.
+// stages, and the shift-and-round follows in three more. Groups of a scoring page leave
+// on their own valid, for the candidate stage, and never reach the softmax lanes.
 module bmb_smax_score
   import bmb_pkg::*;
   import bmb_smax_pkg::*;
@@ -21,6 +22,7 @@ module bmb_smax_score
     /* verilator lint_on UNUSEDSIGNAL */
     input  exp_off_t  [       SMAX_LANES-1:0] i_kexp_off,
     output logic                              o_valid,
+    output logic                              o_key_valid,
     output smax_grp_t                         o_grp,
     output score_t    [       SMAX_LANES-1:0] o_score
 );
@@ -52,8 +54,9 @@ module bmb_smax_score
     end
   end
 
-  assign o_valid = valid_r[STAGES-1];
-  assign o_grp   = grp_r[STAGES-1];
+  assign o_valid     = valid_r[STAGES-1] && !grp_r[STAGES-1].score;
+  assign o_key_valid = valid_r[STAGES-1] && grp_r[STAGES-1].score;
+  assign o_grp       = grp_r[STAGES-1];
 
   // Q scale of the next group
   logic  [QMANT_W-1:0] qmant_r;

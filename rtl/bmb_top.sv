@@ -257,6 +257,15 @@ module bmb_top
   logic                  row_ready;
   row_state_t            row;
 
+  // scoring candidates, taken at once while no selection unit is connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  cand_valid;
+  cand_t                 cand;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  cand_ready;
+
+  assign cand_ready = 1'b1;
+
   // writes
   logic                  norm_wr_req_valid;
   logic                  norm_wr_req_ready;
@@ -732,7 +741,10 @@ module bmb_top
       .o_release_slot       (smax_release_slot),
       .o_row_valid          (row_valid),
       .i_row_ready          (row_ready),
-      .o_row                (row)
+      .o_row                (row),
+      .o_cand_valid         (cand_valid),
+      .i_cand_ready         (cand_ready),
+      .o_cand               (cand)
   );
 
   bmb_norm u_norm (

@@ -11,6 +11,7 @@ $RTL/bmb_smax_score.sv
 $RTL/bmb_smax_exp.sv
 $RTL/bmb_smax_pquant.sv
 $RTL/bmb_smax_row.sv
+$RTL/bmb_smax_cand.sv
 $RTL/bmb_smax_ctrl.sv
 $RTL/bmb_smax.sv
 dv/unit/smax/tb_bmb_smax.sv
