@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Writes the vector folders of tb_bmb_smax, with expected values from dv/model/bmb_numerics.py
-for INT8 pages and from the FP8 score and weight functions below for FP8 pages."""
+for INT8 pages, from the FP8 score and weight functions below for FP8 pages, and from the
+summary key function below for the candidates of scoring pages."""
 import argparse
 import pathlib
 import random
@@ -36,13 +37,23 @@ def signed_bits(value, width):
 
 
 def smax_cmd(k_slot, d128, fp8, bank, qbuf, rows, group, row_pos, key_pos, ctx_len, window, causal,
-             tile_first, tile_last, no_pages):
+             tile_first, tile_last, no_pages, score=0, score_abort=0, cand=0, top_k=0):
     return pack([(3, k_slot), (1, d128), (1, fp8), (1, bank), (1, qbuf), (4, rows - 1), (5, group),
                  (32, row_pos), (32, key_pos), (32, ctx_len), (32, window), (1, causal),
-                 (1, tile_first), (1, tile_last), (1, no_pages)])
+                 (1, tile_first), (1, tile_last), (1, no_pages), (1, score), (1, score_abort),
+                 (11, cand), (6, top_k)])
 
 
-CMD_BITS = 148
+CMD_BITS = 167
+KEY_BITS = 16
+CAND_BITS = 1 + 36
+
+
+def cand_line(key, page, keep, last, aborted, top_k, marker=False):
+    """Expected candidate: a marker flag (only keep, last, aborted and top_k are compared)
+    above the packed cand_t."""
+    return pack([(1, int(marker)), (KEY_BITS, signed_bits(key, KEY_BITS)), (11, page), (1, int(keep)),
+                 (1, int(last)), (1, int(aborted)), (6, top_k)])
 
 
 def norm_cmd(desc_end, qid, rows, d128, out_addr, lse_addr, acc_half, acc_full, no_pages):
@@ -160,6 +171,86 @@ def fp8_weights(state, scores, masked, vscale, v_et):
     return p_row, dict(clear=False, old_shift=1, part_shift=max(g - 1, -63)), new
 
 
+# Scoring pages, from Numerics (Scores) for an INT8 K row, with the key of Sparse top-k
+# selection: the largest S of an entry over the tile's rows, shifted right by 4 and clamped
+# to 16 bits
+
+def summary_score(dot, qm, qe, kscale_bits):
+    ef = (kscale_bits >> 7) & 0xFF
+    km = 0 if ef == 0 else 128 + (kscale_bits & 0x7F)
+    sh = qe + (ef - 134) + 10 - FINE
+    prod = abs(dot) * qm * km
+    if sh >= 0:
+        mag = prod << sh
+    elif -sh >= 64:
+        mag = 0
+    else:
+        mag = (prod + (1 << (-sh - 1))) >> -sh
+    mag = min(mag, (1 << 23) - 1)
+    return -mag if dot < 0 else mag
+
+
+def summary_key(column, qscale, kscale_bits):
+    """Key of one summary entry from its dots with every row of the tile."""
+    scores = [summary_score(dot, qm, qe, kscale_bits) for dot, (qm, qe) in zip(column, qscale)]
+    return max(-(1 << 15), min((1 << 15) - 1, max(scores) >> 4))
+
+
+class SummaryPage:
+    def __init__(self, index, kscale, dots):
+        self.index = index
+        self.kscale = kscale
+        self.dots = dots
+        self.abort = False
+
+
+class ScorePhase:
+    """Scoring phase of a sparse tile: summary pages 0 to ceil(cand / 16) - 1, or fewer
+    when an abort closes it early with a zeroed page."""
+
+    def __init__(self, cand, top_k, pages, hoist=False):
+        self.cand = cand
+        self.top_k = top_k
+        self.pages = pages
+        self.hoist = hoist
+
+
+class ScoreMarker:
+    """Scoring phase of an aborted tile that never started: one command, one candidate.
+    With hoist it goes ahead of the attention phase of the sparse tile before it."""
+
+    def __init__(self, top_k, hoist=False):
+        self.top_k = top_k
+        self.hoist = hoist
+
+
+def hoisted(item):
+    if isinstance(item, ScoreMarker):
+        return item.hoist
+    return item.score_phase is not None and item.score_phase.hoist
+
+
+def program(items):
+    """Phases in program order. A tile's scoring phase, or a scoring marker, that is
+    hoisted goes ahead of the attention phase of the sparse tile before it."""
+    order = []
+    placed = set()
+    for index, item in enumerate(items):
+        if id(item) in placed and isinstance(item, ScoreMarker):
+            continue
+        if isinstance(item, ScoreMarker):
+            order.append(("M", item))
+            continue
+        if item.score_phase and id(item) not in placed:
+            order.append(("S", item))
+        following = items[index + 1] if index + 1 < len(items) else None
+        if item.score_phase and following is not None and hoisted(following):
+            order.append(("M" if isinstance(following, ScoreMarker) else "S", following))
+            placed.add(id(following))
+        order.append(("A", item))
+    return order
+
+
 class Tile:
     def __init__(self, rows, group, row_pos, ctx_len, window, causal, d128, qscale, pages):
         self.rows = rows
@@ -172,6 +263,7 @@ class Tile:
         self.qscale = qscale
         self.pages = pages
         self.desc_end = False
+        self.score_phase = None
 
 
 def page_range(rows, group, row_pos, ctx_len, window, causal):
@@ -543,7 +635,120 @@ def case_fp8(rng):
     return tiles, False
 
 
+# Sparse tiles: a scoring phase over the summary pages, then the attention phase over the
+# selected pages in rank order and the window pages
+
+def summary_page(rng, index, rows, dot_bits, k_exp=(116, 126), zero_chance=0.0):
+    kscale = [random_scale(rng, zero_chance, *k_exp) for _ in range(TOKENS)]
+    limit = (1 << dot_bits) - 1
+    dots = [[rng.randint(-limit, limit) for _ in range(TOKENS)] for _ in range(rows)]
+    return SummaryPage(index, kscale, dots)
+
+
+def sparse_tile(rng, d128=None, rows=None, cand=None, top_k=None, hoist=True, dot_bits=None):
+    d128 = rng.randrange(2) if d128 is None else d128
+    d = 128 if d128 else 64
+    if rows is None:
+        group = rng.choice([1, 1, 2, 4, 8, 16])
+        rows = group * rng.randint(1, 16 // group)
+    else:
+        group = rng.choice([g for g in (1, 2, 4, 8, 16) if rows % g == 0])
+    tokens = rows // group
+    cand = rng.randint(1, 70) if cand is None else cand
+    top_k = rng.randint(1, 12) if top_k is None else top_k
+    last = cand + rng.randint(0, 1)
+    ctx_len = 16 * last + rng.randint(1, 16)
+    causal = rng.randrange(2)
+    row_pos = max(0, ctx_len - tokens - rng.randint(0, 3))
+    qscale = [random_qscale(rng, d) for _ in range(rows)]
+    selected = rng.sample(range(cand), min(top_k, cand))
+    pages = [random_page(rng, 16 * page, rows, d, 19) for page in selected + list(range(cand, last + 1))]
+    tile = Tile(rows, group, row_pos, ctx_len, 0, causal, d128, qscale, pages)
+    bits = rng.randint(10, 24) if dot_bits is None else dot_bits
+    k_low = rng.randint(104, 124)
+    summaries = [summary_page(rng, j, rows, bits, k_exp=(k_low, k_low + 4)) for j in range(-(-cand // 16))]
+    tile.score_phase = ScorePhase(cand, top_k, summaries, hoist)
+    return tile
+
+
+def case_scoring(rng):
+    # Sparse tiles at both head sizes and every row count, with and without the next
+    # tile's scoring phase ahead of the attention phase, among dense tiles
+    tiles = [random_tile(rng, max_pages=3)]
+    for index in range(14):
+        tiles.append(sparse_tile(rng, rows=index % 16 + 1 if index < 10 else None, hoist=index % 3 != 0))
+        if index % 5 == 4:
+            tiles.append(random_tile(rng, max_pages=3))
+    return tiles, False
+
+
+def case_scoring_keys(rng):
+    # Keys from exact scores S = dot / 16: the clamp at 32767 and -32768, the floor of
+    # negative keys, ties between rows and between entries, rows all below zero, and
+    # saturated scores of 2^23 - 1 from large scales
+    edges = [(1 << 19) - 1, 1 << 19, (1 << 19) + 5, -(1 << 19), -(1 << 19) - 1, -(1 << 19) - 17, -1, -15,
+             -16, -17, 0, 15, 16, 31, 32, 47, 1000, -1000, (1 << 20) + 3, -(1 << 21) + 1]
+    tiles = []
+    for rows in (1, 3, 8, 9, 16):
+        tile = sparse_tile(rng, d128=rows % 2, rows=rows, cand=rng.choice([16, 23, 40, 48]), hoist=rows != 1)
+        tile.qscale = [EXACT_QSCALE] * rows
+        for spage in tile.score_phase.pages:
+            spage.kscale = [EXACT_KSCALE] * TOKENS
+            for row in range(rows):
+                spage.dots[row] = [16 * rng.choice(edges) + rng.choice([0, 0, 7, 8, -8]) for _ in range(TOKENS)]
+            if rows > 1:
+                tie = rng.choice(edges)
+                for row in rng.sample(range(rows), 2):
+                    spage.dots[row][rng.randrange(TOKENS)] = 16 * tie
+            for token in rng.sample(range(TOKENS), 3):
+                for row in range(rows):
+                    spage.dots[row][token] = -16 * rng.randint(1, 1 << 19)
+        tiles.append(tile)
+    for d128 in (0, 1):
+        tile = sparse_tile(rng, d128=d128, rows=16, cand=33, dot_bits=24)
+        tile.qscale = [(rng.randrange(1 << 15, 1 << 16), rng.randint(-30, 40)) for _ in range(16)]
+        for spage in tile.score_phase.pages:
+            spage.kscale = [bf16(0, rng.randint(100, 200), rng.randrange(128)) for _ in range(TOKENS)]
+            spage.kscale[rng.randrange(TOKENS)] = 0x0000
+        tiles.append(tile)
+    return tiles, False
+
+
+def case_scoring_abort(rng):
+    # Scoring markers of tiles that never started, alone, back to back and between a
+    # scoring phase and its attention phase, and phases closed early by a zeroed page
+    # whose attention phase is a no_pages marker
+    def aborted(pages_before):
+        tile = sparse_tile(rng, cand=rng.randint(16 * pages_before + 1, 16 * pages_before + 40))
+        phase = tile.score_phase
+        phase.pages = phase.pages[:pages_before + 1]
+        closing = phase.pages[-1]
+        closing.abort = True
+        closing.kscale = [0x0000] * TOKENS
+        closing.dots = [[0] * TOKENS for _ in range(tile.rows)]
+        tile.pages = []
+        return tile
+
+    tiles = [ScoreMarker(rng.randint(1, 32)), sparse_tile(rng), ScoreMarker(rng.randint(1, 32), hoist=True),
+             sparse_tile(rng), aborted(0), random_tile(rng, max_pages=2), ScoreMarker(32), ScoreMarker(1),
+             sparse_tile(rng, hoist=False), aborted(2), sparse_tile(rng), ScoreMarker(7, hoist=True),
+             aborted(1), sparse_tile(rng), ScoreMarker(3)]
+    return tiles, False
+
+
+def case_score_rate(rng):
+    # Forty summary pages of eight rows at D = 64, which the array computes in 32 cycles
+    # each, so smax must take one every 32 cycles
+    tile = sparse_tile(rng, d128=0, rows=8, cand=640, top_k=4)
+    tile.group = 8
+    return [tile], 32
+
+
 CASES = {
+    "scoring": case_scoring,
+    "scoring_keys": case_scoring_keys,
+    "scoring_abort": case_scoring_abort,
+    "score_rate": case_score_rate,
     "fp8": case_fp8,
     "random": case_random,
     "growth": case_growth,
@@ -577,15 +782,65 @@ def hex_line(value, width):
     return f"{value:0{(width + 3) // 4}x}"
 
 
-def emit(name, tiles, rate, out_dir, rng):
+def emit_scores(files, stats, tile, tile_number, page_count, rng):
+    """Commands, score rows and expected candidates of a scoring phase. Its commands carry
+    a context and masks under which a softmax page would see no key, and V scales and
+    token exponents that must not be read."""
+    phase = tile.score_phase
+    qbuf = tile_number & 1
+    for index, spage in enumerate(phase.pages):
+        bank = page_count & 1
+        slot = page_count % SLOTS
+        page_count += 1
+        last_page = index == len(phase.pages) - 1
+        files["cmd"].append(hex_line(smax_cmd(slot, tile.d128, 0, bank, qbuf, tile.rows, tile.group, 0,
+                                              256 * spage.index, 1, rng.choice([0, 3]), 1, int(index == 0),
+                                              int(last_page), 0, score=1, score_abort=int(spage.abort),
+                                              cand=phase.cand, top_k=phase.top_k), CMD_BITS))
+        kline = sum(bits << (16 * t) for t, bits in enumerate(spage.kscale))
+        files["page"].append(hex_line((rng.getrandbits(256) << 256) | kline, 512))
+        files["ptile"].append(hex_line(tile_number, 8))
+        files["exp"].append(hex_line(rng.getrandbits(128), 128))
+        for row in range(MAX_ROWS):
+            files["pexp"].append(hex_line(0, 143))
+            if row >= tile.rows:
+                files["score"].append(hex_line(0, TOKENS * DOT_BITS))
+                continue
+            dots = spage.dots[row]
+            assert all(abs(dot) < 1 << 25 for dot in dots), dots
+            files["score"].append(hex_line(sum(signed_bits(dot, DOT_BITS) << (DOT_BITS * t)
+                                               for t, dot in enumerate(dots)), TOKENS * DOT_BITS))
+        for token in range(TOKENS):
+            column = [spage.dots[row][token] for row in range(tile.rows)]
+            key = summary_key(column, tile.qscale, spage.kscale[token])
+            model = [nm.score(dot, qm, qe, spage.kscale[token]) for dot, (qm, qe) in zip(column, tile.qscale)]
+            assert key == max(-(1 << 15), min((1 << 15) - 1, max(model) >> 4)), (key, model)
+            logical = 16 * spage.index + token
+            keep = logical < phase.cand
+            files["cand"].append(hex_line(cand_line(key, logical, keep, last_page and token == TOKENS - 1,
+                                                    spage.abort, phase.top_k), CAND_BITS))
+            stats["key_high"] += key == (1 << 15) - 1
+            stats["key_low"] += key == -(1 << 15)
+            stats["key_negative"] += key < 0
+            stats["dropped"] += not keep
+        stats["score_pages"] += 1
+        stats["aborted_pages"] += spage.abort
+    return page_count
+
+
+def emit(name, items, rate, out_dir, rng):
     out = out_dir / name
     out.mkdir(parents=True, exist_ok=True)
-    files = {key: [] for key in ("cmd", "page", "exp", "score", "qscale", "pexp", "rowexp", "norm", "acc")}
+    files = {key: [] for key in ("cmd", "page", "exp", "score", "qscale", "pexp", "rowexp", "norm", "acc",
+                                 "cand", "ptile")}
     expect = {}
     done_qids = []
     stats = {key: 0 for key in ("clear", "grow", "rescale", "same", "half", "idle", "saturated", "left_shift",
                                 "p255", "empty_rows", "unstarted_rows", "no_page_tiles", "inf", "flushed",
-                                "lse_split", "fp8_rows")}
+                                "lse_split", "fp8_rows", "score_pages", "aborted_pages", "score_markers",
+                                "key_high", "key_low", "key_negative", "dropped")}
+    tiles = [item for item in items if isinstance(item, Tile)]
+    tile_number = {id(tile): index for index, tile in enumerate(tiles)}
 
     page_count = 0
     small_tiles = 0
@@ -602,15 +857,28 @@ def emit(name, tiles, rate, out_dir, rng):
         else:
             desc_tiles += 1
 
-    for tile_index, tile in enumerate(tiles):
+    for tile in tiles:
+        for row in range(MAX_ROWS):
+            qm, qe = tile.qscale[row] if row < tile.rows else (0, 0)
+            files["qscale"].append(hex_line(pack([(16, signed_bits(qe, 16)), (16, qm)]), 32))
+
+    for kind, tile in program(items):
+        if kind == "M":
+            stats["score_markers"] += 1
+            files["cmd"].append(hex_line(smax_cmd(0, rng.randrange(2), 0, rng.randrange(2), rng.randrange(2),
+                                                  rng.randint(1, 16), 1, 0, 0, 0, 0, 0, 1, 1, 1, score=1,
+                                                  score_abort=1, top_k=tile.top_k), CMD_BITS))
+            files["cand"].append(hex_line(cand_line(0, 0, False, True, True, tile.top_k, marker=True), CAND_BITS))
+            continue
+        tile_index = tile_number[id(tile)]
+        qbuf = tile_index & 1
+        if kind == "S":
+            page_count = emit_scores(files, stats, tile, tile_index, page_count, rng)
+            continue
         d = 128 if tile.d128 else 64
         rows = tile.rows
-        qbuf = tile_index & 1
         states = [nm.new_row_state() for _ in range(rows)]
         accs = [[0] * d for _ in range(rows)]
-        for row in range(MAX_ROWS):
-            qm, qe = tile.qscale[row] if row < rows else (0, 0)
-            files["qscale"].append(hex_line(pack([(16, signed_bits(qe, 16)), (16, qm)]), 32))
 
         if not tile.pages:
             stats["no_page_tiles"] += 1
@@ -627,6 +895,7 @@ def emit(name, tiles, rate, out_dir, rng):
             kline = sum(bits << (16 * t) for t, bits in enumerate(page.kscale))
             vline = sum(bits << (16 * t) for t, bits in enumerate(page.vscale))
             files["page"].append(hex_line((vline << 256) | kline, 512))
+            files["ptile"].append(hex_line(tile_index, 8))
             # The slot's exponent entries. Those of an INT8 page are noise that must not be used.
             if page.fp8:
                 k_entries, v_entries = page.k_et, page.v_et
@@ -727,7 +996,8 @@ def emit(name, tiles, rate, out_dir, rng):
     (out / "done.hex").write_text("".join(f"{q:x}\n" for q in done_qids) or "0\n")
     meta = [("CMDS", len(files["cmd"])), ("PAGES", page_count), ("TILES", len(tiles)),
             ("NORMS", len(files["norm"])), ("BEATS", len(expect)), ("DONES", len(done_qids)),
-            ("RATE", int(rate))]
+            ("CANDS", len(files["cand"])), ("RATE", int(bool(rate))),
+            ("RATE_CYCLES", 64 if rate is True else int(rate))]
     (out / "meta.txt").write_text("".join(f"{key} {value}\n" for key, value in meta))
     return stats
 
@@ -757,8 +1027,9 @@ def main():
     (args.out_dir / "cases.txt").write_text("".join(f"{name}\n" for name in names))
     for name in names:
         rng = random.Random(f"{args.seed}:{name}")
-        tiles, rate = CASES[name](rng)
-        stats = emit(name, tiles, rate, args.out_dir, rng)
+        items, rate = CASES[name](rng)
+        stats = emit(name, items, rate, args.out_dir, rng)
+        tiles = [item for item in items if isinstance(item, Tile)]
         pages = sum(len(tile.pages) for tile in tiles)
         summary = " ".join(f"{key}={value}" for key, value in stats.items())
         print(f"{name}: {len(tiles)} tiles, {pages} pages, control {summary}")

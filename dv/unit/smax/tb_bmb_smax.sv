@@ -11,9 +11,10 @@ module tb_bmb_smax;
   localparam int MAX_PAGES = 4096;
   localparam int MAX_TILES = 64;
   localparam int MAX_NORMS = 128;
+  localparam int MAX_CANDS = 4096;
+  localparam int CAND_HOLD_MAX = 150;
   localparam int WATCHDOG_IDLE = 20000;
   localparam int RESET_CYCLES = 4;
-  localparam int RATE_PAGE_CYCLES = 64;
   localparam int MAX_REPORTS = 20;
   localparam int QIDS = 16;
   localparam int V_READY_MAX = 300;
@@ -34,13 +35,18 @@ module tb_bmb_smax;
   int tile_count;
   int norm_count;
   int done_count;
+  int cand_count;
   bit rate_mode;
+  int rate_page_cycles;
 
   logic [ $bits(smax_cmd_t)-1:0] cmd_mem      [MAX_CMDS];
   logic [                 511:0] page_mem     [MAX_PAGES];
   logic [                 127:0] exp_mem      [MAX_PAGES];
   bit                            page_d128    [MAX_PAGES];
   bit                            page_last    [MAX_PAGES];
+  bit                            page_score   [MAX_PAGES];
+  logic [                   7:0] page_tile    [MAX_PAGES];
+  logic [        $bits(cand_t):0] cand_mem     [MAX_CANDS];
   int                            d128_pages;
   logic [       SCORE_ROW_W-1:0] score_mem    [MAX_PAGES*MAX_ROWS];
   logic [                  31:0] qscale_mem   [MAX_TILES*MAX_ROWS];
@@ -155,6 +161,9 @@ module tb_bmb_smax;
   wr_beat_t                                    wr_beat;
   logic                                        done_valid;
   qid_t                                        done_qid;
+  logic                                        cand_valid;
+  logic                                        cand_ready;
+  cand_t                                       cand;
 
   bmb_smax u_smax (
       .i_clk                (clk),
@@ -199,7 +208,10 @@ module tb_bmb_smax;
       .o_release_slot       (release_slot),
       .o_row_valid          (row_valid),
       .i_row_ready          (row_ready),
-      .o_row                (row)
+      .o_row                (row),
+      .o_cand_valid         (cand_valid),
+      .i_cand_ready         (cand_ready),
+      .o_cand               (cand)
   );
 
   bmb_norm u_norm (
@@ -246,7 +258,7 @@ module tb_bmb_smax;
     end else begin
       if (cmd_valid && cmd_ready) begin
         cmd_index++;
-        empty_cmds += int'(cmd.no_pages);
+        empty_cmds += int'(cmd.no_pages && !cmd.score);
       end
       if (!(cmd_valid && !cmd_ready)) begin
         cmd_valid <= cmd_index < cmd_count && !chance(30);
@@ -262,15 +274,19 @@ module tb_bmb_smax;
     end
   end
 
-  // mac QK: score banks filled page by page, with the page's scale line
+  // mac QK: score banks filled page by page, with the page's scale line. The QK of a
+  // scoring page waits for its tile's Q rows, which it may need before the attention
+  // phase of the tile before has handed that buffer back.
   logic [SCORE_ROW_W-1:0] score_bank[2][MAX_ROWS];
   logic [ AXI_DATA_W-1:0] scale_mem [2*NUM_SLOTS];
   logic [  NUM_SLOTS-1:0] slot_busy;
+  bit                     slot_score[NUM_SLOTS];
   logic [  NUM_SLOTS-1:0] v_alloc;
   logic [  NUM_SLOTS-1:0] v_ready;
   kv_exp_t [PAGE_TOKENS-1:0] exp_low[NUM_SLOTS];
   kv_exp_t [PAGE_TOKENS-1:0] exp_high[NUM_SLOTS];
   int fill_page;
+  int qload_tile;
   int release_page;
   int score_release_count;
 
@@ -297,13 +313,15 @@ module tb_bmb_smax;
         release_page++;
       end
       if (fill_page < page_count && !score_full[fill_page%2] && !slot_busy[fill_page%NUM_SLOTS] &&
-          !v_alloc[fill_page%NUM_SLOTS] && !chance(40)) begin
+          !v_alloc[fill_page%NUM_SLOTS] && (!page_score[fill_page] || qload_tile > int'(page_tile[fill_page])) &&
+          !chance(40)) begin
         for (int r = 0; r < MAX_ROWS; r++) begin
           score_bank[fill_page%2][r] <= score_mem[fill_page*MAX_ROWS+r];
         end
         scale_mem[2*(fill_page%NUM_SLOTS)]   <= page_mem[fill_page][255:0];
         scale_mem[2*(fill_page%NUM_SLOTS)+1] <= page_mem[fill_page][511:256];
         slot_busy[fill_page%NUM_SLOTS] <= 1'b1;
+        slot_score[fill_page%NUM_SLOTS] = page_score[fill_page];
         exp_low[fill_page%NUM_SLOTS] <= exp_mem[fill_page][63:0];
         exp_high[fill_page%NUM_SLOTS] <= exp_mem[fill_page][127:64];
         score_full[fill_page%2] <= 1'b1;
@@ -327,6 +345,9 @@ module tb_bmb_smax;
       if (scale_rd_word[5:4] != '0 || !slot_busy[scale_rd_word[3:1]]) begin
         fail($sformatf("scale read of free slot %0d", scale_rd_word[3:1]));
       end
+      if (scale_rd_word[0] && slot_score[scale_rd_word[3:1]]) begin
+        fail($sformatf("V scale read of scoring slot %0d", scale_rd_word[3:1]));
+      end
     end
   end
 
@@ -337,6 +358,9 @@ module tb_bmb_smax;
   always @(posedge clk) begin
     if (rst_n && exp_rd_valid) begin
       exp_rd_data <= (exp_rd_v && !exp_rd_d128) ? exp_high[exp_rd_slot] : exp_low[exp_rd_slot];
+      if (slot_busy[exp_rd_slot] && slot_score[exp_rd_slot]) begin
+        fail($sformatf("token exponents read from scoring slot %0d", exp_rd_slot));
+      end
       if (!slot_ready[exp_rd_slot]) begin
         fail($sformatf("exponent read of slot %0d that is not READY", exp_rd_slot));
       end
@@ -385,7 +409,7 @@ module tb_bmb_smax;
         if (v_alloc[index] && !v_ready[index] && cycle >= v_ready_cycle[index]) begin
           v_ready[index] <= 1'b1;
         end
-        if (p_release_valid && v_alloc[index] && v_ready_page[index] == pv_page - 1) begin
+        if (p_release_valid && v_alloc[index] && v_ready_page[index] == pv_released) begin
           v_alloc[index] <= 1'b0;
           v_ready[index] <= 1'b0;
         end
@@ -398,7 +422,6 @@ module tb_bmb_smax;
   end
 
   // qload: Q buffers loaded tile by tile
-  int qload_tile;
   int qrelease_tile;
   int marker_tile;
   int marker_wait;
@@ -470,6 +493,8 @@ module tb_bmb_smax;
 
   // mac PV: reads and checks every P row of each page, then frees the buffer
   int pv_page;
+  int pv_released;
+  longint pv_release_cycle;
   int pv_row;
   int pv_wait;
   bit pv_check[2];
@@ -480,6 +505,7 @@ module tb_bmb_smax;
       p_rd_valid      <= 1'b0;
       p_release_valid <= 1'b0;
       pv_page = 0;
+      pv_released = -1;
       pv_row = 0;
       pv_wait = 0;
       pv_check = '{1'b0, 1'b0};
@@ -496,9 +522,15 @@ module tb_bmb_smax;
       pv_check_index[1] = pv_check_index[0];
       pv_check[0] = 1'b0;
 
+      // Scoring pages have no P rows. The dense page behind them may use the bank just
+      // released, whose full flag drops a cycle after smax sees the release.
+      while (pv_page < page_count && page_score[pv_page] && pv_row == 0) begin
+        pv_page++;
+      end
       if (pv_wait > 0) begin
         pv_wait--;
-      end else if (pv_page < page_count && p_full[pv_page%2]) begin
+      end else if (pv_page < page_count && p_full[pv_page%2] &&
+                   !(pv_released >= 0 && pv_page % 2 == pv_released % 2 && cycle < pv_release_cycle + 3)) begin
         if (pv_row < MAX_ROWS) begin
           if (!chance(20)) begin
             p_rd_valid        <= 1'b1;
@@ -511,6 +543,8 @@ module tb_bmb_smax;
         end else begin
           p_release_valid <= 1'b1;
           p_release_buf   <= pv_page[0];
+          pv_released = pv_page;
+          pv_release_cycle = cycle;
           pv_page++;
           pv_row = 0;
           pv_wait = rate_mode ? 0 : $urandom_range(6);
@@ -538,6 +572,48 @@ module tb_bmb_smax;
       if (row_tile < tile_count && row_index == tile_rows[row_tile]) begin
         row_index = 0;
         row_tile++;
+      end
+    end
+  end
+
+  // topk: candidates checked in order, with random stalls and now and then a long hold as
+  // if a finished selection waited for the planner. A marker's key and page are not
+  // compared.
+  int cand_index;
+  int cand_hold;
+
+  always @(posedge clk) begin
+    logic [$bits(cand_t):0] line;
+    cand_t want;
+    if (!rst_n) begin
+      cand_ready <= 1'b0;
+      cand_index = 0;
+      cand_hold = 0;
+    end else begin
+      if (cand_valid && cand_ready) begin
+        if (cand_index >= cand_count) begin
+          fail("candidate beyond the last one expected");
+        end else begin
+          line = cand_mem[cand_index];
+          want = cand_t'(line[$bits(cand_t)-1:0]);
+          if (line[$bits(cand_t)] ? (cand.keep !== want.keep || cand.last !== want.last ||
+                                      cand.aborted !== want.aborted || cand.top_k !== want.top_k) :
+              cand !== want) begin
+            fail($sformatf("candidate %0d: key %0d page %0d keep %0d last %0d aborted %0d top_k %0d, expected %0d %0d %0d %0d %0d %0d",
+                           cand_index, cand.key, cand.page, cand.keep, cand.last, cand.aborted, cand.top_k, want.key,
+                           want.page, want.keep, want.last, want.aborted, want.top_k));
+          end
+        end
+        cand_index++;
+      end
+      if (cand_hold > 0) begin
+        cand_hold--;
+        cand_ready <= 1'b0;
+      end else if (chance(1)) begin
+        cand_hold = $urandom_range(CAND_HOLD_MAX, 20);
+        cand_ready <= 1'b0;
+      end else begin
+        cand_ready <= !chance(30);
       end
     end
   end
@@ -731,8 +807,11 @@ module tb_bmb_smax;
     tile_count = meta_value("TILES");
     norm_count = meta_value("NORMS");
     done_count = meta_value("DONES");
+    cand_count = meta_value("CANDS");
     rate_mode  = meta_value("RATE") != 0;
-    if (cmd_count > MAX_CMDS || page_count > MAX_PAGES || tile_count > MAX_TILES || norm_count > MAX_NORMS) begin
+    rate_page_cycles = meta_value("RATE_CYCLES");
+    if (cmd_count > MAX_CMDS || page_count > MAX_PAGES || tile_count > MAX_TILES || norm_count > MAX_NORMS ||
+        cand_count > MAX_CANDS) begin
       $fatal(1, "FAIL tb_bmb_smax: %s is larger than the testbench arrays", case_dir);
     end
     $readmemh({case_dir, "/cmd.hex"}, cmd_mem);
@@ -745,6 +824,8 @@ module tb_bmb_smax;
     $readmemh({case_dir, "/norm.hex"}, norm_mem);
     $readmemh({case_dir, "/acc.hex"}, acc_mem);
     $readmemh({case_dir, "/done.hex"}, done_mem);
+    $readmemh({case_dir, "/cand.hex"}, cand_mem);
+    $readmemh({case_dir, "/ptile.hex"}, page_tile);
 
     // Tiles: rows and commands from norm.hex, page counts from cmd.hex
     tile = 0;
@@ -770,12 +851,13 @@ module tb_bmb_smax;
       /* verilator lint_on UNUSEDSIGNAL */
       page_cmd = smax_cmd_t'(cmd_mem[index]);
       if (!page_cmd.no_pages) begin
-        page_d128[pages] = page_cmd.d128;
-        page_last[pages] = page_cmd.tile_last;
-        d128_pages += int'(page_cmd.d128);
+        page_d128[pages]  = page_cmd.d128 && !page_cmd.score;
+        page_last[pages]  = page_cmd.tile_last;
+        page_score[pages] = page_cmd.score;
+        d128_pages += int'(page_cmd.d128 && !page_cmd.score);
       end
       pages += page_cmd.no_pages ? 0 : 1;
-      if (page_cmd.tile_last) begin
+      if (page_cmd.tile_last && !page_cmd.score) begin
         tile_page_end[tile] = pages;
         tile++;
       end
@@ -820,10 +902,14 @@ module tb_bmb_smax;
     if (vslot_pops != d128_pages || v_stream.size() != 0) begin
       fail($sformatf("%0d V slots popped for %0d pages at D = 128", vslot_pops, d128_pages));
     end
+    if (cand_index != cand_count) begin
+      fail($sformatf("%0d candidates for %0d expected", cand_index, cand_count));
+    end
     if (release_page != page_count || score_release_count != page_count) begin
       fail($sformatf("%0d slot and %0d score releases for %0d pages", release_page, score_release_count, page_count));
     end
-    // Page rate inside a tile, past the first two pages of the case
+    // Page rate inside a tile, past the first two pages of the case, over the pages of the
+    // kind the case starts with
     if (rate_mode) begin
       longint worst;
       int tile;
@@ -832,14 +918,15 @@ module tb_bmb_smax;
       for (int page = 1; page < page_count; page++) begin
         if (page == tile_page_end[tile]) begin
           tile++;
-        end else if (page >= 2 && page_start[page] - page_start[page-1] > worst) begin
+        end else if (page >= 2 && page_score[page] == page_score[0] && page_score[page-1] == page_score[0] &&
+                     page_start[page] - page_start[page-1] > worst) begin
           worst = page_start[page] - page_start[page-1];
         end
       end
       $display("tb_bmb_smax %s: R=%0d, %0d cycles per page inside a tile, first P buffer full %0d cycles after the first read, %0d cycles per tile",
                names_current, tile_rows[0], worst, first_full - page_start[0], (last_byte - page_start[0]) / tile_count);
-      if (worst > longint'(RATE_PAGE_CYCLES)) begin
-        fail($sformatf("page rate %0d cycles, expected %0d", worst, RATE_PAGE_CYCLES));
+      if (worst > longint'(rate_page_cycles)) begin
+        fail($sformatf("page rate %0d cycles, expected at most %0d", worst, rate_page_cycles));
       end
     end
   endtask
@@ -884,15 +971,16 @@ module tb_bmb_smax;
 
       progress = -1;
       while (!(pv_page == page_count && row_tile == tile_count && qrelease_tile == tile_count &&
-               done_index == done_count && bytes_written == total_bytes)) begin
+               done_index == done_count && bytes_written == total_bytes && cand_index == cand_count)) begin
         @(posedge clk);
-        if (cmd_index + pv_page + row_index + row_tile + bytes_written + done_index != progress) begin
-          progress = cmd_index + pv_page + row_index + row_tile + bytes_written + done_index;
+        if (cmd_index + pv_page + row_index + row_tile + bytes_written + done_index + cand_index != progress) begin
+          progress = cmd_index + pv_page + row_index + row_tile + bytes_written + done_index + cand_index;
           last_progress = cycle;
         end
         if (cycle - last_progress > longint'(WATCHDOG_IDLE)) begin
-          fail($sformatf("watchdog: page %0d of %0d, tile %0d of %0d, %0d of %0d bytes", pv_page, page_count,
-                         row_tile, tile_count, bytes_written, total_bytes));
+          fail($sformatf("watchdog: page %0d of %0d, tile %0d of %0d, %0d of %0d bytes, %0d of %0d candidates",
+                         pv_page, page_count, row_tile, tile_count, bytes_written, total_bytes, cand_index,
+                         cand_count));
           break;
         end
       end
