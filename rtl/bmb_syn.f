@@ -40,4 +40,5 @@ rtl/bmb_smax_pquant.sv
 rtl/bmb_smax_row.sv
 rtl/bmb_smax_score.sv
 rtl/bmb_top.sv
+rtl/bmb_topk.sv
 rtl/bmb_wdma.sv

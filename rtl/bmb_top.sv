@@ -243,6 +243,16 @@ module bmb_top
   logic                  p_release_valid;
   logic                  p_release_buf;
 
+  // sparse candidates and selections
+  logic                  cand_valid;
+  cand_t                 cand;
+  logic                  sel_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  cand_ready;
+  logic                  sel_valid;
+  selection_t            sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // accumulators and row state
   logic                  acc_tile_done_valid;
   logic                  acc_rd_valid;
@@ -464,6 +474,9 @@ module bmb_top
       .i_withdraw_tag     (withdraw_tag),
       .i_withdraw_count   (withdraw_count),
       .o_war_clear        (war_clear),
+      // .i_sel_valid        (sel_valid),
+      // .o_sel_ready        (sel_ready),
+      // .i_sel              (sel),
       .o_rd_pending       (rd_pending)
   );
 
@@ -732,7 +745,27 @@ module bmb_top
       .o_release_slot       (smax_release_slot),
       .o_row_valid          (row_valid),
       .i_row_ready          (row_ready),
+      // .o_cand_valid         (cand_valid),
+      // .i_cand_ready         (cand_ready),
+      // .o_cand               (cand),
       .o_row                (row)
+  );
+
+  // No candidate reaches topk and no selection is taken until bmb_smax and bmb_sched have
+  // their candidate and selection ports
+  assign cand_valid = 1'b0;
+  assign cand = '0;
+  assign sel_ready = 1'b0;
+
+  bmb_topk u_topk (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cand_valid(cand_valid),
+      .o_cand_ready(cand_ready),
+      .i_cand      (cand),
+      .o_sel_valid (sel_valid),
+      .i_sel_ready (sel_ready),
+      .o_sel       (sel)
   );
 
   bmb_norm u_norm (

@@ -29,7 +29,7 @@ SIZE_NOTES = {
 UNITS = ["bmb_csr", "bmb_cmdq", "bmb_kvapp", "bmb_wdma", "bmb_rdma", "bmb_bwalk", "bmb_kvbuf",
          "bmb_sched", "bmb_qload", "bmb_smax_ctrl", "bmb_smax_row", "bmb_smax_score", "bmb_smax_exp",
          "bmb_smax_pquant", "bmb_norm_ctrl", "bmb_norm_lanes", "bmb_norm_recip", "bmb_mac_array",
-         "bmb_mac_score", "bmb_mac_acc", "bmb_mac_ctrl", "bmb_kvdec"]
+         "bmb_mac_score", "bmb_mac_acc", "bmb_mac_ctrl", "bmb_kvdec", "bmb_topk"]
 
 # The array may be laid out with fewer lanes than the block has
 BLOCK_LANES = re.compile(r"localparam\s+int\s+LANES\s*=\s*([0-9]+)\s*;")
