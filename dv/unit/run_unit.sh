@@ -93,6 +93,10 @@ case $unit in
     build_tb tb_bmb_mac "$build/obj" --unroll-count 4 -f "$dir/files.f"
     run_seeds "$build/obj/Vtb_bmb_mac" "1"
     ;;
+  topk)
+    build_tb tb_bmb_topk "$build/obj" -f "$dir/files.f"
+    run_seeds "$build/obj/Vtb_bmb_topk" "1 2 3 4"
+    ;;
   wdma)
     build_tb tb_bmb_wdma "$build/obj" -f "$dir/files.f"
     run_seeds "$build/obj/Vtb_bmb_wdma" "1 2 3 4 5 6 7 8"
