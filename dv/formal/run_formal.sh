@@ -19,10 +19,12 @@ runs=(
   "kvbuf bmb_kvbuf prove unbounded (k-induction)"
   "kvbuf_shared bmb_kvbuf_shared prove unbounded (k-induction)"
   "pend bmb_pend bmc bounded, depth 16"
+  "topk bmb_topk prove unbounded (k-induction)"
   "rob_cover bmb_rob cover every cover reached"
   "kvbuf_cover bmb_kvbuf cover every cover reached"
   "kvbuf_shared_cover bmb_kvbuf_shared cover every cover reached"
   "pend_cover bmb_pend cover every cover reached"
+  "topk_cover bmb_topk cover every cover reached"
 )
 
 # Proofs run two at a time, each in its own folder, because the machines are shared
@@ -58,8 +60,8 @@ verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -j
   "$root/rtl/bmb_pkg.sv" "$root/rtl/bmb_sched_pkg.sv" "$root/rtl/common/bmb_ram_sp.sv" \
   "$root/rtl/bmb_rdma.sv" "$root/rtl/bmb_kvbuf.sv" "$root/rtl/bmb_sched_fifo.sv" \
   "$root/rtl/bmb_sched_seq.sv" "$root/rtl/bmb_sched_pend.sv" "$root/rtl/bmb_sched_burst.sv" \
-  "$here/bmb_rob_formal.sv" "$here/bmb_kvbuf_formal.sv" \
-  "$here/bmb_pend_formal.sv" "$here/tb_bmb_formal.sv" > "$build/sva_sim.log" 2>&1 &&
+  "$root/rtl/bmb_topk.sv" "$here/bmb_rob_formal.sv" "$here/bmb_kvbuf_formal.sv" \
+  "$here/bmb_pend_formal.sv" "$here/bmb_topk_formal.sv" "$here/tb_bmb_formal.sv" > "$build/sva_sim.log" 2>&1 &&
   "$sim/Vtb_bmb_formal" +seed=1 >> "$build/sva_sim.log" 2>&1
 sim_status=$?
 

@@ -118,6 +118,23 @@ module tb_bmb_formal;
       .*
   );
 
+  // Top-k list harness
+  logic       i_cand_go;
+  logic [3:0] i_cand_key;
+  logic       i_cand_sat;
+  logic       i_cand_keep;
+  logic       i_cand_last;
+  logic       i_cand_aborted;
+  logic [1:0] i_cand_top_k;
+  logic       i_cand_watch;
+  logic       i_sel_go;
+
+  bmb_topk_formal u_topk (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .*
+  );
+
   function automatic logic chance(int percent);
     return $urandom_range(99) < percent;
   endfunction
@@ -202,6 +219,16 @@ module tb_bmb_formal;
     i_wd_go <= chance(30);
     i_wd_two <= chance(50);
     i_wd_tag <= PEND_INDEX_W'($urandom);
+
+    i_cand_go <= chance(70);
+    i_cand_key <= 4'($urandom);
+    i_cand_sat <= chance(10);
+    i_cand_keep <= chance(80);
+    i_cand_last <= chance(15);
+    i_cand_aborted <= chance(15);
+    i_cand_top_k <= 2'($urandom);
+    i_cand_watch <= chance(30);
+    i_sel_go <= chance(40);
   end
 
   // Activity counts, so a run that checked nothing does not pass
@@ -214,6 +241,8 @@ module tb_bmb_formal;
   int withdraws;
   int reads_past_later;
   int retires;
+  int selections;
+  int watched_dropped;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -227,6 +256,9 @@ module tb_bmb_formal;
       withdraws <= withdraws + int'(u_pend.withdraw_valid);
       reads_past_later <= reads_past_later + int'(u_pend.page_read && u_pend.later_on_read != '0);
       retires <= retires + int'(u_pend.retire);
+      selections <= selections + int'(u_topk.sel_take);
+      watched_dropped <= watched_dropped +
+          int'(u_topk.sel_take && u_topk.watch_r && !u_topk.watch_in_list && !u_topk.aborted_r);
       page_reads <= page_reads + int'(u_pend.page_read);
       kvapp_writes_done <= kvapp_writes_done + int'(u_pend.kvapp_b);
       reads_near_append <= reads_near_append +
@@ -245,6 +277,8 @@ module tb_bmb_formal;
     withdraws = 0;
     reads_past_later = 0;
     retires = 0;
+    selections = 0;
+    watched_dropped = 0;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -256,12 +290,13 @@ module tb_bmb_formal;
       if (cycle == RESET_AT + 3) rst_n <= 1'b1;
     end
     $display(
-        "tb_bmb_formal: %0d slots ready, %0d credits, %0d cancels, %0d page reads, %0d append B, %0d reads beside an append, %0d past a later append, %0d withdraws, %0d retires",
+        "tb_bmb_formal: %0d slots ready, %0d credits, %0d cancels, %0d page reads, %0d append B, %0d reads beside an append, %0d past a later append, %0d withdraws, %0d retires, %0d selections, %0d with the watched candidate dropped",
         slots_ready, credits, cancels, page_reads, kvapp_writes_done, reads_near_append,
-        reads_past_later, withdraws, retires);
+        reads_past_later, withdraws, retires, selections, watched_dropped);
     if (slots_ready < MIN_EVENTS || credits < MIN_EVENTS || cancels < MIN_EVENTS || page_reads < MIN_EVENTS ||
         withdraws < MIN_EVENTS || retires < MIN_EVENTS || reads_past_later < MIN_EVENTS ||
-        kvapp_writes_done < MIN_EVENTS || reads_near_append < MIN_EVENTS) begin
+        kvapp_writes_done < MIN_EVENTS || reads_near_append < MIN_EVENTS ||
+        selections < MIN_EVENTS || watched_dropped < MIN_EVENTS) begin
       $fatal(1, "FAIL tb_bmb_formal: too little traffic reached the checks");
     end
     $display("PASS tb_bmb_formal");
