@@ -243,6 +243,14 @@ module bmb_top
   logic                  p_release_valid;
   logic                  p_release_buf;
 
+  // sparse candidates and selections
+  logic                  cand_valid;
+  logic                  cand_ready;
+  cand_t                 cand;
+  logic                  sel_valid;
+  logic                  sel_ready;
+  selection_t            sel;
+
   // accumulators and row state
   logic                  acc_tile_done_valid;
   logic                  acc_rd_valid;
@@ -256,15 +264,6 @@ module bmb_top
   logic                  row_valid;
   logic                  row_ready;
   row_state_t            row;
-
-  // scoring candidates, taken at once while no selection unit is connected
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                  cand_valid;
-  cand_t                 cand;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                  cand_ready;
-
-  assign cand_ready = 1'b1;
 
   // writes
   logic                  norm_wr_req_valid;
@@ -473,6 +472,9 @@ module bmb_top
       .i_withdraw_tag     (withdraw_tag),
       .i_withdraw_count   (withdraw_count),
       .o_war_clear        (war_clear),
+      .i_sel_valid        (sel_valid),
+      .o_sel_ready        (sel_ready),
+      .i_sel              (sel),
       .o_rd_pending       (rd_pending)
   );
 
@@ -745,6 +747,17 @@ module bmb_top
       .o_cand_valid         (cand_valid),
       .i_cand_ready         (cand_ready),
       .o_cand               (cand)
+  );
+
+  bmb_topk u_topk (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cand_valid(cand_valid),
+      .o_cand_ready(cand_ready),
+      .i_cand      (cand),
+      .o_sel_valid (sel_valid),
+      .i_sel_ready (sel_ready),
+      .o_sel       (sel)
   );
 
   bmb_norm u_norm (

@@ -350,8 +350,8 @@ module bmb_pend_formal
     chunk_rec = '0;
     chunk_rec.pos = chunk_pos;
     chunk_rec.tokens_m1 = 3'(chunk_tokens - 4'd1);
-    chunk_rec.add0 = pend_add(page0_tokens, int4_r);
-    chunk_rec.add1 = pend_add(chunk_tokens - page0_tokens, int4_r);
+    chunk_rec.add0 = pend_add(page0_tokens, int4_r, 1'b0);
+    chunk_rec.add1 = pend_add(chunk_tokens - page0_tokens, int4_r, 1'b0);
     chunk_rec.room0 = pend_room(chunk_rec.add0, int4_r);
     chunk_rec.room1 = pend_room(chunk_rec.add1, int4_r);
     chunk_rec.two_pages = chunk_tokens != page0_tokens;
