@@ -167,6 +167,7 @@ module bmb_sched
       .i_desc_valid (i_desc_valid),
       .o_desc_ready (o_desc_ready),
       .i_desc       (i_desc),
+      .i_older      (i_older),
       .i_sel_valid  (i_sel_valid),
       .o_sel_ready  (o_sel_ready),
       .i_sel        (i_sel),

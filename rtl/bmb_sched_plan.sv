@@ -3,9 +3,9 @@
 // hand over the next one while we plan. A descriptor record is followed by the append
 // chunks and summary chunks, then by one record per tile with its page range, then by an
 // end record. A sparse tile with candidates is a scoring record and an attention record
-// that we hold until the next tile's scoring record is out, and then send with the pages
-// bmb_topk selected. Walk jobs go to bmb_bwalk from here in the order their translations
-// are used.
+// that we hold until the next tile's scoring record is out (or that of the next
+// descriptor, when it belongs to another sequence), and then send with the pages bmb_topk
+// selected. Walk jobs go to bmb_bwalk from here in the order their translations are used.
 module bmb_sched_plan
   import bmb_pkg::*;
   import bmb_sched_pkg::*;
@@ -14,9 +14,10 @@ module bmb_sched_plan
     input logic i_rst_n,
 
     // Descriptors
-    input  logic      i_desc_valid,
-    output logic      o_desc_ready,
-    input  desc_cmd_t i_desc,
+    input  logic                                         i_desc_valid,
+    output logic                                         o_desc_ready,
+    input  desc_cmd_t                                    i_desc,
+    input  logic      [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] i_older,
 
     // Selections
     input  logic       i_sel_valid,
@@ -39,6 +40,7 @@ module bmb_sched_plan
   localparam int TILE_TOKENS_W = 5;
   localparam int CTX_POS_W = 15;
   localparam int CTX_PAGES_W = LPAGE_W + 1;
+  localparam int TABLE_ALIGN_W = 5;
   localparam int LSE_ALIGN_W = 2;
   localparam int KV_CHUNK_BYTES = 2048;
   localparam int SUMMARY_CHUNK_BYTES = 1024;
@@ -54,13 +56,28 @@ module bmb_sched_plan
     P_TILE_PUSH,
     P_HOLD,
     P_END,
+    P_HELD_RESUME,
     P_SELECT,
     P_APHASE,
-    P_APHASE_JOBS
+    P_APHASE_JOBS,
+    P_HELD_END,
+    P_RESUME
   } state_e;
 
-  // Held attention phase
+  // Held attention phase, with what its descriptor record, walk jobs and end need once the
+  // next descriptor has taken the descriptor register
   typedef struct packed {
+    qid_t qid;
+    logic d128;
+    logic fp8;
+    logic int4;
+    logic causal;
+    logic [GROUP_W-1:0] group;
+    logic [CTX_LEN_W-1:0] ctx_len;
+    logic [AXI_ADDR_W-1:KV_ALIGN_W] kv_base;
+    logic [AXI_ADDR_W-1:SCALE_ALIGN_W] scale_base;
+    logic [AXI_ADDR_W-1:TABLE_ALIGN_W] bt_ptr;
+    page_t pool_pages;
     logic [AXI_ADDR_W-1:OUT_ALIGN_W] out_addr;
     logic [AXI_ADDR_W-1:LSE_ALIGN_W] lse_addr;
     row_t rows_m1;
@@ -77,6 +94,7 @@ module bmb_sched_plan
   logic desc_valid_r;
   logic desc_take;
   logic desc_done;
+  logic hoist_ready;
   logic d128;
   logic causal;
   logic summary;
@@ -92,6 +110,7 @@ module bmb_sched_plan
   logic [LPAGE_W-1:0] job_first;
   logic [LPAGE_W-1:0] job_last;
   logic job_summary;
+  logic job_held;
   logic [LPAGE_W-1:0] job_first_r;
   logic [LPAGE_W-1:0] job_last_r;
   logic job_summary_r;
@@ -121,6 +140,8 @@ module bmb_sched_plan
   logic [CTX_PAGES_W-1:0] ctx_pages;
   logic [LPAGE_W-1:0] app_first_page;
   logic summary_append;
+  logic [SUM_PAGE_W-1:0] summary_first;
+  logic [SUM_PAGE_W-1:0] summary_last;
   addr_t summary_src;
 
   logic [COUNT_W-1:0] tokens_left_r;
@@ -141,11 +162,16 @@ module bmb_sched_plan
   logic [LPAGE_W-1:0] cand_page;
   logic [LPAGE_W:0] cand_diff;
   logic [LPAGE_W-1:0] cand_r;
+  logic [SUM_PAGE_W-1:0] cand_last;
   logic sparse_tile;
 
   // Held attention phase and the flush that sends it
   held_t held_r;
   logic hold_r;
+  logic hold_end_r;
+  logic cross_r;
+  logic same_seq;
+  logic hoist_block;
   logic flush_start;
   state_e flush_return;
   state_e after_flush_r;
@@ -159,6 +185,7 @@ module bmb_sched_plan
 
   logic [ROW_COUNT_W+8-1:0] row_offset;
   rec_desc_t desc_rec;
+  rec_desc_t held_desc_rec;
   rec_chunk_t chunk_rec;
   rec_tile_t tile_rec;
   rec_sphase_t sphase_rec;
@@ -168,9 +195,12 @@ module bmb_sched_plan
 
   // Descriptor register. The planner's adders and checks would otherwise start at
   // cmdq's port. The next descriptor is taken in the cycle the end record goes, which
-  // lets cmdq fetch it from its RAM while this one is planned.
+  // lets cmdq fetch it from its RAM while this one is planned. While the last attention
+  // phase of a descriptor waits for its selection, the next one is taken early, so its
+  // first items can go ahead of that phase.
   assign desc_done = state_r == P_END && !hold_r && i_rec_ready && !job_valid_r;
-  assign o_desc_ready = !desc_valid_r || desc_done;
+  assign hoist_ready = state_r == P_END && hold_r && !hold_end_r && !i_sel_valid && !job_valid_r;
+  assign o_desc_ready = !desc_valid_r || desc_done || hoist_ready;
   assign desc_take = i_desc_valid && o_desc_ready;
 
   always_ff @(posedge i_clk) begin
@@ -246,6 +276,8 @@ module bmb_sched_plan
   assign ctx_pages = CTX_PAGES_W'(desc.ctx_len >> 4);
   assign app_first_page = LPAGE_W'(app_pos >> 4);
   assign summary_append = summary && ctx_pages > CTX_PAGES_W'(app_first_page);
+  assign summary_first = app_first_page[LPAGE_W-1:4];
+  assign summary_last = SUM_PAGE_W'(LPAGE_W'(ctx_pages - CTX_PAGES_W'(1)) >> 4);
   assign summary_src = desc.app_ptr +
       (d128 ? addr_t'({desc.app_count, 9'd0}) : addr_t'({desc.app_count, 8'd0}));
 
@@ -289,6 +321,7 @@ module bmb_sched_plan
   assign cand_page = (causal && first_pos_r < POS_EXT_W'(ctx_last_pos_r)) ?
       first_pos_r[CTX_POS_W-1:4] : ctx_last_pos_r[CTX_POS_W-1:4];
   assign cand_diff = {1'b0, cand_page} - (LPAGE_W + 1)'(desc.local_pages - 8'd1);
+  assign cand_last = SUM_PAGE_W'((cand_r - LPAGE_W'(1)) >> 4);
   assign sparse_tile = top_k != '0 && cand_r != '0;
 
   assign row_offset = d128 ? {first_row_r, 8'd0} : {1'b0, first_row_r, 7'd0};
@@ -327,6 +360,7 @@ module bmb_sched_plan
   always_comb begin
     desc_rec = '0;
     desc_rec.qid = desc_cmd_r.qid;
+    desc_rec.resume = state_r == P_RESUME;
     desc_rec.malformed = malformed;
     desc_rec.d128 = d128;
     desc_rec.fp8 = kv_format == KV_FORMAT_FP8;
@@ -338,6 +372,27 @@ module bmb_sched_plan
     desc_rec.kv_base = desc.kv_base;
     desc_rec.scale_base = desc.scale_base;
   end
+
+  // A sparse descriptor has no window, so none is kept
+  always_comb begin
+    held_desc_rec = '0;
+    held_desc_rec.qid = held_r.qid;
+    held_desc_rec.resume = 1'b1;
+    held_desc_rec.d128 = held_r.d128;
+    held_desc_rec.fp8 = held_r.fp8;
+    held_desc_rec.int4 = held_r.int4;
+    held_desc_rec.causal = held_r.causal;
+    held_desc_rec.group = held_r.group;
+    held_desc_rec.ctx_len = pos_t'(held_r.ctx_len);
+    held_desc_rec.kv_base = {held_r.kv_base, KV_ALIGN_W'(0)};
+    held_desc_rec.scale_base = {held_r.scale_base, SCALE_ALIGN_W'(0)};
+  end
+
+  // Hoisting. The next descriptor goes ahead of the held phase only when it belongs to
+  // another sequence and is well formed. It shares the held phase's sequence exactly when
+  // the queue marks the held entry as older than it, because that entry is still queued.
+  assign same_seq = i_older[desc_cmd_r.qid][held_r.qid];
+  assign hoist_block = hold_end_r && !cross_r && (malformed || same_seq);
 
   // Selection list
   assign o_sel_ready = state_r == P_SELECT;
@@ -365,24 +420,26 @@ module bmb_sched_plan
     job_first = low_pos_r[CTX_POS_W-1:4];
     job_last = high_pos_r[CTX_POS_W-1:4];
     job_summary = 1'b0;
+    job_held = 1'b0;
     case (state_r)
       P_APPEND_JOB: begin
         job_first = LPAGE_W'(chunk_pos_r[COUNT_W-1:4]);
         job_last  = ctx_last_page_r;
       end
       P_SUMMARY_JOB: begin
-        job_first   = LPAGE_W'(app_first_page[LPAGE_W-1:4]);
-        job_last    = LPAGE_W'(LPAGE_W'(ctx_pages - CTX_PAGES_W'(1)) >> 4);
+        job_first   = LPAGE_W'(summary_first);
+        job_last    = LPAGE_W'(summary_last);
         job_summary = 1'b1;
       end
       P_TILE_PUSH: begin
         if (sparse_tile) begin
           job_first   = '0;
-          job_last    = LPAGE_W'((cand_r - LPAGE_W'(1)) >> 4);
+          job_last    = LPAGE_W'(cand_last);
           job_summary = 1'b1;
         end
       end
       P_APHASE_JOBS: begin
+        job_held  = 1'b1;
         job_first = list_left ? list_r[list_index_r[TOPK_W-2:0]] : held_r.first_page;
         job_last  = list_left ? list_r[list_index_r[TOPK_W-2:0]] : held_r.last_page;
       end
@@ -400,15 +457,21 @@ module bmb_sched_plan
     state_nxt = state_r;
 
     case (state_r)
+      // A descriptor that may not pass the held phase waits for it
       P_IDLE: begin
-        o_rec_valid = desc_valid_r;
         o_rec.kind = REC_DESC;
         o_rec.payload = REC_PAYLOAD_W'(desc_rec);
-        if (desc_valid_r && i_rec_ready) begin
-          if (malformed) state_nxt = P_END;
-          else if (desc.app_count != '0) state_nxt = P_APPEND_JOB;
-          else if (desc.q_count != '0) state_nxt = P_TILE_SIZE;
-          else state_nxt = P_END;
+        if (desc_valid_r && hoist_block) begin
+          flush_start  = 1'b1;
+          flush_return = P_IDLE;
+        end else begin
+          o_rec_valid = desc_valid_r;
+          if (desc_valid_r && i_rec_ready) begin
+            if (malformed) state_nxt = P_END;
+            else if (desc.app_count != '0) state_nxt = P_APPEND_JOB;
+            else if (desc.q_count != '0) state_nxt = P_TILE_SIZE;
+            else state_nxt = P_END;
+          end
         end
       end
 
@@ -477,19 +540,29 @@ module bmb_sched_plan
 
       P_HOLD: state_nxt = tile_last ? P_END : P_TILE_SIZE;
 
-      // The descriptor stays until its last walk job is taken
+      // The descriptor stays until its last walk job is taken. Its own held phase
+      // waits here for the selection, unless the next descriptor comes first.
       P_END: begin
         o_rec.kind = REC_END;
         if (!hold_r) begin
           o_rec_valid = !job_valid_r;
           if (desc_done) state_nxt = P_IDLE;
-        end else begin
+        end else if (hold_end_r || i_sel_valid) begin
           flush_start  = 1'b1;
           flush_return = P_END;
+        end else if (desc_take) begin
+          state_nxt = P_IDLE;
         end
       end
 
       // Flush of the held phase
+      P_HELD_RESUME: begin
+        o_rec_valid = 1'b1;
+        o_rec.kind = REC_DESC;
+        o_rec.payload = REC_PAYLOAD_W'(held_desc_rec);
+        if (i_rec_ready) state_nxt = P_SELECT;
+      end
+
       P_SELECT: begin
         if (i_sel_valid) state_nxt = P_APHASE;
       end
@@ -504,13 +577,28 @@ module bmb_sched_plan
       // Selected pages one job each, then the window
       P_APHASE_JOBS: begin
         job_load = !job_valid_r;
-        if (!job_valid_r && !list_left) state_nxt = after_flush_r;
+        if (!job_valid_r && !list_left) begin
+          state_nxt = hold_end_r ? P_HELD_END : after_flush_r;
+        end
+      end
+
+      P_HELD_END: begin
+        o_rec_valid = !job_valid_r;
+        o_rec.kind  = REC_END;
+        if (i_rec_ready && !job_valid_r) state_nxt = cross_r ? P_RESUME : after_flush_r;
+      end
+
+      P_RESUME: begin
+        o_rec_valid = 1'b1;
+        o_rec.kind = REC_DESC;
+        o_rec.payload = REC_PAYLOAD_W'(desc_rec);
+        if (i_rec_ready) state_nxt = after_flush_r;
       end
 
       default: state_nxt = P_IDLE;
     endcase
 
-    if (flush_start) state_nxt = P_SELECT;
+    if (flush_start) state_nxt = cross_r ? P_HELD_RESUME : P_SELECT;
   end
 
   assign rec_push = o_rec_valid && i_rec_ready;
@@ -541,25 +629,46 @@ module bmb_sched_plan
 
   always_ff @(posedge i_clk) begin
     if (job_load) begin
-      job_qid_r <= desc_cmd_r.qid;
-      job_bt_ptr_r <= job_summary ? desc.sum_bt_ptr : desc.bt_ptr;
-      job_pool_pages_r <= desc.pool_pages;
+      job_qid_r <= job_held ? held_r.qid : desc_cmd_r.qid;
+      job_bt_ptr_r <= job_held ? {held_r.bt_ptr, TABLE_ALIGN_W'(0)} :
+          job_summary ? desc.sum_bt_ptr : desc.bt_ptr;
+      job_pool_pages_r <= job_held ? held_r.pool_pages : desc.pool_pages;
     end
   end
 
-  // Held phase
+  // Held phase. hold_end_r marks a phase whose descriptor has reached its end, and
+  // cross_r one that the next descriptor's records have passed, so resume records must
+  // go around it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= 1'b0;
-    end else if (state_r == P_HOLD) begin
-      hold_r <= 1'b1;
-    end else if (state_r == P_APHASE_JOBS && job_load && !list_left) begin
-      hold_r <= 1'b0;
+      hold_end_r <= 1'b0;
+      cross_r <= 1'b0;
+    end else begin
+      if (state_r == P_HOLD) hold_r <= 1'b1;
+      else if (state_r == P_APHASE_JOBS && job_load && !list_left) hold_r <= 1'b0;
+
+      if (hoist_ready && desc_take) hold_end_r <= 1'b1;
+      else if (state_r == P_HELD_END && rec_push) hold_end_r <= 1'b0;
+
+      if (state_r == P_IDLE && rec_push && hold_end_r) cross_r <= 1'b1;
+      else if (state_r == P_RESUME && rec_push) cross_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (state_r == P_HOLD) begin
+      held_r.qid <= desc_cmd_r.qid;
+      held_r.d128 <= d128;
+      held_r.fp8 <= kv_format == KV_FORMAT_FP8;
+      held_r.int4 <= int4;
+      held_r.causal <= causal;
+      held_r.group <= group;
+      held_r.ctx_len <= CTX_LEN_W'(desc.ctx_len);
+      held_r.kv_base <= desc.kv_base[AXI_ADDR_W-1:KV_ALIGN_W];
+      held_r.scale_base <= desc.scale_base[AXI_ADDR_W-1:SCALE_ALIGN_W];
+      held_r.bt_ptr <= desc.bt_ptr[AXI_ADDR_W-1:TABLE_ALIGN_W];
+      held_r.pool_pages <= desc.pool_pages;
       held_r.out_addr <= tile_rec.out_addr[AXI_ADDR_W-1:OUT_ALIGN_W];
       held_r.lse_addr <= tile_rec.lse_addr[AXI_ADDR_W-1:LSE_ALIGN_W];
       held_r.rows_m1 <= tile_rec.rows_m1;
@@ -681,12 +790,25 @@ module bmb_sched_plan
   ))
   else $error("bmb_sched_plan: walk job changed while waiting");
 
+  // Jobs of a held phase carry its own descriptor's fields
+  logic job_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (job_load) job_held_r <= job_held;
+  end
+
   a_job_of_desc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_job_valid |-> desc_valid_r && o_job.qid == desc_cmd_r.qid &&
+      o_job_valid && !job_held_r |-> desc_valid_r && o_job.qid == desc_cmd_r.qid &&
       o_job.bt_ptr == (o_job.summary ? desc.sum_bt_ptr : desc.bt_ptr) &&
       o_job.pool_pages == desc.pool_pages)
   else $error("bmb_sched_plan: walk job fields differ from the descriptor in work");
+
+  a_job_of_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid && job_held_r |-> !o_job.summary && o_job.qid == held_r.qid &&
+      o_job.bt_ptr == {held_r.bt_ptr, TABLE_ALIGN_W'(0)} && o_job.pool_pages == held_r.pool_pages)
+  else $error("bmb_sched_plan: attention job fields differ from the held phase");
 
   a_tile_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -735,12 +857,30 @@ module bmb_sched_plan
 
   a_flush_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {P_SELECT, P_APHASE} |-> hold_r)
+      state_r inside {P_HELD_RESUME, P_SELECT, P_APHASE} |-> hold_r)
   else $error("bmb_sched_plan: flush without a held phase");
+
+  a_end_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!cross_r || hold_end_r || state_r == P_RESUME) &&
+      (!hold_end_r || hold_r || state_r == P_HELD_END))
+  else $error("bmb_sched_plan: held phase end flags out of step");
 
   a_sel_take_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sel_take |-> hold_r)
   else $error("bmb_sched_plan: selection taken with no attention phase to flush");
+
+  // No hoist over a descriptor of the held phase's sequence or a malformed one
+  a_hoist_other_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_IDLE && rec_push && hold_r |-> hold_end_r && !malformed &&
+      !i_older[desc_cmd_r.qid][held_r.qid] && desc_cmd_r.qid != held_r.qid)
+  else $error("bmb_sched_plan: descriptor hoisted over a phase of its sequence");
+
+  a_hoist_tile_other_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_TILE_PUSH && rec_push && cross_r |-> !i_older[desc_cmd_r.qid][held_r.qid])
+  else $error("bmb_sched_plan: scoring phase hoisted over a phase of its sequence");
 
   // One selection per scoring phase, taken in order, at most two owed
   logic [2:0] sel_owed_r;
