@@ -8,4 +8,5 @@ $RTL/bmb_sched_burst.sv
 $RTL/bmb_sched_seq.sv
 $RTL/bmb_sched.sv
 $RTL/bmb_bwalk.sv
+dv/unit/sched/tb_bmb_sched_steps.sv
 dv/unit/sched/tb_bmb_sched.sv

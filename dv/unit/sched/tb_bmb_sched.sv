@@ -284,6 +284,17 @@ module tb_bmb_sched;
       .o_war_clear       (o_war_clear)
   );
 
+  // Record-level cases of the sequencer's sparse steps run beside the descriptor-level test
+  logic steps_done;
+  int steps_errors;
+
+  tb_bmb_sched_steps u_steps (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (steps_done),
+      .errors(steps_errors)
+  );
+
   // The walker here marks no translation skip and carries no queue entry, so the test
   // marks one chosen page and names the entry from the order of the walk jobs
   assign dut_xlat = '{qid: xlat_qid_now, lpage: xlat.lpage, page: xlat.page,
@@ -2194,6 +2205,11 @@ module tb_bmb_sched;
     end
 
     // End of test
+    while (!steps_done && cycle < WATCHDOG_CYCLES) begin
+      @(posedge clk);
+      cycle++;
+    end
+    errors += steps_errors;
     if (cycle >= WATCHDOG_CYCLES) fail("watchdog expired");
     if (head_idx < descs.size())
       fail($sformatf("%0d descriptors never retired", descs.size() - head_idx));
