@@ -1,10 +1,10 @@
 // Read issue: splits the sequencer's segments into bursts for bmb_rdma, one request per cycle.
 // Data bursts end at every 512-byte boundary, which keeps them to 16 beats inside a 4 KB page,
 // and a page segment ends with its INT4 sub-scale burst, if it has one, and its 2-beat scale
-// burst, or the 1-beat K-scale burst of a summary page. Page segments that still wait on appends are parked, and the park head goes first
-// once the table entries in its mask have drained. Before each burst we check the abort flag
-// of the entry, and on abort the rest of the segment is dropped and the slot cancelled with
-// the bursts issued.
+// burst, or the 1-beat K-scale burst of a summary page. Page segments that still wait on
+// appends are parked, and the park head goes first once the table entries in its mask have
+// drained. Before each burst we check the abort flag of the entry, and on abort the rest of
+// the segment is dropped and the slot cancelled with the bursts issued.
 module bmb_sched_burst
   import bmb_pkg::*;
   import bmb_sched_pkg::*;

@@ -1,9 +1,9 @@
 // Pending-append table: outstanding append writes per physical page and descriptor.
 // An entry is live while its count is non-zero. The sequencer adds 4 per appended token, 6
 // per INT4 token and 2 per summary row, before the chunk goes to bmb_kvapp, and kvapp B
-// responses and withdraws take counts off the entry named by their tag. The page compare against the staged
-// translation is registered, so a lookup is usable only while o_fresh says neither side has
-// changed.
+// responses and withdraws take counts off the entry named by their tag. The page compare
+// against the staged translation is registered, so a lookup is usable only while o_fresh
+// says neither side has changed.
 module bmb_sched_pend
   import bmb_pkg::*;
   import bmb_sched_pkg::*;

@@ -1066,20 +1066,16 @@ module tb_bmb_sched_steps
     while (!quiet() && cycle - start < SETTLE_CYCLES) @(posedge clk);
     if (!quiet()) begin
       fail($sformatf(
-           "%s: stuck, records %0d xlats %0d items %0d of %0d, left q%0d m%0d s%0d v%0d n%0d k%0d a%0d",
+           "%s: stuck with %0d records, %0d translations, %0d of %0d items",
            name,
            recs.size(),
            xlats.size(),
            alloc_count,
-           items.size(),
-           exp_qload.size(),
-           exp_mac.size(),
-           exp_smax.size(),
-           exp_vslot.size(),
-           exp_norm.size(),
-           exp_kvapp.size(),
-           exp_add.size()
+           items.size()
            ));
+      $display("tb_bmb_sched_steps: left qload %0d mac %0d smax %0d V %0d norm %0d kvapp %0d",
+               exp_qload.size(), exp_mac.size(), exp_smax.size(), exp_vslot.size(),
+               exp_norm.size(), exp_kvapp.size());
     end
     repeat (20) @(posedge clk);
   endtask
