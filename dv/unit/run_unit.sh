@@ -93,6 +93,11 @@ case $unit in
     build_tb tb_bmb_mac "$build/obj" --unroll-count 4 -f "$dir/files.f"
     run_seeds "$build/obj/Vtb_bmb_mac" "1"
     ;;
+  bwalk)
+    build_tb tb_bmb_bwalk "$build/obj" -f "$dir/files.f"
+    run_seeds "$build/obj/Vtb_bmb_bwalk" "1 2 3"
+    run_seeds "$build/obj/Vtb_bmb_bwalk" "4" +lat_min=1 +lat_max=12 +rate_trials=2 +descs=600
+    ;;
   wdma)
     build_tb tb_bmb_wdma "$build/obj" -f "$dir/files.f"
     run_seeds "$build/obj/Vtb_bmb_wdma" "1 2 3 4 5 6 7 8"
