@@ -8,7 +8,8 @@
 // the order they arrive, so a tile's first QK follows the last PV of the tile before. A
 // tile without pages sends one no_pages marker, which only retires its Q buffer fill
 // and never reaches the array. An INT4 command first reads its block's sub-scale word
-// into the decoder, one load cycle ahead of its first slice.
+// into the decoder, one load cycle ahead of its first slice. A summary command is a QK
+// of INT8 rows whose slot goes back after its last load.
 module bmb_mac_ctrl
   import bmb_pkg::*;
 #(
@@ -245,7 +246,9 @@ module bmb_mac_ctrl
   // Q buffer hand-over. After a tile's last QK has started, its buffer still reads
   // ready until smax hands it back, so a tile's first QK may use a buffer only once
   // qload has loaded it again. A no_pages marker consumes its tile's fill the same
-  // way, so every fill is spent by exactly one tile in command order.
+  // way, so every fill is spent by exactly one tile in command order. The summary QKs
+  // of a scoring phase use the fill of the attention phase that follows, so they never
+  // spend it.
   assign qbuf_usable = i_qbuf_ready & ~qbuf_spent_r;
 
   always_ff @(posedge i_clk) begin
@@ -255,7 +258,7 @@ module bmb_mac_ctrl
     end else begin
       qbuf_ready_prev_r <= i_qbuf_ready;
       for (int buffer = 0; buffer < 2; buffer++) begin
-        if ((advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_last &&
+        if ((advance && ld_cmd_r.qk && ld_slice_r == '0 && ld_cmd_r.tile_last && !ld_cmd_r.summary &&
              ld_cmd_r.qbuf == buffer[0]) || (take_marker && cmd_r.qbuf == buffer[0])) begin
           qbuf_spent_r[buffer] <= 1'b1;
         end else if (i_qbuf_ready[buffer] && !qbuf_ready_prev_r[buffer]) begin
@@ -282,8 +285,10 @@ module bmb_mac_ctrl
     end
   end
 
-  // Command take. A marker can only follow a tile's last PV or another marker, so it
-  // is taken from the command register while that PV may still sit in the load stage.
+  // Command take. A marker follows a tile's last PV, another marker or a summary QK,
+  // and it is taken from the command register while that PV may still sit in the load
+  // stage. A summary QK must start first, because it may be the first QK on the
+  // marker's own buffer and would then find the buffer spent.
   assign ld_free = ld_state_r == LD_IDLE || (advance && ld_last_slice);
   assign take_cmd = ld_free && cmd_full_r && !cmd_r.no_pages && i_slot_ready[cmd_r.slot];
 
@@ -291,7 +296,8 @@ module bmb_mac_ctrl
   // tile before on this buffer, and that needs the earlier tile's last QK or marker,
   // which we have already taken, so the wait cannot close a loop. smax holds an empty
   // tile's hand-back until our pulse, so a marker never takes a later tile's fill.
-  assign take_marker = cmd_full_r && cmd_r.no_pages && qbuf_usable[cmd_r.qbuf];
+  assign take_marker = cmd_full_r && cmd_r.no_pages && qbuf_usable[cmd_r.qbuf] &&
+      !(ld_state_r != LD_IDLE && ld_cmd_r.qk);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -675,6 +681,30 @@ module bmb_mac_ctrl
   a_tile_done_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_tile_done |-> o_acc_valid)
   else $error("bmb_mac_ctrl: tile done without an accumulator row");
+
+  // Summary pages
+  a_summary_qk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_full_r && cmd_r.summary |-> cmd_r.qk && !cmd_r.no_pages && !cmd_r.fp8 && !cmd_r.int4 &&
+      cmd_r.release_slot)
+  else $error("bmb_mac_ctrl: summary command that is not an INT8 QK releasing its slot");
+
+  a_summary_k_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_load_valid && ld_cmd_r.summary |->
+      o_load_word == (ld_cmd_r.d128 ? {ld_beat_r, ld_slice_r} : {1'b0, ld_beat_r, ld_slice_r[0]}))
+  else $error("bmb_mac_ctrl: summary load of word %0d", o_load_word);
+
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_spent_check
+    a_summary_never_spends :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        qbuf_spent_r[buffer]
+    ) |-> $past(
+        (take_marker && cmd_r.qbuf == buffer[0]) ||
+        (advance && ld_cmd_r.qk && !ld_cmd_r.summary && ld_cmd_r.tile_last && ld_cmd_r.qbuf == buffer[0])
+    ))
+    else $error("bmb_mac_ctrl: Q buffer %0d spent by a summary QK", buffer);
+  end
 
   a_part_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_valid |-> $signed(
