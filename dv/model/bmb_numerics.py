@@ -26,6 +26,10 @@ V_EXP_BIAS = 13
 K_DECODE_SHIFT = 5
 V_DECODE_SHIFT = 3
 
+KEY_SHIFT = 4
+KEY_MIN = -(1 << 15)
+KEY_MAX = (1 << 15) - 1
+
 INT4_GROUP = 32
 INT4_MAX = 7
 INT4_LEVELS = 105
@@ -493,6 +497,11 @@ def score(dot, qm, qe, kscale_bits, k_add=0):
     mag = prod << sh if sh >= 0 else rshr(prod, -sh)
     mag = min(mag, SCORE_MAX)
     return -mag if dot < 0 else mag
+
+
+def score_key(best):
+    """Largest score of a summary entry over the tile's rows -> its signed 16-bit selection key."""
+    return min(KEY_MAX, max(KEY_MIN, best >> KEY_SHIFT))
 
 
 # Online softmax

@@ -37,7 +37,8 @@ FLAG_D128 = 0x01
 FLAG_CAUSAL = 0x02
 FLAG_KV_FORMAT_SHIFT = 2
 FLAG_KV_FORMAT = 0x0C
-FLAG_RESERVED = 0xF0
+FLAG_SUMMARY = 0x10
+FLAG_RESERVED = 0xE0
 KV_INT8 = 0
 KV_FP8 = 1
 KV_INT4 = 2
@@ -46,6 +47,8 @@ SIDE_BYTES = 64
 INT4_SIDE_BYTES = 128
 SUBSCALE_K = 64
 SUBSCALE_V = 96
+TOPK_MAX = 32
+SUMMARY_ENTRIES = 16
 
 # name, byte offset, width in bytes
 DESC_FIELDS = [
@@ -56,7 +59,9 @@ DESC_FIELDS = [
     ("app_count", 6, 2),
     ("q_pos", 8, 4),
     ("ctx_len", 12, 4),
-    ("window", 16, 4),
+    ("window", 16, 2),
+    ("top_k", 18, 1),
+    ("local", 19, 1),
     ("pool_pages", 20, 4),
     ("q_ptr", 24, 5),
     ("out_ptr", 29, 5),
@@ -65,6 +70,7 @@ DESC_FIELDS = [
     ("kv_base", 44, 5),
     ("scale_base", 49, 5),
     ("app_ptr", 54, 5),
+    ("sum_bt_ptr", 59, 5),
 ]
 
 
@@ -189,7 +195,22 @@ def is_malformed(desc):
     for name in ("q_ptr", "out_ptr", "lse_ptr", "bt_ptr", "app_ptr"):
         if desc[name] % 32:
             return True
+    if sparse_malformed(desc):
+        return True
     return desc["kv_base"] % 4096 != 0 or desc["scale_base"] % side_bytes(desc) != 0
+
+
+def has_summary(desc):
+    return bool(desc["flags"] & FLAG_SUMMARY)
+
+
+def sparse_malformed(desc):
+    top_k = desc.get("top_k", 0)
+    if top_k > TOPK_MAX:
+        return True
+    if top_k and (not has_summary(desc) or desc["window"] != 0 or desc.get("local", 0) == 0):
+        return True
+    return has_summary(desc) and desc.get("sum_bt_ptr", 0) % 32 != 0
 
 
 def tile_page_range(desc, first_token, last_token):
@@ -211,6 +232,119 @@ def key_masked(desc, key_pos, query_pos):
     if desc["flags"] & FLAG_CAUSAL and key_pos > query_pos:
         return True
     return desc["window"] != 0 and key_pos + desc["window"] <= query_pos
+
+
+# Sparse selection
+
+@dataclass
+class Selection:
+    """Scoring result of one tile of a sparse descriptor."""
+    candidates: int
+    last: int
+    # physical page of each summary page read, None when its table entry is out of range
+    summary_pages: list = field(default_factory=list)
+    # key of each candidate page, None when its summary page is out of range
+    keys: list = field(default_factory=list)
+    selected: list = field(default_factory=list)
+
+    @property
+    def window(self):
+        return range(self.candidates, self.last + 1)
+
+    @property
+    def pages(self):
+        """Attention page order: selected pages by rank, then the window in page order."""
+        return list(self.selected) + list(self.window)
+
+
+def sparse_span(desc, first_token, last_token):
+    """Candidate count c and last page of a tile of a sparse descriptor."""
+    ctx = desc["ctx_len"]
+    p_first = desc["q_pos"] + first_token
+    end = (min(p_first, ctx - 1) if desc["flags"] & FLAG_CAUSAL else ctx - 1) >> 4
+    candidates = max(0, end - desc["local"] + 1)
+    return candidates, tile_page_range(desc, first_token, last_token)[-1]
+
+
+def summary_entry(mem, desc, index):
+    return mem.read_u32(desc["sum_bt_ptr"] + 4 * index)
+
+
+def summary_slot(desc, d, page, slot):
+    """Addresses of the summary row and its BF16 scale at a slot of a summary page."""
+    row = desc["kv_base"] + page_bytes(desc, d) * page + d * slot
+    return row % (1 << 40), (desc["scale_base"] + side_bytes(desc) * page + 2 * slot) % (1 << 40)
+
+
+def summary_keys(q_int, q_scale, rows, scales):
+    """Keys of summary rows: each row scored as an INT8 K token against every query row, the largest kept."""
+    dots = q_int @ rows.T
+    keys = []
+    for t in range(rows.shape[0]):
+        best = max(nm.score(int(dots[r, t]), qm, qe, scales[t]) for r, (qm, qe) in enumerate(q_scale))
+        keys.append(nm.score_key(best))
+    return keys
+
+
+def rank_pages(keys):
+    """Candidates by key, largest first, lower page first among equal keys."""
+    return sorted((page for page, key in enumerate(keys) if key is not None), key=lambda page: (-keys[page], page))
+
+
+def select_pages(mem, desc, d, q_int, q_scale, first_token, last_token):
+    candidates, last = sparse_span(desc, first_token, last_token)
+    sel = Selection(candidates, last)
+    for index in range(-(-candidates // SUMMARY_ENTRIES)):
+        count = min(SUMMARY_ENTRIES, candidates - SUMMARY_ENTRIES * index)
+        page = summary_entry(mem, desc, index)
+        if page >= desc["pool_pages"]:
+            sel.summary_pages.append(None)
+            sel.keys += [None] * count
+            continue
+        sel.summary_pages.append(page)
+        row, scale = summary_slot(desc, d, page, 0)
+        rows = mem.read_i8s(row, SUMMARY_ENTRIES * d).reshape(SUMMARY_ENTRIES, d)[:count]
+        sel.keys += summary_keys(q_int, q_scale, rows, mem.read_u16s(scale, SUMMARY_ENTRIES)[:count])
+    sel.selected = rank_pages(sel.keys)[:min(desc["top_k"], candidates)]
+    return sel
+
+
+def tile_queries(mem, desc, d, first_token, last_token):
+    """Quantized query rows of a tile, in residual units, and their (QM, QE)."""
+    group = desc["group"]
+    rows = group * (last_token - first_token + 1)
+    row0 = first_token * group
+    q_int = np.zeros((rows, d), dtype=np.int64)
+    q_scale = []
+    for r in range(rows):
+        bits = mem.read_u16s(desc["q_ptr"] + (row0 + r) * 2 * d, d)
+        values, scale = nm.quantize_row(bits, d, True)
+        q_int[r] = values
+        q_scale.append(scale)
+    return q_int, q_scale
+
+
+def completed_pages(desc):
+    """Logical pages whose last token the descriptor appends, each taking a summary row when SUMMARY is set."""
+    if not has_summary(desc) or desc["app_count"] == 0:
+        return range(0)
+    return range((desc["ctx_len"] - desc["app_count"]) >> 4, desc["ctx_len"] >> 4)
+
+
+def summary_source(desc, d, index):
+    return desc["app_ptr"] + 4 * d * desc["app_count"] + 2 * d * index
+
+
+def summary_writes(mem, desc, d):
+    """(address, bytes) of the summary appends, rows quantized as INT8 K rows, pages out of range skipped."""
+    for index, logical in enumerate(completed_pages(desc)):
+        page = summary_entry(mem, desc, logical // SUMMARY_ENTRIES)
+        if page >= desc["pool_pages"]:
+            continue
+        q_list, scale = nm.quantize_row(mem.read_u16s(summary_source(desc, d, index), d), d, False)
+        row, scale_addr = summary_slot(desc, d, page, logical % SUMMARY_ENTRIES)
+        yield row, np.array(q_list, dtype=np.int8).tobytes()
+        yield scale_addr, scale.to_bytes(2, "little")
 
 
 def _rshr_array(values, shift):
@@ -259,6 +393,7 @@ class TileRecord:
     rows: int
     logical_pages: list
     physical_pages: list
+    selection: Selection = None
 
 
 @dataclass
@@ -282,6 +417,15 @@ class Footprint:
     slots: list = field(default_factory=list)
     app_source: tuple = (0, 0)
     pages: set = field(default_factory=set)
+    # summary-table walk jobs, the summary pages they need, and the table extent and beat bounds
+    sum_jobs: list = field(default_factory=list)
+    sum_needed: set = field(default_factory=set)
+    sum_extent: int = 0
+    sum_bt_beats: tuple = (0, 0)
+    # the last tile scores candidates, so its attention phase may wait while the next descriptor starts
+    holds_last: bool = False
+    bt_most: int = 0
+    sum_bt_most: int = 0
 
 
 @dataclass
@@ -384,7 +528,7 @@ def footprint(mem, index, desc):
 
     # appends
     app_pos = desc["ctx_len"] - desc["app_count"]
-    fp.app_source = (desc["app_ptr"], 4 * d * desc["app_count"])
+    fp.app_source = (desc["app_ptr"], 4 * d * desc["app_count"] + 2 * d * len(completed_pages(desc)))
     fp.reads_sure |= beats_of(*fp.app_source)
     for i in range(desc["app_count"]):
         pos = app_pos + i
@@ -431,7 +575,12 @@ def footprint(mem, index, desc):
         row0 = desc["group"] * token
         fp.reads_sure |= beats_of(desc["q_ptr"] + 2 * d * row0, 2 * d * rows)
         pages = tile_page_range(desc, token, last)
-        if pages:
+        maybe = False
+        if desc["top_k"]:
+            scored = len(fp.sum_jobs)
+            pages, maybe = sparse_footprint(mem, fp, desc, d, token, last)
+            fp.holds_last = last + 1 == desc["q_count"] and len(fp.sum_jobs) > scored
+        elif pages:
             fp.walk_jobs.append(pages)
         for logical in pages:
             needed.add(logical)
@@ -440,7 +589,7 @@ def footprint(mem, index, desc):
             base, scales = page_addr(entry(logical))
             fp.kv[(base, kv_bytes)] += 1
             fp.kv[(scales, side)] += 1
-            fp.reads_sure |= beats_of(base, kv_bytes) | beats_of(scales, side)
+            (fp.reads_maybe if maybe else fp.reads_sure).update(beats_of(base, kv_bytes) | beats_of(scales, side))
             fp.pages.add(base)
         fp.writes |= beats_of(desc["out_ptr"] + 2 * d * row0, 2 * d * rows)
         fp.writes |= beats_of(desc["lse_ptr"] + 4 * row0, 4 * rows)
@@ -456,6 +605,7 @@ def footprint(mem, index, desc):
             fp.range_sure |= logical in needed
             base, scales = page_addr(entry(logical))
             fp.forbid += [(base, kv_bytes), (scales, side)]
+    summary_table_footprint(mem, fp, desc, d)
     fp.reads_maybe -= fp.reads_sure
     fp.range_sure &= not fp.alias_sure
 
@@ -463,9 +613,95 @@ def footprint(mem, index, desc):
     # least once and at most once per job that needs it
     job_beats = [{logical // BT_BEAT_PAGES for logical in job} for job in fp.walk_jobs]
     lines = {logical // BT_LINE_PAGES for job in fp.walk_jobs for logical in job}
+    # Summary-table lines share the walker's four lines with the block table's
+    lines |= {("summary", index // BT_LINE_PAGES) for job in fp.sum_jobs for index in job}
     least = len(set().union(*job_beats))
-    fp.bt_beats = (least, least if len(lines) <= WALK_LINES else sum(len(beats) for beats in job_beats))
+    fp.bt_most = sum(len(beats) for beats in job_beats)
+    fp.bt_beats = (least, least if len(lines) <= WALK_LINES else fp.bt_most)
+    sum_beats = [{index // BT_BEAT_PAGES for index in job} for job in fp.sum_jobs]
+    least = len(set().union(*sum_beats))
+    fp.sum_bt_most = sum(len(beats) for beats in sum_beats)
+    fp.sum_bt_beats = (least, least if len(lines) <= WALK_LINES else fp.sum_bt_most)
     return fp
+
+
+def sparse_footprint(mem, fp, desc, d, first_token, last_token):
+    """Summary reads and walk jobs of one tile of a sparse descriptor, and its attention pages.
+
+    The selection is taken from the summaries in memory when the descriptor runs. When a summary
+    page is out of range the tile stops in its scoring phase, so its pages are only possible reads."""
+    q_int, q_scale = tile_queries(mem, desc, d, first_token, last_token)
+    sel = select_pages(mem, desc, d, q_int, q_scale, first_token, last_token)
+    if not sel.candidates:
+        fp.walk_jobs.append(sel.window)
+        return sel.window, False
+    fp.sum_jobs.append(range(len(sel.summary_pages)))
+    for index, page in enumerate(sel.summary_pages):
+        fp.sum_needed.add(index)
+        if page is None:
+            continue
+        row, scale = summary_slot(desc, d, page, 0)
+        fp.kv[(row, SUMMARY_ENTRIES * d)] += 1
+        fp.kv[(scale, BEAT)] += 1
+        fp.reads_sure |= beats_of(row, SUMMARY_ENTRIES * d) | beats_of(scale, BEAT)
+        fp.pages.add(row)
+    fp.walk_jobs += [range(page, page + 1) for page in sel.selected] + [sel.window]
+    return sel.pages, None in sel.summary_pages
+
+
+def summary_table_footprint(mem, fp, desc, d):
+    """Summary appends, summary-table beats and out-of-range summary pages of a descriptor."""
+    if not has_summary(desc):
+        return
+    appended = completed_pages(desc)
+    if appended:
+        fp.sum_jobs.append(range(appended[0] // SUMMARY_ENTRIES, appended[-1] // SUMMARY_ENTRIES + 1))
+    for logical in appended:
+        index = logical // SUMMARY_ENTRIES
+        fp.sum_needed.add(index)
+        page = summary_entry(mem, desc, index)
+        if page >= desc["pool_pages"]:
+            continue
+        row, scale = summary_slot(desc, d, page, logical % SUMMARY_ENTRIES)
+        pieces = [(row, d), (scale, 2)]
+        for addr, size in pieces:
+            fp.writes |= beats_of(addr, size)
+        fp.slots += pieces
+        fp.regions += pieces
+        fp.pages.add(summary_slot(desc, d, page, 0)[0])
+    for index in sorted(fp.sum_needed):
+        fp.reads_sure.add((desc["sum_bt_ptr"] + 4 * index) & ~(BEAT - 1))
+        page = summary_entry(mem, desc, index)
+        if page >= desc["pool_pages"]:
+            fp.range_sure = True
+            row, scale = summary_slot(desc, d, page, 0)
+            fp.forbid += [(row, SUMMARY_ENTRIES * d), (scale, BEAT)]
+    if fp.sum_needed:
+        fp.sum_extent = 4 * (max(fp.sum_needed) + 1)
+
+
+def footprints(mem, descs):
+    """Footprints in ring order. A sparse tile's pages depend on the summaries, so each descriptor sees
+    the summary appends of the ones before it and its own."""
+    if not any(has_summary(desc) for desc in descs):
+        return [footprint(mem, index, desc) for index, desc in enumerate(descs)]
+    scratch = mem.copy()
+    out = []
+    for index, desc in enumerate(descs):
+        if has_summary(desc) and not is_malformed(desc):
+            for addr, data in summary_writes(scratch, desc, 128 if desc["flags"] & FLAG_D128 else 64):
+                scratch.write(addr, data)
+        out.append(footprint(scratch, index, desc))
+
+    # A held last attention phase and the next descriptor of another sequence walk in turn, and each may
+    # take the other's walker lines, so both get only the bound of one read per job
+    for index, fp in enumerate(out[:-1]):
+        after = out[index + 1]
+        if fp.holds_last and not after.malformed and after.seq != fp.seq:
+            for item in (fp, after):
+                item.bt_beats = (item.bt_beats[0], item.bt_most)
+                item.sum_bt_beats = (item.sum_bt_beats[0], item.sum_bt_most)
+    return out
 
 
 def decide(footprints, faults, plan):
@@ -587,7 +823,7 @@ class Engine:
         if raws is None:
             raws = [self.mem.read(ring_base + DESC_BYTES * (index & ring_mask), DESC_BYTES) for index in range(ndesc)]
         descs = [decode_descriptor(raw) for raw in raws]
-        fps = [footprint(self.mem, index, desc) for index, desc in enumerate(descs)]
+        fps = footprints(self.mem, descs)
         sets, reaches, errors, certain = decide(fps, faults, plan)
         self.result.footprints = fps
         self.result.status_sets = sets
@@ -627,6 +863,8 @@ class Engine:
             return ST_MALFORMED
         desc = dict(desc, d=128 if desc["flags"] & FLAG_D128 else 64, fp8=kv_format(desc) == KV_FP8, int4=is_int4(desc))
         self.append(desc)
+        for addr, data in summary_writes(self.mem, desc, desc["d"]):
+            self.write(addr, data)
         if not numerics:
             return ST_ABORTED
         token = 0
@@ -655,6 +893,18 @@ class Engine:
 
     def scale_base(self, desc, page):
         return desc["scale_base"] + side_bytes(desc) * page
+
+    def score_summaries(self, desc, q_int, q_scale, first_token, last_token):
+        """Selection of a sparse tile, with the reads of its summary pages. Without candidates it is a dense tile."""
+        d = desc["d"]
+        sel = select_pages(self.mem, desc, d, q_int, q_scale, first_token, last_token)
+        for page in sel.summary_pages:
+            if page is None:
+                raise ValueError(f"summary page out of range in descriptor seq {desc['seq_id']}")
+            row, scale = summary_slot(desc, d, page, 0)
+            self.result.page_reads[(row, SUMMARY_ENTRIES * d)] += 1
+            self.result.scale_reads[(scale, BEAT)] += 1
+        return sel
 
     # Append
 
@@ -706,19 +956,16 @@ class Engine:
         rows = group * (last_token - first_token + 1)
         row0 = first_token * group
 
-        # Q rows
-        q_int = np.zeros((rows, d), dtype=np.int64)
-        q_scale = []
-        for r in range(rows):
-            bits = self.mem.read_u16s(desc["q_ptr"] + (row0 + r) * 2 * d, d)
-            values, scale = nm.quantize_row(bits, d, True)
-            q_int[r] = values
-            q_scale.append(scale)
+        q_int, q_scale = tile_queries(self.mem, desc, d, first_token, last_token)
         query_pos = [desc["q_pos"] + first_token + r // group for r in range(rows)]
 
         states = [nm.new_row_state() for _ in range(rows)]
         acc = np.zeros((rows, d), dtype=np.int64)
         pages = tile_page_range(desc, first_token, last_token)
+        selection = None
+        if desc["top_k"]:
+            selection = self.score_summaries(desc, q_int, q_scale, first_token, last_token)
+            pages = selection.pages
         physical = []
         for logical in pages:
             page = self.translate(desc, logical)
@@ -764,7 +1011,7 @@ class Engine:
             for r in range(rows):
                 acc[r] = acc_update_row(acc[r], partial[r], controls[r])
 
-        self.result.tiles.append(TileRecord(index, tile, rows, list(pages), physical))
+        self.result.tiles.append(TileRecord(index, tile, rows, list(pages), physical, selection))
 
         # Normalize and write
         for r in range(rows):
