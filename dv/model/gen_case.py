@@ -39,6 +39,8 @@ FP8_OPTIONS = ("fp8_bytes", "fp8_exp_sweep", "fp8_exp_random", "fp8_special")
 FP8_TOP = 448.0
 INT4_SPECIALS = ("minus8", "g0", "g15", "zero_scale")
 INT4_APP_ROWS = ("ties", "boundary")
+# Reads of a summary page, its scale beat and the summary table, and writes of a summary row and scale
+SUMMARY_FAULTS = ("summary", "summary_scale", "sum_bt", "summary_row", "summary_row_scale")
 
 
 # BF16 and host-side quantization
@@ -221,6 +223,17 @@ class Sequence:
         self.context = 0
         self.forced_pages = None
         self.pool_pages = None
+        # summary table and pages of a sequence with sparse or SUMMARY descriptors
+        self.summary = False
+        self.sum_host = True
+        self.sum_count = 0
+        self.sum_pages = []
+        self.sum_bt_ptr = 0
+        self.sum_bt_bytes = 0
+        self.summary_rows = None
+        # pages whose summary the host writes, and those that the host or an append writes
+        self.host_summaries = set()
+        self.covered = set()
 
 
 class Pool:
@@ -294,6 +307,29 @@ def expand_random(spec, rng):
         descs.append(entry)
         rows += group * q_count
     return descs
+
+
+def sparse_random(descs, spec, rng):
+    """Turns a share of the random sequences sparse: no window, SUMMARY on every descriptor, and top_k and L drawn
+    per descriptor unless it stays dense."""
+    sequences = sorted({desc["seq"] for desc in descs})
+    chosen = [seq for seq in sequences if rng.random() < spec.get("share", 1.0)]
+    host = {seq: bool(rng.random() < spec.get("sum_host", 1.0)) for seq in chosen}
+    top_k = spec.get("top_k", [1, ref.TOPK_MAX])
+    local = spec.get("local", [1, 8])
+    for desc in descs:
+        if desc["seq"] not in host:
+            continue
+        desc["window"] = 0
+        desc["summary"] = True
+        desc["sum_host"] = host[desc["seq"]]
+        if rng.random() < spec.get("dense", 0.0):
+            continue
+        desc["top_k"] = int(rng.integers(top_k[0], top_k[1] + 1))
+        desc["local"] = int(rng.integers(local[0], local[1] + 1))
+        for option in ("plant", "saturate", "tie"):
+            if rng.random() < spec.get(option, 0.0):
+                desc[option] = int(rng.integers(1, 4)) if option == "plant" else True
 
 
 def expand_sweep(spec):
@@ -412,6 +448,26 @@ class CaseBuilder:
                        rows are scaled apart (uniform), to spread the sub-scales
       scale_misalign   bytes added to scale_base (64 makes an INT4 descriptor malformed)
       misalign         field moved off its alignment by 32 (kv_base, scale_base) or 16 bytes
+      top_k, local     sparse selection of top_k pages (0 dense, 1 to 32) with a local window of
+                       L pages (default 1); a sparse descriptor needs window 0
+      summary          SUMMARY flag; default set on every descriptor of a sequence that has a
+                       sparse or SUMMARY descriptor, which also gives the sequence a summary table
+      sum_host         the host writes the summaries of the pages it filled itself (default true);
+                       the first descriptor of a sequence that names it decides
+      plant            logical pages, or a count of random candidate pages, whose summary rows
+                       score above every other candidate of the descriptor
+      saturate         a quarter of the candidates score 600 or 9000 log2 units, high and low in
+                       turn, so that their keys saturate
+      tie              the entries ranked around the first tile's selection boundary take the
+                       boundary row, so that their keys are equal
+      zero_summary     logical pages whose summary row is all zero
+
+    Case keys for summaries
+      bad_summary_entries  list of {"seq", "index", "value" (default pool_pages)}: summary-table
+                       entries written out of range
+      faults           also "summary" and "summary_scale" reads (desc, index of the summary page,
+                       beat), "sum_bt" reads (desc, index) and "summary_row" and
+                       "summary_row_scale" writes (desc, logical page, beat)
 
     Random keys (under "random")
       kv_format, fp8_share, int4_share   formats of the sequences: one for all, or drawn per
@@ -419,6 +475,10 @@ class CaseBuilder:
       fp8_exp_random   share of the FP8 sequences written with random largest exponents
       int4_specials, int4_app_rows, int4_group_spread   passed to every descriptor of an
                        INT4 sequence
+      sparse           {"share", "top_k", "local", "sum_host", "dense", "plant", "saturate", "tie"}:
+                       share of sparse sequences (1), ranges of top_k ([1, 32]) and L ([1, 8]),
+                       and the shares of host summaries (1), of dense SUMMARY descriptors (0) and
+                       of descriptors with each option (0)
     """
 
     def __init__(self, case):
@@ -429,6 +489,8 @@ class CaseBuilder:
         sweep_actions = []
         if "random" in case:
             self.descs = [normalize(e) for e in expand_random(case["random"], self.rng)]
+            if "sparse" in case["random"]:
+                sparse_random(self.descs, case["random"]["sparse"], self.rng)
         elif "abort_sweep" in case:
             descs, sweep_actions = expand_sweep(case["abort_sweep"])
             self.descs = [normalize(e) for e in descs]
@@ -455,10 +517,14 @@ class CaseBuilder:
         self.fill_pages()
         self.place_ring()
         self.place_descriptors()
+        if any(seq.summary for seq in self.seqs.values()):
+            self.fill_summaries()
         for entry in self.case.get("forced_entries", []):
             self.force_entry(entry["seq"], entry["logical"], entry.get("page"), entry.get("like"))
         for entry in self.case.get("bad_entries", []):
             self.bad_entry(entry["seq"], entry["logical"], entry.get("value"))
+        for entry in self.case.get("bad_summary_entries", []):
+            self.bad_summary_entry(entry["seq"], entry["index"], entry.get("value"))
         for fault in self.case.get("faults", []):
             self.add_fault(fault)
         if "random" in self.case:
@@ -479,6 +545,7 @@ class CaseBuilder:
             seq.context = max(seq.context, ctx)
             seq.reads_int4 |= raw_format(desc) == ref.KV_INT4
             self.plan_format(seq, desc)
+        self.plan_summaries()
         for entry in self.case.get("physical_pages", []):
             seq = self.seqs[entry["seq"]]
             seq.forced_pages = [int(page) for page in entry["pages"]]
@@ -532,7 +599,7 @@ class CaseBuilder:
             key = (seq.d if not int4 else (seq.d, "int4")) if shared else ("own", seq.seq_id)
             groups.setdefault(key, []).append(seq)
         for members in groups.values():
-            need = sum(s.need_pages for s in members)
+            need = sum(s.need_pages + s.sum_count for s in members)
             own = [s.pool_pages for s in members if s.pool_pages]
             pool_pages = max(own) if own else self.case.get("pool_pages") or 2 * need + 3
             if pool_pages < need:
@@ -561,6 +628,8 @@ class CaseBuilder:
                 table = np.full(bt_bytes // 4, 0xFFFFFFFF, dtype="<u4")
                 table[:seq.need_pages] = seq.pages
                 self.mem.write(seq.bt_ptr, table.tobytes())
+                if seq.summary:
+                    self.place_summary_table(seq, next_page)
             self.pools.append(pool)
 
     def page_source(self, pool_pages, forced):
@@ -757,7 +826,8 @@ class CaseBuilder:
                 out_ptr=self.alloc.take((rows + 2 * room) * 2 * d, 32) + room * 2 * d,
                 lse_ptr=self.alloc.take((rows + 2 * room) * 4, 32) + room * 4,
                 bt_ptr=seq.bt_ptr, kv_base=seq.pool.kv_base, scale_base=seq.pool.scale_base,
-                app_ptr=self.alloc.take(desc["app_count"] * 4 * d, 32))
+                app_ptr=self.alloc.take(desc["app_count"] * 4 * d + self.summary_payload(desc, seq), 32))
+            self.sparse_fields(desc, seq, fields)
             if "same_out" in desc:
                 # the output rows and log-sum-exp values of an earlier descriptor, written again
                 fields["out_ptr"] = self.fields[desc["same_out"]]["out_ptr"]
@@ -873,6 +943,220 @@ class CaseBuilder:
                     queries[r] *= spread / width
         self.mem.write(fields["q_ptr"], to_bf16(queries).astype("<u2").tobytes())
 
+    # Summaries for sparse selection
+
+    def plan_summaries(self):
+        """A sequence with a sparse or SUMMARY descriptor gets a summary table, one summary page per 16 pages."""
+        named = set()
+        for desc in self.descs:
+            seq = self.seqs[desc["seq"]]
+            seq.summary |= bool(desc.get("top_k") or desc.get("summary"))
+            if "sum_host" in desc and seq.seq_id not in named:
+                seq.sum_host = bool(desc["sum_host"])
+                named.add(seq.seq_id)
+        for seq in self.seqs.values():
+            if seq.summary:
+                seq.sum_count = -(-seq.need_pages // ref.SUMMARY_ENTRIES)
+
+    def place_summary_table(self, seq, next_page):
+        """Summary pages come from the sequence's pool and never share a page with its KV pages."""
+        seq.sum_pages = [next_page() for _ in range(seq.sum_count)]
+        seq.sum_bt_bytes = -(-4 * seq.sum_count // 32) * 32
+        seq.sum_bt_ptr = self.alloc.take(seq.sum_bt_bytes, 32)
+        table = np.full(seq.sum_bt_bytes // 4, 0xFFFFFFFF, dtype="<u4")
+        table[:seq.sum_count] = seq.sum_pages
+        self.mem.write(seq.sum_bt_ptr, table.tobytes())
+
+    def summary_flag(self, desc):
+        if "summary" in desc:
+            return bool(desc["summary"])
+        return self.seqs[desc["seq"]].summary
+
+    def summary_payload(self, desc, seq):
+        """Bytes of BF16 summary rows after the appended tokens."""
+        if not self.summary_flag(desc):
+            return 0
+        view = dict(flags=ref.FLAG_SUMMARY, ctx_len=desc["ctx_len"], app_count=min(desc["app_count"], desc["ctx_len"]))
+        return 2 * seq.d * len(ref.completed_pages(view))
+
+    def sparse_fields(self, desc, seq, fields):
+        summary = self.summary_flag(desc)
+        fields["flags"] |= ref.FLAG_SUMMARY if summary else 0
+        fields["sum_bt_ptr"] = seq.sum_bt_ptr if summary else 0
+        fields["top_k"] = desc.get("top_k", 0)
+        fields["local"] = desc.get("local", 1 if desc.get("top_k") else 0)
+
+    def sparse_tiles(self, fields):
+        """(first token, last token, candidates) of every tile of a sparse descriptor."""
+        per_tile = ref.MAX_ROWS // fields["group"]
+        tiles = []
+        for token in range(0, fields["q_count"], per_tile):
+            last = min(fields["q_count"], token + per_tile) - 1
+            tiles.append((token, last, ref.sparse_span(fields, token, last)[0]))
+        return tiles
+
+    def query_floats(self, fields, d, first_row=0, rows=None):
+        rows = fields["q_count"] * fields["group"] - first_row if rows is None else rows
+        raw = self.mem.read(fields["q_ptr"] + 2 * d * first_row, 2 * d * rows)
+        return from_bf16(np.frombuffer(raw, dtype="<u2")).reshape(rows, d)
+
+    def fill_summaries(self):
+        """Summary rows are the mean K row of each page. The host writes those of pages it filled itself
+        (sum_host), and the payload of every SUMMARY append carries those of the pages it completes.
+        plant, saturate and tie then reshape rows against the queries of their descriptor."""
+        for seq in self.seqs.values():
+            if seq.summary:
+                pages = seq.k_float[:16 * seq.need_pages].reshape(seq.need_pages, 16, seq.d)
+                seq.summary_rows = pages.mean(axis=1)
+                seq.host_summaries = set()
+                if seq.sum_host:
+                    seq.host_summaries = {page for page in range(seq.need_pages)
+                                          if not any(16 * page + t in seq.appended for t in range(16))}
+                seq.covered = set(seq.host_summaries)
+        live = [(k, desc, self.fields[k]) for k, desc in enumerate(self.descs) if not ref.is_malformed(self.fields[k])]
+        for _, desc, fields in live:
+            if ref.has_summary(fields):
+                self.seqs[desc["seq"]].covered.update(ref.completed_pages(fields))
+        for desc in self.descs:
+            for page in desc.get("zero_summary", []):
+                self.seqs[desc["seq"]].summary_rows[page] = 0.0
+
+        for k, desc, fields in live:
+            if not fields["top_k"] or not fields["q_count"]:
+                continue
+            seq = self.seqs[desc["seq"]]
+            tiles = self.sparse_tiles(fields)
+            candidates = max(c for _, _, c in tiles)
+            if desc.get("plant"):
+                self.plant_summaries(k, desc, fields, seq, candidates)
+            if desc.get("saturate"):
+                self.saturate_summaries(fields, seq, candidates)
+            if desc.get("tie"):
+                self.tie_summaries(fields, seq, tiles)
+
+        for seq in self.seqs.values():
+            if not seq.summary:
+                continue
+            # The host quantizes summaries as the engine does, so equal rows give equal keys whoever writes them
+            view = self.summary_view(seq)
+            for page in sorted(seq.host_summaries):
+                q_list, scale = nm.quantize_row(to_bf16(seq.summary_rows[page]).tolist(), seq.d, False)
+                row, scale_addr = ref.summary_slot(view, seq.d, seq.sum_pages[page // 16], page % 16)
+                self.mem.write(row, np.array(q_list, dtype=np.int8).tobytes())
+                self.mem.write(scale_addr, scale.to_bytes(2, "little"))
+        for _, desc, fields in live:
+            seq = self.seqs[desc["seq"]]
+            for index, page in enumerate(ref.completed_pages(fields)):
+                row = to_bf16(seq.summary_rows[page]).astype("<u2")
+                self.mem.write(ref.summary_source(fields, seq.d, index), row.tobytes())
+
+    def summary_view(self, seq):
+        """Descriptor fields that place a sequence's summary slots."""
+        fmt = KV_FORMATS[seq.kv_format or "int8"]
+        return dict(flags=fmt << ref.FLAG_KV_FORMAT_SHIFT, kv_base=seq.pool.kv_base, scale_base=seq.pool.scale_base)
+
+    def common_direction(self, fields, d):
+        """A direction that every query row of the descriptor scores positively, at least 1 per unit length."""
+        q = self.query_floats(fields, d)
+        ridge = 0.05 * float((q * q).sum()) / len(q) + 1e-30
+
+        # Conjugate gradients on (Q Q^T + ridge) w = 1 with matrix-vector products only, which stay quick and
+        # repeatable where a threaded matrix product or solve would not
+        w = np.zeros(len(q))
+        residual = np.ones(len(q))
+        step = residual.copy()
+        size = float(residual @ residual)
+        for _ in range(400):
+            applied = q @ (q.T @ step) + ridge * step
+            alpha = size / float(step @ applied)
+            w += alpha * step
+            residual -= alpha * applied
+            new = float(residual @ residual)
+            if new < 1e-18 * len(q):
+                break
+            step = residual + (new / size) * step
+            size = new
+        u = q.T @ w
+        low = float((q @ u).min())
+        return (u / low if low > 0 else u), q
+
+    def plant_summaries(self, k, desc, fields, seq, candidates):
+        """Planted pages get a summary row along the common query direction, scoring above every other candidate."""
+        d = seq.d
+        plant = desc["plant"]
+        pool = sorted(page for page in seq.covered if page < candidates)
+        if isinstance(plant, int):
+            drawn = self.rng.choice(pool, size=min(plant, len(pool)), replace=False) if pool else []
+            plant = sorted(int(page) for page in drawn)
+        for page in plant:
+            if page >= candidates or page not in seq.covered:
+                raise ValueError(f"descriptor {k}: planted page {page} is no candidate with a summary")
+        u, q = self.common_direction(fields, d)
+        unit = math.log2(math.e) / math.sqrt(d)
+        others = [page for page in pool if page not in plant]
+        natural = max((float((q @ seq.summary_rows[page]).max()) * unit for page in others), default=0.0)
+        target = min(max(natural, 0.0) + 24.0, 480.0 / max(float((q @ u).max()), 1.0))
+        for page in plant:
+            seq.summary_rows[page] = u * (target / unit)
+        desc["plant"] = plant
+
+    def saturate_summaries(self, fields, seq, candidates):
+        """A quarter of the candidates (at least two) score at or beyond the key range, in turn high and low."""
+        d = seq.d
+        pool = sorted(page for page in seq.covered if page < candidates)
+        if not pool:
+            return
+        count = min(len(pool), max(2, candidates // 4))
+        u, _ = self.common_direction(fields, d)
+        unit = math.log2(math.e) / math.sqrt(d)
+        for n, page in enumerate(sorted(self.rng.choice(pool, size=count, replace=False))):
+            size = 600.0 if n % 4 < 2 else 9000.0
+            seq.summary_rows[page] = u * ((size if n % 2 == 0 else -size) / unit)
+
+    def tie_summaries(self, fields, seq, tiles):
+        """Entries ranked around the selection boundary of the first tile with candidates take the boundary row,
+        so that they tie with it and the page order decides."""
+        d = seq.d
+        first = next(((token, last, c) for token, last, c in tiles if c > 0), None)
+        if first is None:
+            return
+        token, last, candidates = first
+        rows = np.zeros((candidates, d), dtype=np.int64)
+        scales = []
+        for page in range(candidates):
+            if page in seq.covered:
+                q_list, scale = nm.quantize_row(to_bf16(seq.summary_rows[page]).tolist(), d, False)
+                rows[page] = q_list
+                scales.append(scale)
+            else:
+                scales.append(0)
+        q_int, q_scale = ref.tile_queries(self.mem, fields, d, token, last)
+        ranked = ref.rank_pages(ref.summary_keys(q_int, q_scale, rows, scales))
+        top_k = min(fields["top_k"], candidates)
+        boundary = ranked[top_k - 1]
+        row = seq.summary_rows[boundary].copy() if boundary in seq.covered else np.zeros(d)
+        for page in ranked[max(0, top_k - 3):top_k + 2]:
+            if page in seq.covered:
+                seq.summary_rows[page] = row
+
+    def summary_fault_address(self, kind, fault):
+        fields = self.fields[fault["desc"]]
+        seq = self.seqs[fields["seq_id"]]
+        beat = 32 * fault.get("beat", 0)
+        if kind == "sum_bt":
+            return (seq.sum_bt_ptr + 4 * fault["index"]) & ~31
+        if kind in ("summary", "summary_scale"):
+            row, scale = ref.summary_slot(fields, seq.d, seq.sum_pages[fault["index"]], 0)
+            return row + beat if kind == "summary" else scale
+        page = fault["logical"]
+        row, scale = ref.summary_slot(fields, seq.d, seq.sum_pages[page // 16], page % 16)
+        return row + beat if kind == "summary_row" else scale & ~31
+
+    def bad_summary_entry(self, seq_id, index, value=None):
+        seq = self.seqs[seq_id]
+        value = seq.pool.pool_pages if value is None else value
+        self.mem.write(seq.sum_bt_ptr + 4 * index, int(value).to_bytes(4, "little"))
+
     # Errors and host actions
 
     def force_entry(self, seq_id, logical, page=None, like=None):
@@ -896,6 +1180,8 @@ class CaseBuilder:
             return self.ring_base + 64 * fault["index"] + beat
         if kind == "cpl":
             return self.cpl_base + 32 * fault["index"]
+        if kind in SUMMARY_FAULTS:
+            return self.summary_fault_address(kind, fault)
         fields = self.fields[fault["desc"]]
         seq = self.seqs[fields["seq_id"]]
         d = seq.d
@@ -1152,6 +1438,29 @@ def merge(lanes, addr, new, earlier):
         raise ValueError(f"byte {addr:010x} written by descriptors {old[2]} and {new[2]} with no fixed final value")
 
 
+def write_sparse_reads(out, builder, result):
+    """Summary-table walks and the selection of every sparse tile with candidates.
+
+    A summary table takes the WALK line of a block table (descriptor, table, bytes, fewest and most
+    beats). Summary pages are listed as KV lines like other pages: for each tile, the 16 x D bytes
+    of every summary page it scores and the 32-byte scale beat at the start of its side entry.
+    SELECT gives descriptor, tile, candidates c, last page and the selected logical pages in rank
+    order. The tile reads those pages, then pages c to last, each once."""
+    tables = {seq.sum_bt_ptr: seq.sum_bt_bytes for seq in builder.seqs.values() if seq.summary}
+    for k, fp in enumerate(result.footprints):
+        fields = builder.fields[k]
+        if not ref.has_summary(fields) or fields["sum_bt_ptr"] not in tables:
+            continue
+        least, most = fp.sum_bt_beats
+        out.write(f"WALK {k:x} {fields['sum_bt_ptr']:010x} {tables[fields['sum_bt_ptr']]:x} {least:x} {most:x}\n")
+    for tile in result.tiles:
+        sel = tile.selection
+        if sel is None or not sel.candidates:
+            continue
+        pages = "".join(f" {page:x}" for page in sel.selected)
+        out.write(f"SELECT {tile.desc_index:x} {tile.tile:x} {sel.candidates:x} {sel.last:x}{pages}\n")
+
+
 def write_case(builder, result, outdir):
     outdir.mkdir(parents=True, exist_ok=True)
     exact, cond, may, prior = byte_classes(builder, result)
@@ -1212,8 +1521,10 @@ def write_case(builder, result, outdir):
                 # whole beats of its query rows and append source, which a malformed descriptor never reads
                 fields = builder.fields[k]
                 d = 128 if fields["flags"] & ref.FLAG_D128 else 64
+                source = fields["app_count"] * 4 * d
+                source += builder.summary_payload(builder.descs[k], builder.seqs[fields["seq_id"]])
                 for addr, size in ((fields["q_ptr"], fields["q_count"] * fields["group"] * 2 * d),
-                                   (fields["app_ptr"], fields["app_count"] * 4 * d)):
+                                   (fields["app_ptr"], source)):
                     first = -(-addr // 32) * 32
                     last = (addr + size) // 32 * 32
                     if last > first:
@@ -1232,6 +1543,8 @@ def write_case(builder, result, outdir):
                 out.write(f"APPSRC {k:x} {fp.app_source[0]:010x} {fp.app_source[1]:x}\n")
             bt = builder.fields[k]["bt_ptr"]
             extent[bt] = max(extent.get(bt, 0), fp.bt_extent)
+            if ref.has_summary(fields):
+                extent[fields["sum_bt_ptr"]] = max(extent.get(fields["sum_bt_ptr"], 0), fp.sum_extent)
         for addr, size in sorted(extent.items()):
             out.write(f"BT {addr:010x} {-(-size // 32) * 32:x}\n")
 
@@ -1243,6 +1556,7 @@ def write_case(builder, result, outdir):
                 continue
             least, most = fp.bt_beats
             out.write(f"WALK {k:x} {bt:010x} {tables[bt]:x} {least:x} {most:x}\n")
+        write_sparse_reads(out, builder, result)
 
     with open(outdir / "faults.txt", "w") as out:
         for line in builder.fault_lines:
