@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Float64 attention check of the outputs a run wrote (written.hex) against the case's own INT8, FP8 or INT4 data."""
+"""Float64 attention check of the outputs a run wrote (written.hex) against the case's own INT8, FP8 or INT4 data.
+
+A sparse tile is checked over the pages the selection rule picks, and the selection is compared with the float64
+top-k of the summaries (recall)."""
 import argparse
 import math
 import pathlib
@@ -115,8 +118,12 @@ class Tally:
         self.empty_bad = 0
         self.over = 0
         self.lse_rows = 0
+        self.sparse_heads = 0
+        self.sparse_tiles = 0
+        self.recall_hits = 0
+        self.recall_total = 0
 
-    def add_row(self, where, out, expected, v_max, fp8=False, int4=False):
+    def add_row(self, where, out, expected, v_max, fp8=False, int4=False, sparse=False):
         error = np.abs(out - expected)
         if v_max > 0:
             share = error / v_max
@@ -125,6 +132,7 @@ class Tally:
         self.heads += 1
         self.fp8_heads += fp8
         self.int4_heads += int4
+        self.sparse_heads += sparse
         self.elements += len(share)
         self.share_sum += float(share.sum())
         if share.max() > WORST_TARGET / 100:
@@ -153,12 +161,16 @@ def check_case(casedir, tally, quantized_q=None):
         ctx = desc["ctx_len"]
         keys, values = dequantized_kv(memory, desc, d, ctx)
         positions = np.arange(ctx)
+        sparse = bool(desc["top_k"])
+        row_pages = sparse_pages(memory, desc, d, tally) if sparse else None
 
         for row in range(desc["q_count"] * group):
             pos = desc["q_pos"] + row // group
             visible = positions <= pos if causal else np.ones(ctx, dtype=bool)
             if desc["window"]:
                 visible &= positions + desc["window"] > pos
+            if sparse:
+                visible &= np.isin(positions // 16, row_pages[row])
             query = bf16_array(memory.read(desc["q_ptr"] + row * 2 * d, 2 * d))
             out = bf16_array(memory.read(desc["out_ptr"] + row * 2 * d, 2 * d))
             lse = int.from_bytes(memory.read(desc["lse_ptr"] + 4 * row, 4), "little")
@@ -177,16 +189,45 @@ def check_case(casedir, tally, quantized_q=None):
             v_max = np.abs(values[visible]).max()
             fp8 = ref.kv_format(desc) == ref.KV_FP8
             int4 = ref.kv_format(desc) == ref.KV_INT4
-            tally.add_row(where, out, expected, v_max, fp8, int4)
+            tally.add_row(where, out, expected, v_max, fp8, int4, sparse)
 
             if quantized_q is not None:
                 quantized_q.add_row(where, out, int8_query_reference(memory, desc, d, row, keys, values, visible), v_max,
-                                    fp8, int4)
+                                    fp8, int4, sparse)
 
             lse_nats = np.frombuffer(lse.to_bytes(4, "little"), dtype="<f4")[0] * math.log(2)
             lse_error = abs(lse_nats - (top + math.log(weights.sum())))
             tally.lse_worst = max(tally.lse_worst, float(lse_error))
             tally.lse_rows += 1
+
+
+def sparse_pages(memory, desc, d, tally):
+    """Logical pages each row of a sparse descriptor attends to, by the selection rule, and the recall of each tile
+    against the float64 top-k of its summaries."""
+    group = desc["group"]
+    per_tile = ref.MAX_ROWS // group
+    out = []
+    for first in range(0, desc["q_count"], per_tile):
+        last = min(desc["q_count"], first + per_tile) - 1
+        q_int, q_scale = ref.tile_queries(memory, desc, d, first, last)
+        sel = ref.select_pages(memory, desc, d, q_int, q_scale, first, last)
+        rows = group * (last - first + 1)
+        out += [np.array(sel.pages)] * rows
+        if not sel.candidates:
+            continue
+        queries = np.stack([bf16_array(memory.read(desc["q_ptr"] + (group * first + r) * 2 * d, 2 * d))
+                            for r in range(rows)])
+        scores = []
+        for index, page in enumerate(sel.summary_pages):
+            row, scale = ref.summary_slot(desc, d, page, 0)
+            summaries = memory.read_i8s(row, 16 * d).reshape(16, d) * bf16_array(memory.read(scale, 32))[:, None]
+            count = min(16, sel.candidates - 16 * index)
+            scores += (queries @ summaries[:count].T).max(axis=0).tolist()
+        top = sorted(range(sel.candidates), key=lambda page: (-scores[page], page))[:len(sel.selected)]
+        tally.sparse_tiles += 1
+        tally.recall_hits += len(set(top) & set(sel.selected))
+        tally.recall_total += len(top)
+    return out
 
 
 def int8_query_reference(memory, desc, d, row, keys, values, visible):
@@ -203,13 +244,18 @@ def int8_query_reference(memory, desc, d, row, keys, values, visible):
 def report(tally):
     worst = 100.0 * tally.worst
     mean = 100.0 * tally.share_sum / max(tally.elements, 1)
-    counts = [f"{count} {name}" for count, name in ((tally.fp8_heads, "FP8"), (tally.int4_heads, "INT4")) if count]
+    counts = [f"{count} {name}" for count, name in ((tally.fp8_heads, "FP8"), (tally.int4_heads, "INT4"),
+                                                    (tally.sparse_heads, "sparse")) if count]
     formats = f" ({', '.join(counts)})" if counts else ""
     print(f"accuracy: worst {worst:.3f}% mean {mean:.4f}% over {tally.heads} heads{formats} "
           f"(targets {WORST_TARGET}% and {MEAN_TARGET}%)")
     lse = f"worst LSE error {tally.lse_worst:.4f} nats; " if tally.lse_rows else ""
     print(f"  worst at {tally.worst_where or '-'}; {lse}"
           f"empty rows {tally.empty_rows} ({tally.empty_bad} wrong); heads over {WORST_TARGET}%: {tally.over}")
+    if tally.sparse_tiles:
+        recall = 100.0 * tally.recall_hits / max(tally.recall_total, 1)
+        print(f"  sparse recall {recall:.2f}% of the float64 top-k over {tally.sparse_tiles} tiles with candidates "
+              f"({tally.recall_hits} of {tally.recall_total} pages)")
     return worst <= WORST_TARGET and mean <= MEAN_TARGET and tally.empty_bad == 0 and tally.heads > 0
 
 
