@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Checks the FP8 and INT4 arithmetic of the model against ml_dtypes and exact fractions and, given a case, runs it
-through the model alone."""
+"""Checks the FP8 and INT4 arithmetic and the sparse selection of the model against ml_dtypes, exact fractions and
+plain implementations and, given a case, runs it through the model alone."""
 import argparse
 import math
 import pathlib
 import shutil
 import sys
+import tempfile
+from collections import Counter
 from fractions import Fraction
 
 import ml_dtypes
@@ -330,6 +332,301 @@ def check_int4_decode():
     return good, "INT4 decode: -8 x 15 gives -120 and g = 0 reads zero" if good else f"INT4 decode: {values[:4]}"
 
 
+# Sparse selection
+
+def spec_malformed(raw):
+    """The descriptor rules of the sparse fields, read from the raw bytes."""
+    flags = raw[2]
+    window = int.from_bytes(raw[16:18], "little")
+    top_k, local = raw[18], raw[19]
+    summary = flags >> 4 & 1
+    sum_bt = int.from_bytes(raw[59:64], "little")
+    if flags >> 5:
+        return True
+    if top_k > 32 or (top_k and (not summary or window or not local)):
+        return True
+    return bool(summary and sum_bt & 31)
+
+
+def check_sparse_fields(rng):
+    """Byte positions of window, top_k, L and sum_bt_ptr, and the malformed rules, over a valid base descriptor."""
+    base = dict(seq_id=3, flags=0, group=2, q_count=1, app_count=0, q_pos=10, ctx_len=40, window=0, top_k=0, local=0,
+                pool_pages=64, q_ptr=0x1000, out_ptr=0x2000, lse_ptr=0x3000, bt_ptr=0x4000, kv_base=0x10000,
+                scale_base=0x20000, app_ptr=0x5000, sum_bt_ptr=0)
+    bad = 0
+    cases = 0
+    for _ in range(3000):
+        desc = dict(base)
+        desc["flags"] = int(rng.choice([0, 1, 2, 3, 4, 8]) | rng.choice([0, 0x10, 0x20, 0x40, 0x80, 0x30]))
+        desc["flags"] &= ~0x0C if desc["flags"] & 0x0C == 0x0C else 0xFF
+        desc["top_k"] = int(rng.choice([0, 1, 2, 31, 32, 33, 255]))
+        desc["local"] = int(rng.choice([0, 1, 7, 255]))
+        desc["window"] = int(rng.choice([0, 0, 1, 65535]))
+        desc["sum_bt_ptr"] = int(rng.choice([0, 32, 48, 1, 1 << 39, (1 << 40) - 32]))
+        raw = ref.encode_descriptor(desc)
+        decoded = ref.decode_descriptor(raw)
+        cases += 1
+        bad += decoded != desc
+        bad += raw[18] != desc["top_k"] or raw[19] != desc["local"]
+        bad += int.from_bytes(raw[16:18], "little") != desc["window"]
+        bad += int.from_bytes(raw[59:64], "little") != desc["sum_bt_ptr"]
+        bad += ref.is_malformed(decoded) != spec_malformed(raw)
+    return bad == 0, f"Sparse descriptor fields: {bad} problems in {cases} descriptors"
+
+
+def exact_score(dot, qm, qe, kscale):
+    """S of Numerics from exact fractions: round half up, saturate to 24 bits."""
+    _, ef, frac = nm.bf16_fields(kscale)
+    km = 0 if ef == 0 else 128 + frac
+    value = Fraction(abs(dot) * qm * km) * Fraction(2) ** (qe + ef - 134 + 10 - nm.RESIDUAL_BITS)
+    mag = min(math.floor(value + Fraction(1, 2)), nm.SCORE_MAX)
+    return -mag if dot < 0 else mag
+
+
+def plain_keys(q_rows, summaries, scales, d):
+    """Keys from the query rows and summaries: exact scores, the largest over the rows, floor(Mx / 16) clamped."""
+    quantized = [nm.quantize_row(bits, d, True) for bits in q_rows]
+    keys = []
+    for row, scale in zip(summaries, scales):
+        best = max(exact_score(sum(int(a) * int(b) for a, b in zip(fine, row)), qm, qe, scale)
+                   for fine, (qm, qe) in quantized)
+        keys.append(max(-32768, min(32767, math.floor(Fraction(best, 16)))))
+    return keys
+
+
+def random_summaries(rng, count, d):
+    """INT8 summary rows with scales over a wide range, an all-zero row and a zero scale now and then."""
+    rows = rng.integers(-127, 128, size=(count, d))
+    expo = rng.uniform(-20, 6, size=count)
+    scales = [int(b) for b in gen_case.to_bf16(np.exp2(expo))]
+    for t in range(count):
+        draw = rng.random()
+        if draw < 0.05:
+            rows[t] = 0
+            scales[t] = 0
+        elif draw < 0.1:
+            scales[t] = 0
+    return rows, scales
+
+
+def check_summary_keys(rng):
+    """Model keys against exact fractions, and against float64 q . s log2(e) / sqrt(D), saturation included."""
+    bad = 0
+    worst = 0.0
+    saturated = [0, 0]
+    for _ in range(150):
+        d = int(rng.choice([64, 128]))
+        rows_q = int(rng.integers(1, 17))
+        q = rng.normal(size=(rows_q, d)) * np.exp2(rng.uniform(-4, 4))
+        q_bits = [[int(b) for b in gen_case.to_bf16(row)] for row in q]
+        summaries, scales = random_summaries(rng, 16, d)
+        q_int = np.array([nm.quantize_row(bits, d, True)[0] for bits in q_bits], dtype=np.int64)
+        q_scale = [nm.quantize_row(bits, d, True)[1] for bits in q_bits]
+        keys = ref.summary_keys(q_int, q_scale, summaries, scales)
+        bad += keys != plain_keys(q_bits, summaries, scales, d)
+        query = gen_case.from_bf16(np.array(q_bits, dtype=np.uint16))
+        values = summaries * gen_case.from_bf16(np.array(scales, dtype=np.uint16))[:, None]
+        best = (query @ values.T).max(axis=0) * math.log2(math.e) / math.sqrt(d)
+        span = np.abs(query).sum(axis=1).max() * np.abs(values).max(axis=1) * math.log2(math.e) / math.sqrt(d)
+        for t, key in enumerate(keys):
+            if best[t] >= 513:
+                bad += key != 32767
+                saturated[0] += 1
+            elif best[t] <= -513:
+                bad += key != -32768
+                saturated[1] += 1
+            elif abs(best[t]) < 500:
+                # a key unit is 2^-6 log2 units, and the Q rounding is within 1 % of the span
+                error = max(abs(key / 64 - best[t]) - 2**-6, 0.0) / max(span[t], 1e-30)
+                worst = max(worst, error)
+    good = bad == 0 and worst < 0.01 and min(saturated) > 0
+    return good, (f"Summary keys: {bad} differ from exact fractions or saturate wrongly, worst error "
+                  f"{100 * worst:.3f} % of the score span, {saturated[0]} high and {saturated[1]} low saturated keys")
+
+
+def insertion_select(keys, candidates, top_k):
+    """The top-k list as bmb_topk keeps it: entries in page order, each inserted below every entry whose key is
+    at least its own, the last entry dropped once the list holds top_k."""
+    entries = []
+    for page in range(-(-candidates // 16) * 16):
+        if page >= candidates:
+            continue
+        place = sum(1 for key, _ in entries if key >= keys[page])
+        entries.insert(place, (keys[page], page))
+        if len(entries) > top_k:
+            entries.pop()
+    return [page for _, page in entries]
+
+
+def check_selection_order(rng):
+    """Rank and selection of the model against the insertion list, with many equal and saturated keys."""
+    bad = 0
+    ties = 0
+    for _ in range(3000):
+        candidates = int(rng.integers(1, 128))
+        top_k = int(rng.integers(1, 33))
+        pool = rng.integers(-40000, 40000, size=int(rng.integers(1, 12)))
+        keys = [max(-32768, min(32767, int(key))) for key in rng.choice(pool, size=candidates)]
+        chosen = ref.rank_pages(keys)[:min(top_k, candidates)]
+        bad += chosen != insertion_select(keys, candidates, top_k)
+        ties += len(chosen) < candidates and keys[chosen[-1]] in [keys[p] for p in range(candidates) if p not in chosen]
+    return bad == 0, (f"Selection order: {bad} of 3000 differ from the insertion list, "
+                      f"{ties} with a tie across the boundary")
+
+
+def check_sparse_span():
+    """Candidates and window of every tile against the visibility rule, pages counted one by one."""
+    bad = 0
+    tiles = 0
+    for ctx in (1, 15, 16, 17, 31, 32, 33, 100, 256, 257, 1000):
+        for causal in (False, True):
+            for local in (1, 2, 3, 9):
+                for q_pos in sorted({0, 5, max(0, ctx - 20), max(0, ctx - 3), ctx - 1, ctx + 7}):
+                    for group in (1, 3, 16):
+                        desc = dict(flags=ref.FLAG_CAUSAL if causal else 0, ctx_len=ctx, q_pos=q_pos, window=0,
+                                    local=local, group=group, q_count=20)
+                        per_tile = 16 // group
+                        for first in range(0, 20, per_tile):
+                            last_token = min(20, first + per_tile) - 1
+                            candidates, last = ref.sparse_span(desc, first, last_token)
+                            tiles += 1
+                            rows = [q_pos + first + r // group for r in range(group * (last_token - first + 1))]
+                            seen = [t for t in range(ctx) if not causal or t <= rows[0]]
+                            end = max(t // 16 for t in seen)
+                            full = [page for page in range(end + 1)
+                                    if all(16 * page + t < ctx and (not causal or 16 * page + t <= min(rows))
+                                           for t in range(16))]
+                            dense = ref.tile_page_range(desc, first, last_token)
+                            bad += candidates != max(0, end + 1 - local)
+                            bad += any(page not in full for page in range(candidates))
+                            bad += list(range(candidates)) + list(range(candidates, last + 1)) != list(dense)
+    return bad == 0, f"Sparse tile span: {bad} problems over {tiles} tiles"
+
+
+def check_summary_appends(rng):
+    """Summary rows a descriptor appends: which pages, where, and the INT8 K-row quantizer, in every pool format."""
+    bad = 0
+    rows = 0
+    for fmt in ref.KV_FORMATS:
+        for d in (64, 128):
+            for app_pos, count in ((0, 16), (0, 15), (15, 1), (16, 1), (20, 44), (31, 2), (100, 300), (47, 0)):
+                mem = ref.Memory()
+                ctx = app_pos + count
+                table = [int(p) for p in rng.permutation(40)[:-(-max(ctx, 1) // 256)]]
+                table[-1] = 40 if rng.random() < 0.3 and len(table) > 1 else table[-1]
+                flags = ref.FLAG_SUMMARY | fmt << ref.FLAG_KV_FORMAT_SHIFT | (ref.FLAG_D128 if d == 128 else 0)
+                desc = dict(flags=flags, ctx_len=ctx, app_count=count, app_ptr=0x100000, sum_bt_ptr=0x8000,
+                            pool_pages=40, kv_base=0x1000000, scale_base=0x200000)
+                mem.write(0x8000, np.array(table, dtype="<u4").tobytes())
+                completed = [p // 16 for p in range(app_pos, ctx) if p % 16 == 15]
+                source = 0x100000 + 4 * d * count
+                payload = gen_case.to_bf16(rng.normal(size=(len(completed), d)))
+                if len(completed) > 1:
+                    payload[1] = 0
+                mem.write(source, payload.astype("<u2").tobytes())
+                expected = []
+                for i, logical in enumerate(completed):
+                    page = table[logical // 16]
+                    if page >= 40:
+                        continue
+                    q_list, scale = nm.quantize_row([int(b) for b in payload[i]], d, False)
+                    page_size = 16 * d if fmt == ref.KV_INT4 else 32 * d
+                    side = 128 if fmt == ref.KV_INT4 else 64
+                    row = np.array(q_list, dtype=np.int8).tobytes()
+                    expected.append((0x1000000 + page_size * page + d * (logical % 16), row))
+                    expected.append((0x200000 + side * page + 2 * (logical % 16), scale.to_bytes(2, "little")))
+                    bad += i == 1 and (any(q_list) or scale != 0)
+                    rows += 1
+                bad += list(ref.summary_writes(mem, desc, d)) != expected
+                desc["flags"] &= ~ref.FLAG_SUMMARY
+                bad += bool(list(ref.summary_writes(mem, desc, d)))
+    return bad == 0, f"Summary appends: {bad} problems over {rows} rows in INT8, FP8 and INT4 pools"
+
+
+SPARSE_CASE = {
+    "seed": 11,
+    "descriptors": [
+        {"seq": 1, "d": 64, "ctx_len": 600, "q_count": 2, "group": 8, "top_k": 6, "local": 2, "plant": [2, 30]},
+        {"seq": 1, "d": 64, "ctx_len": 640, "app_count": 40, "q_count": 1, "group": 16, "top_k": 8, "local": 1,
+         "tie": True, "causal": True},
+        {"seq": 2, "d": 128, "ctx_len": 900, "app_count": 3, "q_count": 3, "group": 5, "top_k": 32, "local": 4,
+         "kv_format": "fp8", "saturate": True},
+        {"seq": 3, "d": 64, "ctx_len": 300, "app_count": 300, "q_count": 4, "group": 1, "top_k": 3, "local": 1,
+         "kv_format": "int4", "sum_host": False, "causal": True},
+        {"seq": 4, "d": 128, "ctx_len": 40, "q_count": 1, "group": 3, "top_k": 2, "local": 5},
+        {"seq": 5, "d": 64, "ctx_len": 520, "app_count": 10, "q_count": 6, "group": 3, "top_k": 4, "local": 3,
+         "kv_format": "int4", "tie": True},
+        {"seq": 6, "d": 128, "ctx_len": 2000, "app_count": 1, "q_count": 2, "group": 2, "top_k": 20, "local": 2,
+         "kv_format": "int4", "plant": 3, "saturate": True},
+    ],
+}
+
+
+def check_sparse_case():
+    """A sparse case through the generator and the model: selections against the insertion list over plainly
+    computed keys, reads against what each tile must read, and the generator's options."""
+    with tempfile.TemporaryDirectory() as folder:
+        case = pathlib.Path(folder) / "sparse.json"
+        case.write_text(gen_case.json.dumps(SPARSE_CASE))
+        builder, result = gen_case.generate(case, pathlib.Path(folder) / "out")
+        reads = (pathlib.Path(folder) / "out" / "reads.txt").read_text()
+    problems = []
+    expected = {}
+    found = dict(planted=0, tied=0, saturated=0, dense=0)
+    for tile in result.tiles:
+        fields = builder.fields[tile.desc_index]
+        d = 128 if fields["flags"] & ref.FLAG_D128 else 64
+        sel = tile.selection
+        want = expected.setdefault(tile.desc_index, Counter())
+        pages = tile.logical_pages
+        if sel is None or not sel.candidates:
+            found["dense"] += sel is not None
+        else:
+            first = tile.tile * (16 // fields["group"])
+            rows = tile.rows
+            q_rows = [builder.mem.read_u16s(fields["q_ptr"] + 2 * d * (fields["group"] * first + r), d)
+                      for r in range(rows)]
+            keys = []
+            seq = builder.seqs[fields["seq_id"]]
+            for index in range(-(-sel.candidates // 16)):
+                row, scale = ref.summary_slot(fields, d, seq.sum_pages[index], 0)
+                want[(row, 16 * d)] += 1
+                want[(scale, 32)] += 1
+                count = min(16, sel.candidates - 16 * index)
+                summaries = builder.mem.read_i8s(row, 16 * d).reshape(16, d)[:count]
+                keys += plain_keys(q_rows, summaries, builder.mem.read_u16s(scale, 16)[:count], d)
+            chosen = insertion_select(keys, sel.candidates, fields["top_k"])
+            if chosen != sel.selected or keys != sel.keys:
+                problems.append(f"desc {tile.desc_index} tile {tile.tile}: selection {sel.selected} for {chosen}")
+            if pages != chosen + list(range(sel.candidates, sel.last + 1)):
+                problems.append(f"desc {tile.desc_index} tile {tile.tile}: page order {pages}")
+            plant = builder.descs[tile.desc_index].get("plant", [])
+            found["planted"] += len(set(plant) & set(chosen))
+            if len(plant) <= len(chosen) and not set(plant) <= set(chosen):
+                problems.append(f"desc {tile.desc_index} tile {tile.tile}: planted pages {plant} not all in {chosen}")
+            boundary = keys[chosen[-1]]
+            found["tied"] += sum(1 for key in keys if key == boundary) > 1
+            found["saturated"] += sum(1 for key in keys if key in (-32768, 32767))
+        pool = builder.seqs[fields["seq_id"]]
+        for logical in pages:
+            page = builder.mem.read_u32(fields["bt_ptr"] + 4 * logical)
+            want[(pool.pool.kv_base + ref.page_bytes(fields, d) * page, ref.page_bytes(fields, d))] += 1
+            want[(pool.pool.scale_base + ref.side_bytes(fields) * page, ref.side_bytes(fields))] += 1
+    for k, fp in enumerate(result.footprints):
+        if dict(fp.kv) != dict(expected.get(k, {})):
+            problems.append(f"desc {k}: KV lines differ from the reads its tiles need")
+    engine = Counter(result.page_reads) + Counter(result.scale_reads)
+    if engine != sum((Counter(fp.kv) for fp in result.footprints), Counter()):
+        problems.append("the model's page and scale reads differ from the footprints")
+    if reads.count("SELECT") != sum(1 for t in result.tiles if t.selection and t.selection.candidates):
+        problems.append("reads.txt lacks SELECT lines")
+    good = not problems and found["planted"] and found["tied"] and found["saturated"] and found["dense"]
+    text = (f"Sparse case: {len(result.tiles)} tiles, {found['dense']} without candidates, {found['planted']} planted "
+            f"pages selected, {found['tied']} tiles with a tie at the boundary, {found['saturated']} saturated keys, "
+            f"{len(problems)} problems")
+    return good, text + "".join(f"\n  {item}" for item in problems[:8])
+
+
 def run_case(case, outdir):
     outdir = pathlib.Path(outdir)
     gen_case.generate(case, outdir)
@@ -356,7 +653,9 @@ def main():
         for check in (check_values, check_quantizer, lambda: check_signs_and_rows(rng), check_scales,
                       check_decode, lambda: check_scores(rng), lambda: check_int4_encode(rng), check_int4_examples,
                       check_int4_zero_rows, check_int4_boundary, lambda: check_int4_round_trip(rng),
-                      check_int4_test_rows, check_int4_decode):
+                      check_int4_test_rows, check_int4_decode, lambda: check_sparse_fields(rng),
+                      lambda: check_summary_keys(rng), lambda: check_selection_order(rng), check_sparse_span,
+                      lambda: check_summary_appends(rng), check_sparse_case):
             good, text = check()
             print(("ok    " if good else "FAIL  ") + text)
             passed &= good
