@@ -1444,9 +1444,14 @@ def write_sparse_reads(out, builder, result):
     A summary table takes the WALK line of a block table (descriptor, table, bytes, fewest and most
     beats). Summary pages are listed as KV lines like other pages: for each tile, the 16 x D bytes
     of every summary page it scores and the 32-byte scale beat at the start of its side entry.
-    SELECT gives descriptor, tile, candidates c, last page and the selected logical pages in rank
-    order. The tile reads those pages, then pages c to last, each once."""
+    SUMPAGE gives sequence, data address, data bytes and scale address of every summary page, whose
+    rows are INT8 in any pool. SELECT gives descriptor, tile, candidates c, last page and the selected
+    logical pages in rank order. The tile reads those pages, then pages c to last, each once."""
     tables = {seq.sum_bt_ptr: seq.sum_bt_bytes for seq in builder.seqs.values() if seq.summary}
+    for seq in builder.seqs.values():
+        for page in seq.sum_pages:
+            row, scale = ref.summary_slot(builder.summary_view(seq), seq.d, page, 0)
+            out.write(f"SUMPAGE {seq.seq_id:x} {row:010x} {16 * seq.d:x} {scale:010x}\n")
     for k, fp in enumerate(result.footprints):
         fields = builder.fields[k]
         if not ref.has_summary(fields) or fields["sum_bt_ptr"] not in tables:
