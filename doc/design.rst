@@ -725,7 +725,8 @@ pool_pages) into one translation per page, in order. A job is first taken into a
 register, and the lookup works from there, so the job ready that sched sees is a flop. A
 new job is taken once the register is empty, which costs one cycle per job. Its cache is
 4 lines of 16 page numbers, 64 entries in all. A line is 64 bytes of block table, two
-beats, tagged with the queue entry and the line number (logical page / 16). The page
+beats, tagged with the queue entry, the table (KV or summary) and the line number
+(logical page / 16). The page
 numbers sit in a 1R1W RAM with one block-table beat per word, and the tags, beat flags
 and fill counts are flops.
 
@@ -737,8 +738,14 @@ two beats go as one 2-beat read unless they sit on two 4 KB pages, in which case
 as two 1-beat reads. A line's beats become usable together once every fill into it has
 finished. The emit side reads the looked-up lines from the RAM in job order, one entry per
 cycle, and hands each translation to sched through a two-entry output FIFO. The lookup
-side runs at most two lines ahead of the emit side, so prefetch is bounded to two lines
-and never passes the job's last page.
+side runs at most two lines ahead of the emit side for a range job, so prefetch is
+bounded to two lines and never passes the job's last page. A single-page job (first page
+equal to last), which an attention phase sends for each selected page, may be looked up
+while any line is neither filling nor waiting to be emitted, so up to four line reads are
+in flight. Random selected pages then take about 64 cycles each to translate with read
+latency of 150 to 300 cycles, against about 120 with the two-line limit, and the port
+needs one every 130 cycles at D = 128. Each translation carries its logical page, which
+the sequencer uses for the key positions of an attention phase.
 
 Lines stay with their queue entry until it retires, so a later job of the same
 descriptor hits the lines an earlier one fetched. Walk jobs arrive in program order (the
