@@ -16,7 +16,9 @@ REASON = re.compile(r"^\s*//\s*(\S.*)$")
 RTL_COVERS = ("fp8_fold_waits_v_slot", "int4_subscale_reload")
 # Testbench cover points held to the same rule
 TB_COVERS = ("int4_g0", "int4_g15", "int4_minus8", "int4_d64_group_0", "int4_d64_group_1",
-             "int4_d128_group_0", "int4_d128_group_1", "int4_d128_group_2", "int4_d128_group_3")
+             "int4_d128_group_0", "int4_d128_group_1", "int4_d128_group_2", "int4_d128_group_3",
+             "sparse_c0_tile", "sparse_c_below_top_k", "sparse_tie_at_boundary", "sparse_saturated_key",
+             "sparse_s_hoisted", "sparse_a_aborted")
 
 
 class Measure(Exception):

@@ -158,6 +158,14 @@ class bmb_axi_monitor;
   int unsigned fp8_source_rows;
   int unsigned fp8_tie_rows;
 
+  // Sparse phases per sequence since reset: S phases started (by their read of summary page 0),
+  // tiles whose attention phase has made its first page read, summary pages requested since the
+  // latest S phase began, and sequences no longer followed after an abort or error
+  int unsigned s_started[int unsigned];
+  bit a_seen[int unsigned][int unsigned];
+  int unsigned s_pages[int unsigned];
+  bit phase_lost[int unsigned];
+
   // token rate: first AR and last record B since reset
   longint unsigned first_ar;
   longint unsigned last_record_b;
@@ -195,6 +203,10 @@ class bmb_axi_monitor;
     k_landed_ar.delete();
     source_data.delete();
     source_count.delete();
+    s_started.delete();
+    a_seen.delete();
+    s_pages.delete();
+    phase_lost.delete();
     first_ar = 0;
     last_record_b = 0;
     rd_open.delete();
@@ -316,6 +328,11 @@ class bmb_axi_monitor;
       "abort": return last_abort != 0 && now >= last_abort + param;
       // setup phase of an access to register param (FFF for any), so reset covers its access phase
       "apb": return apb.psel && !apb.penable && (param == 'hfff || apb.paddr == param[APB_ADDR_W-1:0]);
+      // sparse phases of sequence param: a summary read outstanding, a tile between its summary
+      // reads and its first page read, and a page read of A(n) outstanding after S(n + 1) began
+      "summary": return summary_open(int'(param));
+      "between": return between_phases(int'(param));
+      "attend": return attend_phase(int'(param));
       default: bmb_report::fail($sformatf("host.txt: unknown reset event %s", name));
     endcase
     return 0;
@@ -383,6 +400,7 @@ class bmb_axi_monitor;
     if (rd_open.size() > MAX_READS_OUTSTANDING)
       bmb_report::fail($sformatf("%0d reads outstanding after AR %010h", rd_open.size(), start));
     cover_ar(now, start);
+    track_phases(start);
 
     // block tables
     foreach (tc.tables[t]) begin
@@ -440,7 +458,7 @@ class bmb_axi_monitor;
 
     begin
       axi_addr_t page;
-      if (kv && tc.page_of(start, page)) page_issued[page] = (page_issued.exists(page) ? page_issued[page] : 0) + int'(vif.arlen) + 1;
+      if (kv && !tc.sum_beat.exists(start[AXI_ADDR_W-1:5]) && tc.page_of(start, page)) page_issued[page] = (page_issued.exists(page) ? page_issued[page] : 0) + int'(vif.arlen) + 1;
     end
     if (kv && !window_open) begin
       window_open = 1;
@@ -628,6 +646,7 @@ class bmb_axi_monitor;
       finish_record_order(data[23:16]);
       if (record_desc.size() != 0) begin
         int unsigned k = record_desc.pop_front();
+        if (data[23:16] == CPL_OK) cover_sparse_record(k);
         if (data[23:16] inside {CPL_PAGE_RANGE, CPL_PAGE_ALIAS}) open_record_window(k, data[23:16]);
       end
     end
@@ -706,6 +725,7 @@ class bmb_axi_monitor;
     if (apb.paddr != REG_ABORT_CTRL) return;
     if (apb.pwdata[ABORT_BIT] && !apb.pwdata[CLEAR_BIT]) begin
       last_abort = now;
+      phase_abort(abort_seq_reg);
       open_abort(now);
     end
     if (apb.pwdata[CLEAR_BIT] && !apb.pwdata[ABORT_BIT]) begin
@@ -898,6 +918,7 @@ class bmb_axi_monitor;
     window.cause = cause;
     window.phase = "";
     window.first = -1;
+    phase_abort(seq);
     if (owner >= 0) window.candidates.push_back(owner);
     else for (int unsigned i = epoch_start; i < tc.ndesc; i++) if (tc.desc_seq[i] == seq && in_flight(i, burst.issued)) window.candidates.push_back(i);
     aborts.push_back(window);
@@ -913,6 +934,7 @@ class bmb_axi_monitor;
     window.cycle = now_cycle;
     window.cause = status == CPL_PAGE_RANGE ? "PAGE_RANGE record" : "PAGE_ALIAS record";
     window.phase = "";
+    phase_abort(window.seq);
     window.first = -1;
     window.candidates.push_back(index);
     aborts.push_back(window);
@@ -1069,6 +1091,111 @@ class bmb_axi_monitor;
           start >= tc.single_page[k].base && start < tc.single_page[k].limit)
         events.one_page_back_to_back = 1;
     end
+  endfunction
+
+  // Sparse phases
+
+  function void track_phases(axi_addr_t start);
+    if (tc.sum_page_seq.exists(start)) begin
+      int unsigned seq = tc.sum_page_seq[start];
+      if (tc.sum_first_seq.exists(start)) start_scoring(seq);
+      else s_pages[seq] = (s_pages.exists(seq) ? s_pages[seq] : 0) + 1;
+      return;
+    end
+
+    // The read marks the earliest tile still waiting with this first page. A page read that
+    // belongs to another phase can only mark a tile early.
+    foreach (tc.sparse_tiles[seq]) begin
+      int unsigned started = s_started.exists(seq) ? s_started[seq] : 0;
+      for (int unsigned i = 0; i < started && i < tc.sparse_tiles[seq].size(); i++) begin
+        if (tc.sparse_tiles[seq][i].first != start || attended(seq, i)) continue;
+        a_seen[seq][i] = 1;
+        break;
+      end
+    end
+  endfunction
+
+  function bit attended(int unsigned seq, int unsigned i);
+    return a_seen.exists(seq) && a_seen[seq].exists(i);
+  endfunction
+
+  // First page read of tile i that no append of the case can hold back, so it goes out in program order
+  function bit in_order(int unsigned seq, int unsigned i);
+    return tc.sparse_tiles[seq][i].first != 0 && !tc.sparse_tiles[seq][i].parks;
+  endfunction
+
+  // A read of summary page 0 starts the S phase of the sequence's next tile with candidates.
+  // Program order puts S(n) after A(n - 2) and, for the first tile of a descriptor, after the
+  // last A of the descriptor before it on the sequence.
+  function void start_scoring(int unsigned seq);
+    int unsigned n = s_started.exists(seq) ? s_started[seq] : 0;
+    s_started[seq] = n + 1;
+    s_pages[seq] = 1;
+    if (phase_lost.exists(seq) || tc.seq_uncertain.exists(seq) || !tc.sparse_tiles.exists(seq) || n >= tc.sparse_tiles[seq].size())
+      return;
+    if (n >= 2 && in_order(seq, n - 2) && !attended(seq, n - 2))
+      bmb_report::fail($sformatf("summary read of tile %0d of descriptor %0d before the first page read of tile %0d of descriptor %0d, two S phases earlier",
+                                 tc.sparse_tiles[seq][n].tile, tc.sparse_tiles[seq][n].desc, tc.sparse_tiles[seq][n - 2].tile,
+                                 tc.sparse_tiles[seq][n - 2].desc));
+    if (n >= 1 && in_order(seq, n - 1) && !attended(seq, n - 1)) begin
+      if (tc.sparse_tiles[seq][n].desc != tc.sparse_tiles[seq][n - 1].desc)
+        bmb_report::fail($sformatf("TOPK-1: summary read of descriptor %0d before the first page read of tile %0d of descriptor %0d, an earlier descriptor of sequence %0d",
+                                   tc.sparse_tiles[seq][n].desc, tc.sparse_tiles[seq][n - 1].tile, tc.sparse_tiles[seq][n - 1].desc, seq));
+      else events.sparse_s_hoisted = 1;
+    end
+  endfunction
+
+  // An abort or error of a sequence with an S phase done or running whose A phase has made no read
+  function void phase_abort(int unsigned seq);
+    int unsigned started = s_started.exists(seq) ? s_started[seq] : 0;
+    if (phase_lost.exists(seq)) return;
+    phase_lost[seq] = 1;
+    if (!tc.sparse_tiles.exists(seq) || tc.seq_engine_error.exists(seq)) return;
+    for (int unsigned i = 0; i < started && i < tc.sparse_tiles[seq].size(); i++)
+      if (in_order(seq, i) && !attended(seq, i)) events.sparse_a_aborted = 1;
+  endfunction
+
+  function bit summary_open(int seq);
+    foreach (rd_open[i]) begin
+      beat_t b = rd_open[i].addr[AXI_ADDR_W-1:5];
+      if (tc.sum_beat.exists(b) && int'(tc.sum_seq[b]) == seq) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit between_phases(int seq);
+    int unsigned started;
+    int unsigned latest;
+    if (seq < 0 || phase_lost.exists(seq) || !s_started.exists(seq) || !tc.sparse_tiles.exists(seq)) return 0;
+    started = s_started[seq];
+    latest = started - 1;
+    for (int unsigned i = 0; i < started && i < tc.sparse_tiles[seq].size(); i++) begin
+      if (attended(seq, i) || tc.sparse_tiles[seq][i].first == 0) continue;
+      if (i < latest || (s_pages[seq] >= tc.sparse_tiles[seq][i].sum_pages && !summary_open(seq))) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit attend_phase(int seq);
+    int unsigned started;
+    bit reading = 0;
+    if (seq < 0 || phase_lost.exists(seq) || !s_started.exists(seq) || !tc.sparse_tiles.exists(seq)) return 0;
+    started = s_started[seq];
+    foreach (rd_open[i]) begin
+      beat_t b = rd_open[i].addr[AXI_ADDR_W-1:5];
+      if (tc.kv_max.exists(b) && !tc.sum_beat.exists(b) && tc.page_seq(rd_open[i].addr) == seq) reading = 1;
+    end
+    for (int unsigned i = 0; i + 1 < started && i + 1 < tc.sparse_tiles[seq].size(); i++)
+      if (attended(seq, i) && !attended(seq, i + 1)) return reading;
+    return 0;
+  endfunction
+
+  // Tiles of a descriptor that completed OK, from its fields and the model's TILE lines
+  function void cover_sparse_record(int unsigned k);
+    if (tc.desc_c0.exists(k)) events.sparse_c0_tile = 1;
+    if (tc.desc_c_below.exists(k)) events.sparse_c_below_top_k = 1;
+    if (tc.desc_tie.exists(k) && tc.desc_tie[k]) events.sparse_tie_at_boundary = 1;
+    if (tc.desc_saturated.exists(k) && tc.desc_saturated[k]) events.sparse_saturated_key = 1;
   endfunction
 
   // FP8 page reads

@@ -286,6 +286,8 @@ class bmb_host;
       "records": return received >= action.value;
       "cycle": return bmb_report::cycle - run_start >= action.value;
       "fault_ar": return mon.fault_ar_seen;
+      // a point of the traffic, named as for a reset that waits for one
+      "on": return mon.reset_event(action.watch, action.param, bmb_report::cycle);
       "after": return bmb_report::cycle - action_cycle >= action.value;
       "idle": return received >= tail;
       default: return 1;

@@ -119,6 +119,27 @@ class bmb_case;
   int4_pool_t int4_pools[$];
   bit subscale_beat[beat_t];
 
+  // Sparse selection: beats of summary pages with the sequence that reads them, the base of every
+  // summary page and of summary page 0 by sequence, and per sequence its tiles with candidates in
+  // program order. Pages that an append of the case writes may hold a read back in the engine.
+  tile_line_t tile_lines[$];
+  bit sum_beat[beat_t];
+  int unsigned sum_seq[beat_t];
+  int unsigned sum_page_seq[axi_addr_t];
+  int unsigned sum_first_seq[axi_addr_t];
+  sparse_tile_t sparse_tiles[int unsigned][$];
+  bit appended_page[axi_addr_t];
+  // sequences with a descriptor that may not complete OK, and with one that may stop inside the
+  // engine before the ports show it (PAGE_RANGE, PAGE_ALIAS)
+  bit seq_uncertain[int unsigned];
+  bit seq_engine_error[int unsigned];
+  // sparse tiles of each descriptor: none with candidates, fewer candidates than top_k, a tie at
+  // the selection boundary, a saturated key
+  bit desc_c0[int unsigned];
+  bit desc_c_below[int unsigned];
+  bit desc_tie[int unsigned];
+  bit desc_saturated[int unsigned];
+
   // cover point lookups, also only for ST_OK descriptors
   range_t lse_ranges[$];
   range_t append_page[beat_t];
@@ -152,6 +173,7 @@ class bmb_case;
     load_host();
     grow_tables();
     find_desc_writes();
+    find_sparse_tiles();
     find_read_owners();
   endfunction
 
@@ -430,6 +452,17 @@ class bmb_case;
                             least: least[31:0], most: most[31:0]});
           walk_tables[addr[AXI_ADDR_W-1:0]] = addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0];
         end
+        "TILE": begin
+          logic [63:0] tile;
+          logic [63:0] cand;
+          logic [63:0] selected;
+          logic [63:0] first;
+          logic [63:0] flags;
+          if ($sscanf(line, "%s %h %h %h %h %h %h", key, owner, tile, cand, selected, first, flags) != 7)
+            bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
+          tile_lines.push_back('{desc: owner[31:0], tile: tile[31:0], cand: cand[31:0], selected: selected[31:0],
+                                 first: first[31:0], tie: flags[0], saturated: flags[1]});
+        end
         "KV": begin
           if ($sscanf(line, "%s %h %h %h %h", key, addr, bytes, count, owner) != 5) bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
           kv_ranges.push_back('{desc: owner[31:0], base: addr[AXI_ADDR_W-1:0], limit: addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0], count: count[31:0]});
@@ -475,6 +508,8 @@ class bmb_case;
       int unsigned page_size;
       int unsigned side_bytes;
       int unsigned sub_bytes;
+      axi_addr_t sum_rows[$];
+      axi_addr_t sum_scales[$];
       desc_seq[k] = int'(d.seq_id);
       desc_malformed[k] = status_set[k] == (1 << CPL_MALFORMED);
       desc_dim[k] = dim;
@@ -511,6 +546,7 @@ class bmb_case;
         axi_addr_t scales = d.scale_base + axi_addr_t'(page) * axi_addr_t'(side_bytes);
         int unsigned slot = pos & 15;
         if (page >= d.pool_pages) continue;
+        appended_page[base] = 1;
         regions.add(base + axi_addr_t'(slot * row_bytes), row_bytes);
         regions.add(base + axi_addr_t'(16 * row_bytes + slot * row_bytes), row_bytes);
         regions.add(scales + axi_addr_t'(2 * slot), 2);
@@ -528,8 +564,22 @@ class bmb_case;
           claim(write_sole, base + axi_addr_t'(16 * row_bytes + slot * row_bytes + n), k);
         end
       end
+      summary_slots(d, sum_rows, sum_scales);
+      foreach (sum_rows[i]) begin
+        appended_page[sum_rows[i] & ~axi_addr_t'(page_size - 1)] = 1;
+        regions.add(sum_rows[i], dim);
+        regions.add(sum_scales[i], 2);
+        for (int unsigned n = 0; n < dim; n += BEAT_BYTES) begin
+          slot_owner[beat_t'((sum_rows[i] + axi_addr_t'(n)) >> 5)] = k;
+          claim(write_sole, sum_rows[i] + axi_addr_t'(n), k);
+        end
+      end
       if (!ok) continue;
 
+      foreach (sum_rows[i]) begin
+        writes.add(sum_rows[i], dim);
+        writes.add(sum_scales[i], 2);
+      end
       for (int unsigned r = 0; r < rows; r++) writes.add(d.out_ptr + axi_addr_t'(r * 2 * dim), 2 * dim);
       writes.add(d.lse_ptr, 4 * rows);
       if (rows != 0) lse_ranges.push_back('{base: d.lse_ptr, limit: d.lse_ptr + axi_addr_t'(4 * rows)});
@@ -568,6 +618,103 @@ class bmb_case;
     end
   endfunction
 
+  // Page size and side-entry size of a descriptor's pool as it reads it
+  static function int unsigned desc_page_bytes(desc_t d);
+    int unsigned dim = d.flags[DESC_FLAG_D128] ? 128 : 64;
+    return d.flags[DESC_FLAG_KV_FORMAT+:KV_FORMAT_W] == KV_FORMAT_INT4 ? 16 * dim : 32 * dim;
+  endfunction
+
+  static function int unsigned desc_side_bytes(desc_t d);
+    return d.flags[DESC_FLAG_KV_FORMAT+:KV_FORMAT_W] == KV_FORMAT_INT4 ? INT4_SIDE_BYTES : 64;
+  endfunction
+
+  function logic [31:0] table_entry(axi_addr_t table_base, int unsigned index);
+    axi_addr_t addr = table_base + axi_addr_t'(4 * index);
+    data_t line = initial_beat(addr);
+    return line[8*addr[4:0]+:32];
+  endfunction
+
+  // Summary rows that an append completes, at slot L mod 16 of summary page L / 16, with their
+  // scales. Entries out of range are left out.
+  function void summary_slots(desc_t d, ref axi_addr_t rows[$], ref axi_addr_t scales[$]);
+    int unsigned dim = d.flags[DESC_FLAG_D128] ? 128 : 64;
+    rows.delete();
+    scales.delete();
+    if (!d.flags[DESC_FLAG_SUMMARY] || d.app_count == 0) return;
+    for (int unsigned logical = (d.ctx_len - d.app_count) >> 4; logical < d.ctx_len >> 4; logical++) begin
+      logic [31:0] page = table_entry(d.sum_bt_ptr, logical / PAGE_TOKENS);
+      if (page >= d.pool_pages) continue;
+      rows.push_back(d.kv_base + axi_addr_t'(page) * axi_addr_t'(desc_page_bytes(d)) + axi_addr_t'(dim * (logical % PAGE_TOKENS)));
+      scales.push_back(d.scale_base + axi_addr_t'(page) * axi_addr_t'(desc_side_bytes(d)) + axi_addr_t'(2 * (logical % PAGE_TOKENS)));
+    end
+  endfunction
+
+  // The 16 x D data bytes and the K-scale beat of summary page j
+  function void mark_summary_page(desc_t d, int unsigned j);
+    int unsigned dim = d.flags[DESC_FLAG_D128] ? 128 : 64;
+    logic [31:0] page = table_entry(d.sum_bt_ptr, j);
+    axi_addr_t base;
+    axi_addr_t scales;
+    if (page >= d.pool_pages) return;
+    base = d.kv_base + axi_addr_t'(page) * axi_addr_t'(desc_page_bytes(d));
+    scales = d.scale_base + axi_addr_t'(page) * axi_addr_t'(desc_side_bytes(d));
+    for (axi_addr_t a = base; a < base + axi_addr_t'(PAGE_TOKENS * dim); a += BEAT_BYTES) begin
+      sum_beat[a[AXI_ADDR_W-1:5]] = 1;
+      sum_seq[a[AXI_ADDR_W-1:5]] = d.seq_id;
+    end
+    sum_beat[scales[AXI_ADDR_W-1:5]] = 1;
+    sum_seq[scales[AXI_ADDR_W-1:5]] = d.seq_id;
+    sum_page_seq[base] = d.seq_id;
+    if (j == 0) sum_first_seq[base] = d.seq_id;
+  endfunction
+
+  // Candidates of every sparse tile from the descriptor fields: the tile's last page e ends the
+  // local window of L pages, and the logical pages before the window are candidates
+  function void find_sparse_tiles();
+    for (int unsigned k = 0; k < ndesc; k++) begin
+      desc_t d = desc_unpack(desc_raw(k));
+      int unsigned per_tile = d.group == 0 ? 1 : MAX_ROWS / int'(d.group);
+      int unsigned most_pages = 0;
+      int unsigned tile = 0;
+      if (desc_malformed[k]) continue;
+      if (status_set[k] != (1 << CPL_OK)) seq_uncertain[desc_seq[k]] = 1;
+      if (status_allowed(k, CPL_PAGE_RANGE) || status_allowed(k, CPL_PAGE_ALIAS)) seq_engine_error[desc_seq[k]] = 1;
+      if (d.flags[DESC_FLAG_SUMMARY] && (d.ctx_len >> 4) > ((d.ctx_len - d.app_count) >> 4))
+        for (int unsigned j = ((d.ctx_len - d.app_count) >> 4) / PAGE_TOKENS; j <= ((d.ctx_len >> 4) - 1) / PAGE_TOKENS; j++)
+          mark_summary_page(d, j);
+      if (d.top_k == 0) continue;
+
+      for (int unsigned token = 0; token < d.q_count; token += per_tile) begin
+        longint unsigned p0 = longint'(d.q_pos) + token;
+        longint unsigned last_pos = d.flags[DESC_FLAG_CAUSAL] && p0 < d.ctx_len - 1 ? p0 : d.ctx_len - 1;
+        int unsigned last_page = int'(last_pos >> 4);
+        int unsigned cand = last_page + 1 > d.local_pages ? last_page + 1 - d.local_pages : 0;
+        int unsigned pages = (cand + PAGE_TOKENS - 1) / PAGE_TOKENS;
+        sparse_tile_t entry = '{desc: k, tile: tile, cand: cand, sum_pages: pages, first: '0, parks: 0};
+        if (pages > most_pages) most_pages = pages;
+        if (cand == 0) desc_c0[k] = 1;
+        else if (cand < d.top_k) desc_c_below[k] = 1;
+        foreach (tile_lines[i]) begin
+          logic [31:0] page;
+          if (tile_lines[i].desc != k || tile_lines[i].tile != tile) continue;
+          if (tile_lines[i].cand != cand)
+            bmb_report::fail($sformatf("reads.txt: tile %0d of descriptor %0d has %0d candidates, its fields give %0d", tile, k,
+                                       tile_lines[i].cand, cand));
+          if (tile_lines[i].tie) desc_tie[k] = 1;
+          if (tile_lines[i].saturated) desc_saturated[k] = 1;
+          page = table_entry(d.bt_ptr, tile_lines[i].first);
+          if (cand != 0 && page < d.pool_pages) begin
+            entry.first = d.kv_base + axi_addr_t'(page) * axi_addr_t'(desc_page_bytes(d));
+            entry.parks = appended_page.exists(entry.first);
+          end
+        end
+        if (cand != 0) sparse_tiles[desc_seq[k]].push_back(entry);
+        tile++;
+      end
+      for (int unsigned j = 0; j < most_pages; j++) mark_summary_page(d, j);
+    end
+  endfunction
+
   function void add_read_owner(axi_addr_t addr, int unsigned desc, bit own);
     beat_t b = addr[AXI_ADDR_W-1:5];
     read_seq[b] = desc_seq[desc];
@@ -593,7 +740,9 @@ class bmb_case;
     foreach (kv_ranges[i]) begin
       for (axi_addr_t a = kv_ranges[i].base; a < kv_ranges[i].limit; a += BEAT_BYTES) begin
         add_read_owner(a, kv_ranges[i].desc, 0);
-        if (desc_fp8[kv_ranges[i].desc]) fp8_read[a[AXI_ADDR_W-1:5]] = 1;
+        // summary pages hold INT8 rows whatever the format of the descriptor
+        if (sum_beat.exists(a[AXI_ADDR_W-1:5])) int8_read[a[AXI_ADDR_W-1:5]] = 1;
+        else if (desc_fp8[kv_ranges[i].desc]) fp8_read[a[AXI_ADDR_W-1:5]] = 1;
         else if (desc_int4[kv_ranges[i].desc]) int4_read[a[AXI_ADDR_W-1:5]] = 1;
         else int8_read[a[AXI_ADDR_W-1:5]] = 1;
       end

@@ -47,6 +47,12 @@ package bmb_tb_pkg;
     bit int4_minus8;
     bit [1:0] int4_d64_group;
     bit [3:0] int4_d128_group;
+    bit sparse_c0_tile;
+    bit sparse_c_below_top_k;
+    bit sparse_tie_at_boundary;
+    bit sparse_saturated_key;
+    bit sparse_s_hoisted;
+    bit sparse_a_aborted;
   } cover_events_t;
 
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
@@ -150,6 +156,28 @@ package bmb_tb_pkg;
     axi_addr_t base;
     axi_addr_t limit;
   } seq_range_t;
+
+  // Sparse tile with candidates: its summary pages, the first page of its attention phase
+  // (address 0 when the case does not give it) and whether an append of the case may park that read
+  typedef struct {
+    int unsigned desc;
+    int unsigned tile;
+    int unsigned cand;
+    int unsigned sum_pages;
+    axi_addr_t first;
+    bit parks;
+  } sparse_tile_t;
+
+  // TILE line of reads.txt: a sparse tile's candidates and selection as the model found them
+  typedef struct {
+    int unsigned desc;
+    int unsigned tile;
+    int unsigned cand;
+    int unsigned selected;
+    int unsigned first;
+    bit tie;
+    bit saturated;
+  } tile_line_t;
 
   // Block-table beats one descriptor reads from its table when it completes OK
   typedef struct {

@@ -102,4 +102,12 @@ module tb_top;
   int4_d128_group_2 : cover property (@(posedge clk) events_r.int4_d128_group[2]);
   int4_d128_group_3 : cover property (@(posedge clk) events_r.int4_d128_group[3]);
 
+  // Sparse tiles
+  sparse_c0_tile : cover property (@(posedge clk) events_r.sparse_c0_tile);
+  sparse_c_below_top_k : cover property (@(posedge clk) events_r.sparse_c_below_top_k);
+  sparse_tie_at_boundary : cover property (@(posedge clk) events_r.sparse_tie_at_boundary);
+  sparse_saturated_key : cover property (@(posedge clk) events_r.sparse_saturated_key);
+  sparse_s_hoisted : cover property (@(posedge clk) events_r.sparse_s_hoisted);
+  sparse_a_aborted : cover property (@(posedge clk) events_r.sparse_a_aborted);
+
 endmodule
