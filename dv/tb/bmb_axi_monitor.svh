@@ -1190,7 +1190,7 @@ class bmb_axi_monitor;
     return 0;
   endfunction
 
-  // Tiles of a descriptor that completed OK, from its fields and the model's TILE lines
+  // Tiles of a descriptor that completed OK, from its fields and the model's KEYS lines
   function void cover_sparse_record(int unsigned k);
     if (tc.desc_c0.exists(k)) events.sparse_c0_tile = 1;
     if (tc.desc_c_below.exists(k)) events.sparse_c_below_top_k = 1;

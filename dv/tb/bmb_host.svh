@@ -278,27 +278,37 @@ class bmb_host;
 
   function bit action_due();
     host_action_t action;
+    bit due;
     skip_done();
     if (next_action >= tc.actions.size()) return 0;
     action = tc.actions[next_action];
     if (reset_armed && action.kind == "reset") return 0;
     case (action.trigger)
-      "records": return received >= action.value;
-      "cycle": return bmb_report::cycle - run_start >= action.value;
-      "fault_ar": return mon.fault_ar_seen;
-      // a point of the traffic, named as for a reset that waits for one
-      "on": return mon.reset_event(action.watch, action.param, bmb_report::cycle);
-      "after": return bmb_report::cycle - action_cycle >= action.value;
-      "idle": return received >= tail;
-      default: return 1;
+      "records": due = received >= action.value;
+      "cycle": due = bmb_report::cycle - run_start >= action.value;
+      "fault_ar": due = mon.fault_ar_seen;
+      "after": due = bmb_report::cycle - action_cycle >= action.value;
+      "idle": due = received >= tail;
+      default: due = 1;
     endcase
+    // An ABORT can wait for a point of the traffic, named as for a reset. Once every posted record
+    // is in, that point can no longer come, so the ABORT goes out then.
+    if (due && action.kind == "abort" && action.watch != "")
+      due = mon.reset_event(action.watch, action.param, bmb_report::cycle) || received >= tail;
+    return due;
+  endfunction
+
+  function string watch_note(host_action_t action);
+    if (action.kind != "abort" || action.watch == "") return "";
+    if (mon.reset_event(action.watch, action.param, bmb_report::cycle)) return $sformatf(" on %s %0h", action.watch, action.param);
+    return $sformatf(" with every posted record in, %s %0h never came", action.watch, action.param);
   endfunction
 
   task run_action();
     host_action_t action = tc.actions[next_action];
     ran_once[next_action] = 1;
     next_action++;
-    bmb_report::note($sformatf("host %s %0d after %0d records", action.kind, action.arg, received));
+    bmb_report::note($sformatf("host %s %0d after %0d records%s", action.kind, action.arg, received, watch_note(action)));
     case (action.kind)
       "tail":
         if (!tc.wraps) post(action.arg);

@@ -122,7 +122,10 @@ class bmb_case;
   // Sparse selection: beats of summary pages with the sequence that reads them, the base of every
   // summary page and of summary page 0 by sequence, and per sequence its tiles with candidates in
   // program order. Pages that an append of the case writes may hold a read back in the engine.
-  tile_line_t tile_lines[$];
+  select_line_t selections[$];
+  // KEYS lines: tiles with a tie at the selection boundary and with a saturated key, by descriptor
+  bit keys_tie[int unsigned];
+  bit keys_saturated[int unsigned];
   bit sum_beat[beat_t];
   int unsigned sum_seq[beat_t];
   int unsigned sum_page_seq[axi_addr_t];
@@ -408,6 +411,21 @@ class bmb_case;
     return 0;
   endfunction
 
+  // Hex fields of a line after its key
+  static function void hex_words(string line, ref int unsigned words[$]);
+    int start = -1;
+    words.delete();
+    for (int i = 0; i <= line.len(); i++) begin
+      bit blank = i == line.len() || line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\r";
+      if (!blank && start < 0) start = i;
+      if (blank && start >= 0) begin
+        words.push_back(line.substr(start, i - 1).atohex());
+        start = -1;
+      end
+    end
+    if (words.size() != 0) void'(words.pop_front());
+  endfunction
+
   // Counts of overlapping KV lines add up
   function void load_reads();
     int fd;
@@ -452,16 +470,26 @@ class bmb_case;
                             least: least[31:0], most: most[31:0]});
           walk_tables[addr[AXI_ADDR_W-1:0]] = addr[AXI_ADDR_W-1:0] + bytes[AXI_ADDR_W-1:0];
         end
-        "TILE": begin
+        "SELECT": begin
+          int unsigned words[$];
+          select_line_t selection;
+          hex_words(line, words);
+          if (words.size() < 4) bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
+          selection.desc = words.pop_front();
+          selection.tile = words.pop_front();
+          selection.cand = words.pop_front();
+          selection.last = words.pop_front();
+          selection.pages = words;
+          selections.push_back(selection);
+        end
+        "KEYS": begin
           logic [63:0] tile;
-          logic [63:0] cand;
-          logic [63:0] selected;
-          logic [63:0] first;
-          logic [63:0] flags;
-          if ($sscanf(line, "%s %h %h %h %h %h %h", key, owner, tile, cand, selected, first, flags) != 7)
+          logic [63:0] tie;
+          logic [63:0] saturated;
+          if ($sscanf(line, "%s %h %h %h %h", key, owner, tile, tie, saturated) != 5)
             bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
-          tile_lines.push_back('{desc: owner[31:0], tile: tile[31:0], cand: cand[31:0], selected: selected[31:0],
-                                 first: first[31:0], tie: flags[0], saturated: flags[1]});
+          if (tie != 0) keys_tie[owner[31:0]] = 1;
+          if (saturated != 0) keys_saturated[owner[31:0]] = 1;
         end
         "KV": begin
           if ($sscanf(line, "%s %h %h %h %h", key, addr, bytes, count, owner) != 5) bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
@@ -694,16 +722,17 @@ class bmb_case;
         if (pages > most_pages) most_pages = pages;
         if (cand == 0) desc_c0[k] = 1;
         else if (cand < d.top_k) desc_c_below[k] = 1;
-        foreach (tile_lines[i]) begin
+        foreach (selections[i]) begin
           logic [31:0] page;
-          if (tile_lines[i].desc != k || tile_lines[i].tile != tile) continue;
-          if (tile_lines[i].cand != cand)
-            bmb_report::fail($sformatf("reads.txt: tile %0d of descriptor %0d has %0d candidates, its fields give %0d", tile, k,
-                                       tile_lines[i].cand, cand));
-          if (tile_lines[i].tie) desc_tie[k] = 1;
-          if (tile_lines[i].saturated) desc_saturated[k] = 1;
-          page = table_entry(d.bt_ptr, tile_lines[i].first);
-          if (cand != 0 && page < d.pool_pages) begin
+          int unsigned want = cand < d.top_k ? cand : d.top_k;
+          if (selections[i].desc != k || selections[i].tile != tile) continue;
+          if (selections[i].cand != cand || selections[i].last != last_window(d, token, per_tile) || selections[i].pages.size() != want)
+            bmb_report::fail($sformatf("reads.txt: tile %0d of descriptor %0d has %0d candidates, last page %0d and %0d selected, its fields give %0d, %0d and %0d",
+                                       tile, k, selections[i].cand, selections[i].last, selections[i].pages.size(), cand,
+                                       last_window(d, token, per_tile), want));
+          if (selections[i].pages.size() == 0) continue;
+          page = table_entry(d.bt_ptr, selections[i].pages[0]);
+          if (page < d.pool_pages) begin
             entry.first = d.kv_base + axi_addr_t'(page) * axi_addr_t'(desc_page_bytes(d));
             entry.parks = appended_page.exists(entry.first);
           end
@@ -712,7 +741,17 @@ class bmb_case;
         tile++;
       end
       for (int unsigned j = 0; j < most_pages; j++) mark_summary_page(d, j);
+      if (keys_tie.exists(k)) desc_tie[k] = 1;
+      if (keys_saturated.exists(k)) desc_saturated[k] = 1;
     end
+  endfunction
+
+  // Last page of a tile's window, as for a dense tile without a sliding window
+  static function int unsigned last_window(desc_t d, int unsigned token, int unsigned per_tile);
+    longint unsigned last_token = token + per_tile - 1 < d.q_count ? token + per_tile - 1 : d.q_count - 1;
+    longint unsigned last_pos = longint'(d.q_pos) + last_token;
+    if (!d.flags[DESC_FLAG_CAUSAL] || last_pos > d.ctx_len - 1) last_pos = d.ctx_len - 1;
+    return int'(last_pos >> 4);
   endfunction
 
   function void add_read_owner(axi_addr_t addr, int unsigned desc, bit own);

@@ -168,16 +168,14 @@ package bmb_tb_pkg;
     bit parks;
   } sparse_tile_t;
 
-  // TILE line of reads.txt: a sparse tile's candidates and selection as the model found them
+  // SELECT line of reads.txt: a sparse tile's candidates, last page and selected pages in rank order
   typedef struct {
     int unsigned desc;
     int unsigned tile;
     int unsigned cand;
-    int unsigned selected;
-    int unsigned first;
-    bit tie;
-    bit saturated;
-  } tile_line_t;
+    int unsigned last;
+    int unsigned pages[$];
+  } select_line_t;
 
   // Block-table beats one descriptor reads from its table when it completes OK
   typedef struct {
