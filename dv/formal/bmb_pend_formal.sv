@@ -170,6 +170,7 @@ module bmb_pend_formal
       .o_pend_add_page  (pend_add_page),
       .o_pend_add_count (pend_add_count),
       .o_pend_add_int4  (pend_add_int4),
+      .o_pend_add_summary(),
       .o_alloc_valid    (alloc_valid),
       .i_alloc_ready    (alloc_room_r),
       .o_alloc_users    (),
