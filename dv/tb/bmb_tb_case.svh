@@ -482,6 +482,12 @@ class bmb_case;
           selection.pages = words;
           selections.push_back(selection);
         end
+        "SUMPAGE": begin
+          logic [63:0] scales;
+          if ($sscanf(line, "%s %h %h %h %h", key, owner, addr, bytes, scales) != 5)
+            bmb_report::fail($sformatf("reads.txt: bad line '%s'", line));
+          mark_summary(owner[31:0], addr[AXI_ADDR_W-1:0], bytes[31:0], scales[AXI_ADDR_W-1:0]);
+        end
         "KEYS": begin
           logic [63:0] tile;
           logic [63:0] tie;
@@ -677,7 +683,7 @@ class bmb_case;
     end
   endfunction
 
-  // The 16 x D data bytes and the K-scale beat of summary page j
+  // The 16 x D data bytes and the K-scale beat of summary page j, as SUMPAGE lines also give them
   function void mark_summary_page(desc_t d, int unsigned j);
     int unsigned dim = d.flags[DESC_FLAG_D128] ? 128 : 64;
     logic [31:0] page = table_entry(d.sum_bt_ptr, j);
@@ -686,14 +692,18 @@ class bmb_case;
     if (page >= d.pool_pages) return;
     base = d.kv_base + axi_addr_t'(page) * axi_addr_t'(desc_page_bytes(d));
     scales = d.scale_base + axi_addr_t'(page) * axi_addr_t'(desc_side_bytes(d));
-    for (axi_addr_t a = base; a < base + axi_addr_t'(PAGE_TOKENS * dim); a += BEAT_BYTES) begin
+    mark_summary(d.seq_id, base, PAGE_TOKENS * dim, scales);
+    if (j == 0) sum_first_seq[base] = d.seq_id;
+  endfunction
+
+  function void mark_summary(int unsigned seq, axi_addr_t base, int unsigned bytes, axi_addr_t scales);
+    for (axi_addr_t a = base; a < base + axi_addr_t'(bytes); a += BEAT_BYTES) begin
       sum_beat[a[AXI_ADDR_W-1:5]] = 1;
-      sum_seq[a[AXI_ADDR_W-1:5]] = d.seq_id;
+      sum_seq[a[AXI_ADDR_W-1:5]] = seq;
     end
     sum_beat[scales[AXI_ADDR_W-1:5]] = 1;
-    sum_seq[scales[AXI_ADDR_W-1:5]] = d.seq_id;
-    sum_page_seq[base] = d.seq_id;
-    if (j == 0) sum_first_seq[base] = d.seq_id;
+    sum_seq[scales[AXI_ADDR_W-1:5]] = seq;
+    sum_page_seq[base] = seq;
   endfunction
 
   // Candidates of every sparse tile from the descriptor fields: the tile's last page e ends the
