@@ -1061,7 +1061,8 @@ module bmb_smax_ctrl
 
   a_int8_vexp_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_fire && !issue_page_r.fp8 |-> o_vexp_off[issue_page_r.bank] == '0)
+      issue_fire && !issue_page_r.fp8 && !issue_page_r.score |->
+      o_vexp_off[issue_page_r.bank] == '0)
   else $error("bmb_smax_ctrl: V exponent add on an INT8 page");
 
   // Scoring pages
