@@ -42,9 +42,9 @@ module bmb_sched_pend
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Counts kvapp gives back without writing
-    input logic                    i_withdraw_valid,
-    input logic [    WR_TAG_W-1:0] i_withdraw_tag,
-    input logic [  WITHDRAW_W-1:0] i_withdraw_count,
+    input logic                  i_withdraw_valid,
+    input logic [  WR_TAG_W-1:0] i_withdraw_tag,
+    input logic [WITHDRAW_W-1:0] i_withdraw_count,
 
     // Checks only
     input logic i_add_summary = 1'b0,
@@ -58,6 +58,7 @@ module bmb_sched_pend
   qid_t qid_r[PEND_ENTRIES];
   logic [PEND_COUNT_W-1:0] count_r[PEND_ENTRIES];
   logic [PEND_ENTRIES-1:0] match_r;
+  logic [PEND_ENTRIES-1:0] earlier_r;
   logic fresh_r;
   logic [PEND_ENTRIES-1:0] own;
   logic [PEND_ENTRIES-1:0] hit;
@@ -65,8 +66,8 @@ module bmb_sched_pend
   logic [PEND_INDEX_W-1:0] release_index;
   logic [PEND_INDEX_W-1:0] withdraw_index;
 
-  assign release_valid = i_wr_resp_valid && i_wr_resp.src == SRC_KVAPP;
-  assign release_index = i_wr_resp.tag[PEND_INDEX_W-1:0];
+  assign release_valid  = i_wr_resp_valid && i_wr_resp.src == SRC_KVAPP;
+  assign release_index  = i_wr_resp.tag[PEND_INDEX_W-1:0];
   assign withdraw_index = i_withdraw_tag[PEND_INDEX_W-1:0];
 
   // Entry state
@@ -75,7 +76,7 @@ module bmb_sched_pend
       o_live[i] = count_r[i] != '0;
       own[i] = qid_r[i] == i_own_qid;
       hit[i] = match_r[i] && o_live[i] && own[i];
-      o_block[i] = match_r[i] && o_live[i];
+      o_block[i] = match_r[i] && earlier_r[i] && o_live[i];
     end
   end
 
@@ -96,14 +97,24 @@ module bmb_sched_pend
 
   assign o_tag_count = count_r[i_tag_index];
 
+  // Entries of a later descriptor can be live when an earlier one reads, because an
+  // attention phase may be held over the next descriptor's appends. Those entries must not
+  // block the read, so the compare also takes the queue age. Both sides are fixed while a
+  // lookup is fresh, and the head moves only past entries that have no live count.
+  function automatic logic older_or_same(input qid_t entry, input qid_t than, input qid_t head);
+    return QID_W'(entry - head) <= QID_W'(than - head);
+  endfunction
+
   // Registered page compare
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      match_r <= '0;
-      fresh_r <= 1'b0;
+      match_r   <= '0;
+      earlier_r <= '0;
+      fresh_r   <= 1'b0;
     end else begin
       for (int i = 0; i < PEND_ENTRIES; i++) begin
-        match_r[i] <= page_r[i] == i_lookup_page;
+        match_r[i]   <= page_r[i] == i_lookup_page;
+        earlier_r[i] <= older_or_same(qid_r[i], i_own_qid, i_queue_head);
       end
       fresh_r <= !(i_lookup_load || i_add_valid);
     end
@@ -142,10 +153,6 @@ module bmb_sched_pend
 
   // Assertions
 `ifndef SYNTHESIS
-  function automatic logic older_or_same(input qid_t entry, input qid_t than, input qid_t head);
-    return 4'(entry - head) <= 4'(than - head);
-  endfunction
-
   logic [WITHDRAW_W:0] taken[PEND_ENTRIES];
   always_comb begin
     for (int i = 0; i < PEND_ENTRIES; i++) begin
@@ -212,7 +219,9 @@ module bmb_sched_pend
   // The sequencer turns away any add that would pass the limit
   a_add_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_add_valid |-> 32'(count_r[i_add_index]) + 32'(i_add_count) <= count_max(i_add_int4))
+      i_add_valid |-> 32'(count_r[i_add_index]) + 32'(i_add_count) <= count_max(
+      i_add_int4
+  ))
   else $error("bmb_sched_pend: add overflows entry %0d", i_add_index);
 
   a_add_nonzero :
@@ -236,8 +245,9 @@ module bmb_sched_pend
 
   for (genvar i = 0; i < PEND_ENTRIES; i++) begin : g_count
     a_count_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(count_r[i]) <= count_max(int4_r[i]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r[i]) <= count_max(
+        int4_r[i]
+    ))
     else $error("bmb_sched_pend: entry %0d holds %0d, int4 %0d", i, count_r[i], int4_r[i]);
   end
 
@@ -245,12 +255,13 @@ module bmb_sched_pend
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_r |-> $onehot0(hit))
   else $error("bmb_sched_pend: page and entry held twice");
 
-  // Every live entry at a step's lookup was made by the reader or an earlier descriptor,
-  // which is what lets the step skip the age compare
+  // No entry of a later descriptor blocks a read
   for (genvar i = 0; i < PEND_ENTRIES; i++) begin : g_age
     a_block_older :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_lookup_used && o_block[i] |-> older_or_same(qid_r[i], i_own_qid, i_queue_head))
+        i_lookup_used && o_block[i] |-> older_or_same(
+        qid_r[i], i_own_qid, i_queue_head
+    ))
     else $error("bmb_sched_pend: entry %0d of a later descriptor blocks a read", i);
   end
 
