@@ -1,5 +1,5 @@
 // bmb_mac against an integer model, with behavioral kvbuf, qload, smax and norm, on
-// INT8, FP8 and INT4 pages
+// INT8, FP8 and INT4 pages and the summary pages of sparse tiles
 module tb_bmb_mac;
   import bmb_pkg::*;
 
@@ -119,6 +119,23 @@ module tb_bmb_mac;
   int tile_rows[MAX_TILES];
   int tile_pages[MAX_TILES];
   int tile_first_page[MAX_TILES];
+  int tile_sum_pages[MAX_TILES];
+  int tile_first_sum_page[MAX_TILES];
+  bit tile_hoist[MAX_TILES];
+  bit page_summary[MAX_PAGES];
+  bit page_bank[MAX_PAGES];
+  int summary_pages = 0;
+  int summary_rows = 0;
+  int summary_words = 0;
+
+  // Phases in command order (a sparse tile's scoring phase, then its attention phase or
+  // the dense tile), and what smax takes in that order: pages, or -1 for a marker
+  int phase_count = 0;
+  int phase_tile[2*MAX_TILES];
+  bit phase_scoring[2*MAX_TILES];
+  int smax_count = 0;
+  int smax_tile[MAX_PAGES + MAX_TILES];
+  int smax_page[MAX_PAGES + MAX_TILES];
   int tile_bp[MAX_TILES];
   bit tile_acc_full[MAX_TILES];
   bit tile_acc_half[MAX_TILES];
@@ -151,6 +168,8 @@ module tb_bmb_mac;
   kv_exp_t kv_entry[NUM_SLOTS][KV_EXP_ENTRIES];
   bit slot_d128[NUM_SLOTS];
   bit slot_int4[NUM_SLOTS];
+  bit slot_summary[NUM_SLOTS];
+  int summary_loads = 0;
   int subscale_reads = 0;
   int reloads_after_int4 = 0;
   int reloads_after_other = 0;
@@ -363,12 +382,12 @@ module tb_bmb_mac;
   endfunction
 
   function automatic void add_tile(bit d128, int rows, int pages, int kind, int bp, bit fp8 = 1'b0,
-                                   bit int4 = 1'b0);
+                                   bit int4 = 1'b0, int sum_pages = 0, bit hoist = 1'b0);
     int tile = tile_count;
     int dims = d128 ? 128 : 64;
     int start_page[MAX_ROWS];
 
-    if (tile >= MAX_TILES || page_count + pages > MAX_PAGES) begin
+    if (tile >= MAX_TILES || page_count + sum_pages + pages > MAX_PAGES) begin
       $fatal(1, "tb_bmb_mac: scenario too large");
     end
     tile_count++;
@@ -380,7 +399,8 @@ module tb_bmb_mac;
     int4_pages += int4 ? pages : 0;
     tile_rows[tile] = rows;
     tile_pages[tile] = pages;
-    tile_first_page[tile] = page_count;
+    tile_sum_pages[tile] = sum_pages;
+    tile_hoist[tile] = hoist;
     tile_bp[tile] = bp;
     tile_acc_full[tile] = rows * dims > ACC_WORDS * SLICE_DIMS / 2;
     tile_acc_half[tile] = 1'b0;
@@ -399,6 +419,34 @@ module tb_bmb_mac;
         start_page[r] = 0;
       end
     end
+
+    // Summary pages: INT8 K rows only, ahead of the tile's attention pages
+    tile_first_sum_page[tile] = page_count;
+    for (int p = 0; p < sum_pages; p++) begin
+      int page = page_count + p;
+      page_summary[page] = 1'b1;
+      for (int t = 0; t < PAGE_TOKENS; t++) begin
+        for (int i = 0; i < MAX_DIMS; i++) begin
+          k_data[page][t][i] = kind == KIND_EXTREME ? (t % 2 == 0 ? -8'sd127 : 8'sd127) :
+              data_byte(kind, i + t);
+          k_value[page][t][i] = int'(k_data[page][t][i]);
+        end
+      end
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        for (int t = 0; t < PAGE_TOKENS; t++) begin
+          int dot = 0;
+          for (int i = 0; i < dims; i++) begin
+            dot += (16 * int'(q_data[tile][r][i]) + int'(r_data[tile][r][i])) * k_value[page][t][i];
+          end
+          score_expected[page][r][t] = dot;
+        end
+      end
+    end
+    page_count += sum_pages;
+    summary_pages += sum_pages;
+    summary_rows += sum_pages * rows;
+    summary_words += sum_pages * (d128 ? SLOT_WORDS : SLOT_WORDS / 2);
+    tile_first_page[tile] = page_count;
 
     for (int p = 0; p < pages; p++) begin
       int page = page_count + p;
@@ -710,6 +758,74 @@ module tb_bmb_mac;
       end
       add_tile(pick(0, 1) == 1, rows, pick(1, 6), KIND_RANDOM, bp, format == 1, format == 2);
     end
+
+    // Sparse tiles: summary QKs of INT8 rows at both head sizes, each tile's scoring phase
+    // ahead of the attention phase of the sparse tile before it or not, and attention
+    // phases that must still find their buffer unspent
+    foreach (shapes[s]) begin
+      add_tile(1'b0, shapes[s], 2 + s, KIND_RANDOM, BP_ALL, 1'b0, 1'b0, 1 + s, 1'b1);
+      add_tile(1'b1, shapes[s], 1 + s, KIND_RANDOM, BP_ALL, 1'b0, 1'b0, 2, 1'b1);
+    end
+    add_tile(1'b0, 16, 2, KIND_EXTREME, 0, 1'b0, 1'b0, 2, 1'b0);
+    add_tile(1'b1, 8, 3, KIND_RANDOM, 0, 1'b1, 1'b0, 3, 1'b1);
+    add_tile(1'b0, 12, 2, KIND_RANDOM, 0, 1'b0, 1'b1, 1, 1'b1);
+    add_tile(1'b1, 4, 1, KIND_RANDOM, SLOW_SMAX, 1'b0, 1'b0, 4, 1'b0);
+
+    // One-page scoring phases whose attention phase is a marker. The summary QK loads
+    // while the last PV of the tile before computes, and the marker waits behind it in
+    // the command register with the same Q buffer already filled.
+    add_tile(1'b0, 16, 2, KIND_RANDOM, SLOW_SMAX);
+    add_tile(1'b0, 8, 0, KIND_RANDOM, 0, 1'b0, 1'b0, 1, 1'b0);
+    add_tile(1'b1, 16, 1, KIND_RANDOM, 0);
+    add_tile(1'b1, 5, 0, KIND_RANDOM, 0, 1'b0, 1'b0, 1, 1'b0);
+    add_tile(1'b0, 16, 0, KIND_RANDOM, 0, 1'b0, 1'b0, 2, 1'b1);
+    add_tile(1'b0, 3, 2, KIND_RANDOM, 0, 1'b0, 1'b0, 1, 1'b1);
+    for (int i = 0; i < 16; i++) begin
+      int rows = pick(0, 3) == 0 ? shapes[pick(0, 2)] : pick(1, 16);
+      int bp = pick(0, BP_ALL);
+      int sum_pages = pick(1, 3);
+      add_tile(pick(0, 1) == 1, rows, pick(0, 4), KIND_RANDOM, bp, pick(0, 3) == 0, 1'b0, sum_pages,
+               pick(0, 2) != 0);
+    end
+  endfunction
+
+  // Command order. The scoring phase of a sparse tile may go ahead of the attention phase
+  // of the sparse tile before it. Score banks alternate over the QK commands.
+  function automatic void plan_order();
+    bit placed[MAX_TILES];
+    int qk_count = 0;
+    for (int tile = 0; tile < tile_count; tile++) begin
+      placed[tile] = 1'b0;
+    end
+    for (int tile = 0; tile < tile_count; tile++) begin
+      if (tile_sum_pages[tile] > 0 && !placed[tile]) begin
+        phase_tile[phase_count] = tile;
+        phase_scoring[phase_count++] = 1'b1;
+      end
+      if (tile_sum_pages[tile] > 0 && tile + 1 < tile_count && tile_sum_pages[tile+1] > 0 && tile_hoist[tile+1]) begin
+        phase_tile[phase_count] = tile + 1;
+        phase_scoring[phase_count++] = 1'b1;
+        placed[tile+1] = 1'b1;
+      end
+      phase_tile[phase_count] = tile;
+      phase_scoring[phase_count++] = 1'b0;
+    end
+    for (int phase = 0; phase < phase_count; phase++) begin
+      automatic int tile = phase_tile[phase];
+      automatic bit scoring = phase_scoring[phase];
+      automatic int first = scoring ? tile_first_sum_page[tile] : tile_first_page[tile];
+      automatic int pages = scoring ? tile_sum_pages[tile] : tile_pages[tile];
+      if (pages == 0) begin
+        smax_tile[smax_count]   = tile;
+        smax_page[smax_count++] = -1;
+      end
+      for (int page = first; page < first + pages; page++) begin
+        page_bank[page] = qk_count[0];
+        qk_count++;
+        smax_tile[smax_count]   = tile;
+        smax_page[smax_count++] = page;
+      end
+    end
   endfunction
 
   // Clock count and watchdog
@@ -745,8 +861,9 @@ module tb_bmb_mac;
       end
     end
     slot_state[slot] = SLOT_FILLING;
-    slot_d128[slot]  = tile_d128[tile];
-    slot_int4[slot]  = tile_int4[tile];
+    slot_d128[slot] = tile_d128[tile];
+    slot_int4[slot] = tile_int4[tile];
+    slot_summary[slot] = 1'b0;
     for (int entry = 0; entry < KV_EXP_ENTRIES; entry++) begin
       kv_entry[slot][entry] = '0;
     end
@@ -829,12 +946,53 @@ module tb_bmb_mac;
     command.int4 = tile_int4[tile];
     command.rows_m1 = row_t'(tile_rows[tile] - 1);
     command.qbuf = tile % 2 == 1;
-    command.bank = page % 2 == 1;
+    command.bank = page_bank[page];
     command.acc_half = tile_acc_half[tile];
     command.acc_full = tile_acc_full[tile];
     command.tile_first = page_in_tile == 0;
     command.tile_last = page_in_tile == tile_pages[tile] - 1;
     command.release_slot = !qk || tile_d128[tile];
+    cmd_queue.push_back(command);
+    cmd_tile_queue.push_back(tile);
+  endtask
+
+  // A summary page: its K rows at words 2t + c (D = 64) or 4t + c (D = 128), the V half
+  // of a D = 64 slot unknown, and its slot released after the last QK load
+  task automatic push_summary(int tile, int index);
+    int page = tile_first_sum_page[tile] + index;
+    int slices = tile_d128[tile] ? 4 : 2;
+    mac_cmd_t command = '0;
+    int slot;
+
+    allocate_slot(tile, 1'b0, slot);
+    slot_summary[slot] = 1'b1;
+    slot_int4[slot] = 1'b0;
+    for (int word = 0; word < SLOT_WORDS; word++) begin
+      kv_mem[slot][word] = 'x;
+    end
+    for (int t = 0; t < PAGE_TOKENS; t++) begin
+      for (int c = 0; c < slices; c++) begin
+        for (int i = 0; i < SLICE_DIMS; i++) begin
+          kv_mem[slot][t*slices+c][8*i+:8] = k_data[page][t][32*c+i];
+        end
+      end
+    end
+    for (int entry = 0; entry < KV_EXP_ENTRIES; entry++) begin
+      kv_entry[slot][entry] = kv_exp_t'(entry * 7 + 1);
+    end
+
+    command.qk = 1'b1;
+    command.summary = 1'b1;
+    command.slot = slot_t'(slot);
+    command.d128 = tile_d128[tile];
+    command.rows_m1 = row_t'(tile_rows[tile] - 1);
+    command.qbuf = tile % 2 == 1;
+    command.bank = page_bank[page];
+    command.acc_half = tile_acc_half[tile];
+    command.acc_full = tile_acc_full[tile];
+    command.tile_first = index == 0;
+    command.tile_last = index == tile_sum_pages[tile] - 1;
+    command.release_slot = 1'b1;
     cmd_queue.push_back(command);
     cmd_tile_queue.push_back(tile);
   endtask
@@ -858,8 +1016,15 @@ module tb_bmb_mac;
       slot_state[s] = SLOT_FREE;
     end
     wait (rst_n);
-    for (int tile = 0; tile < tile_count; tile++) begin
+    for (int phase = 0; phase < phase_count; phase++) begin
+      automatic int tile = phase_tile[phase];
       automatic int pages = tile_pages[tile];
+      if (phase_scoring[phase]) begin
+        for (int index = 0; index < tile_sum_pages[tile]; index++) begin
+          push_summary(tile, index);
+        end
+        continue;
+      end
       if (pages == 0) begin
         push_marker(tile);
         continue;
@@ -916,6 +1081,12 @@ module tb_bmb_mac;
     end
     last_load_valid = load_valid;
     last_load_int4  = slot_int4[load_slot];
+    if (load_valid && slot_summary[load_slot]) begin
+      summary_loads++;
+      if (!load_d128 && int'(load_word) >= SLOT_WORDS / 2) begin
+        fail($sformatf("summary load of word %0d of slot %0d at D = 64", load_word, load_slot));
+      end
+    end
     if (load_valid) begin
       if (slot_state[load_slot] != SLOT_READY) begin
         fail($sformatf("load from slot %0d that is not ready", load_slot));
@@ -1028,10 +1199,12 @@ module tb_bmb_mac;
   initial begin : smax_model
     automatic int empty_tiles = 0;
     wait (rst_n);
-    for (int tile = 0; tile < tile_count; tile++) begin
+    for (int item = 0; item < smax_count; item++) begin
+      automatic int tile = smax_tile[item];
+      automatic int page = smax_page[item];
       // No scores to check. The buffer goes back once qload has filled it and mac
       // has taken the tile's marker.
-      if (tile_pages[tile] == 0) begin
+      if (page < 0) begin
         while (!qbuf_ready[tile%2] || marker_pulses <= empty_tiles) begin
           @(posedge clk);
         end
@@ -1044,10 +1217,8 @@ module tb_bmb_mac;
         continue;
       end
 
-      for (
-          int page = tile_first_page[tile]; page < tile_first_page[tile] + tile_pages[tile]; page++
-      ) begin
-        automatic int bank = page % 2;
+      begin
+        automatic int bank = page_bank[page];
         automatic int row = 0;
         automatic bit last_page = page == tile_first_page[tile] + tile_pages[tile] - 1;
         automatic bit late_release = pause(tile, BP_SMAX | SLOW_SMAX, 1) > 0;
@@ -1075,6 +1246,12 @@ module tb_bmb_mac;
         @(posedge clk);
         score_rd_valid <= 1'b0;
         @(posedge clk);
+
+        // A summary page hands back its scores and nothing else
+        if (page_summary[page]) begin
+          release_scores(tile, bank);
+          continue;
+        end
         if (!late_release) begin
           release_scores(tile, bank);
         end
@@ -1256,15 +1433,17 @@ module tb_bmb_mac;
     automatic int broadcast_residuals = 0;
 
     build_scenario();
+    plan_order();
     for (int tile = 0; tile < tile_count; tile++) begin
-      score_rows += tile_rows[tile] * tile_pages[tile];
-      broadcast_residuals += tile_rows[tile] * tile_pages[tile] * (tile_d128[tile] ? 4 : 2);
+      score_rows += tile_rows[tile] * (tile_pages[tile] + tile_sum_pages[tile]);
+      broadcast_residuals += tile_rows[tile] * (tile_pages[tile] + tile_sum_pages[tile]) * (tile_d128[tile] ? 4 : 2);
       if (tile_pages[tile] > 0) begin
         acc_words += tile_rows[tile] * (tile_d128[tile] ? 4 : 2);
       end
     end
-    $display("tb_bmb_mac: %0d tiles (%0d FP8, %0d INT4), %0d pages, %0d saturating updates",
-             tile_count, fp8_tiles, int4_tiles, page_count, saturations);
+    $display(
+        "tb_bmb_mac: %0d tiles (%0d FP8, %0d INT4), %0d pages (%0d summary pages), %0d saturating updates",
+        tile_count, fp8_tiles, int4_tiles, page_count, summary_pages, saturations);
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1330,6 +1509,14 @@ module tb_bmb_mac;
     end
     if (marker_pulses != markers_taken) begin
       fail($sformatf("%0d marker pulses for %0d markers taken", marker_pulses, markers_taken));
+    end
+    if (summary_loads != summary_words) begin
+      fail($sformatf(
+           "%0d summary loads for %0d K words of %0d summary pages",
+           summary_loads,
+           summary_words,
+           summary_pages
+           ));
     end
     if (subscale_reads != 2 * int4_pages) begin
       fail($sformatf("%0d sub-scale reads for %0d INT4 pages", subscale_reads, int4_pages));
