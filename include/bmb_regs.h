@@ -65,7 +65,9 @@
 #define BMB_DESC_OFF_APPCOUNT       6u
 #define BMB_DESC_OFF_QPOS           8u
 #define BMB_DESC_OFF_CTXLEN         12u
-#define BMB_DESC_OFF_WINDOW         16u
+#define BMB_DESC_OFF_WINDOW         16u     /* bytes 16-17 */
+#define BMB_DESC_OFF_TOPK           18u
+#define BMB_DESC_OFF_LOCAL          19u
 #define BMB_DESC_OFF_POOLPAGES      20u
 #define BMB_DESC_OFF_QPTR           24u
 #define BMB_DESC_OFF_OUTPTR         29u
@@ -74,10 +76,22 @@
 #define BMB_DESC_OFF_KVBASE         44u
 #define BMB_DESC_OFF_SCALEBASE      49u
 #define BMB_DESC_OFF_APPPTR         54u
+#define BMB_DESC_OFF_SUMBTPTR       59u
 #define BMB_DESC_PTR_BYTES          5u
 
 #define BMB_DESC_FLAG_D128          0x01u
 #define BMB_DESC_FLAG_CAUSAL        0x02u
+#define BMB_DESC_FLAG_SUMMARY       0x10u
+#define BMB_DESC_FLAG_KV_FORMAT_SHIFT 2u
+#define BMB_DESC_FLAG_KV_FORMAT_MASK 0x0Cu
+
+/* KV_FORMAT values */
+#define BMB_KV_FORMAT_INT8          0u
+#define BMB_KV_FORMAT_FP8           1u
+#define BMB_KV_FORMAT_INT4          2u
+
+/* Sparse selection */
+#define BMB_TOPK_MAX                32u
 
 /* Completion record, 32 bytes */
 #define BMB_CPL_BYTES               32u
