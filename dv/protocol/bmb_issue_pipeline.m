@@ -2,7 +2,8 @@
 --
 -- One rule firing is one clock cycle, and every decision in it reads the registers
 -- of the cycle before (old). The ring holds A and B of sequence 0, which both append
--- to page 1 and read it, and C of sequence 1 between them, which reads page 0.
+-- to page 1 and read it, and C of sequence 1 between them, which reads page 0. One of
+-- A and B is INT4, six writes to its token, and the other INT8, four writes.
 -- The model picks each cycle which read returns, which write lands, which B
 -- response comes back, whether it carries an error and whether the host aborts.
 
@@ -13,7 +14,8 @@ const
   NUM_IDS: 2;
   PARK_DEPTH: 2;
   FIFO_DEPTH: 2;
-  WRITE_BURSTS: 2;
+  INT8_WRITES: 4;
+  INT4_WRITES: 6;
   SHARED_ENTRY: false;
 
 type
@@ -21,7 +23,8 @@ type
   item_or_none_t: 0..NUM_ITEMS;
   desc_t: 0..NUM_DESC-1;
   desc_or_none_t: 0..NUM_DESC;
-  write_count_t: 0..WRITE_BURSTS;
+  write_count_t: 0..INT4_WRITES;
+  landed_t: 0..2*INT4_WRITES;
   burst_count_t: 0..2;
   step_t: enum {WAITING, SKIPPED, SEGMENT, FILLING, FILLED, WRITING, DONE};
 
@@ -43,7 +46,7 @@ type
     write_left: array [desc_t] of write_count_t;
     aw_count: array [desc_t] of write_count_t;
     b_count: array [desc_t] of write_count_t;
-    landed: 0..NUM_DESC*WRITE_BURSTS;
+    landed: landed_t;
     aborted: array [desc_t] of boolean;
     bad_data: array [desc_t] of boolean;
     retired: array [desc_t] of boolean;
@@ -52,6 +55,7 @@ type
 
 var
   st: state_r;
+  int4: array [0..1] of boolean;
 
 -- Program
 function is_append(i: item_t): boolean;
@@ -89,10 +93,17 @@ begin
   if i = 2 then return 0; else return 1; endif;
 end;
 
--- Page 1 must hold exactly the appends of the reader and earlier descriptors
-function data_good(i: item_t; landed: 0..NUM_DESC*WRITE_BURSTS): boolean;
+function writes(d: desc_t): write_count_t;
 begin
-  return page_of(i) = 0 | landed = (owner(i) + 1) * WRITE_BURSTS;
+  if d < 2 & int4[d] then return INT4_WRITES; else return INT8_WRITES; endif;
+end;
+
+-- Page 1 must hold exactly the appends of the reader and earlier descriptors
+function data_good(i: item_t; landed: landed_t): boolean;
+begin
+  if page_of(i) = 0 then return true; endif;
+  if owner(i) = 0 then return landed = writes(0); endif;
+  return landed = writes(0) + writes(1);
 end;
 
 -- Same sequence and earlier in ring order
@@ -201,8 +212,10 @@ begin
   return n;
 end;
 
+ruleset int4_desc: 0..1 do
 startstate
 begin
+  for e: 0..1 do int4[e] := e = int4_desc; endfor;
   undefine st;
   st.next_item := 0;
   for i: item_t do st.step[i] := WAITING; endfor;
@@ -220,6 +233,7 @@ begin
   st.landed := 0;
   st.quiet := false;
 end;
+endruleset;
 
 -- From every state the run must also finish without further error or host abort,
 -- because an abort always ends the run and would otherwise hide a livelock.
@@ -230,10 +244,36 @@ begin
   st.quiet := true;
 endrule;
 
+-- Events the clock rule can pick this cycle
+function can_return(old: state_r; i: item_t): boolean;
+begin
+  return (old.step[i] = SEGMENT | old.step[i] = FILLING) & old.issued[i] > old.done[i];
+end;
+
+function can_land(old: state_r; e: 0..1): boolean;
+begin
+  return old.step[chunk_of(e)] = WRITING & old.aw_count[e] > 0;
+end;
+
+function can_respond(old: state_r; e: 0..1): boolean;
+begin
+  return old.step[chunk_of(e)] = WRITING & old.b_count[e] > 0;
+end;
+
+function can_abort(old: state_r): boolean;
+begin
+  return exists e: desc_t do sequence(e) = 0 & !old.retired[e] & !old.aborted[e] endexists;
+end;
+
+-- A pick of an event that cannot happen would repeat the cycle without it, so the guard
+-- drops it to keep the rule count and the run time down.
 ruleset ret: item_or_none_t; land: 0..2; resp: 0..2;
         fault: 0..2; host: boolean do
   rule "clock"
-    (fault = 0 & !host) | !st.quiet
+    ((fault = 0 & !host) | !st.quiet)
+    & (ret = NUM_ITEMS | can_return(st, ret)) & (land = 2 | can_land(st, land))
+    & (resp = 2 | can_respond(st, resp))
+    & (fault != 1 | ret < NUM_ITEMS) & (fault != 2 | resp < 2) & (!host | can_abort(st))
   ==>
   var old: state_r;
   var i: item_or_none_t;
@@ -265,6 +305,7 @@ ruleset ret: item_or_none_t; land: 0..2; resp: 0..2;
     if resp < 2 then
       if old.step[chunk_of(resp)] = WRITING & old.b_count[resp] > 0 then
         st.b_count[resp] := st.b_count[resp] - 1;
+        assert old.pending[resp] > 0 "count taken below zero";
         st.pending[resp] := st.pending[resp] - 1;
         if fault = 2 then st.aborted[resp] := true; endif;
       endif;
@@ -289,7 +330,7 @@ ruleset ret: item_or_none_t; land: 0..2; resp: 0..2;
         undefine st.expected[i];
         undefine st.issued[i];
         undefine st.done[i];
-        st.write_left[owner(i)] := WRITE_BURSTS;
+        st.write_left[owner(i)] := writes(owner(i));
         st.aw_count[owner(i)] := 0;
         st.b_count[owner(i)] := 0;
       endif;
@@ -300,6 +341,7 @@ ruleset ret: item_or_none_t; land: 0..2; resp: 0..2;
     if i < NUM_ITEMS then
       d := owner(i);
       if old.aborted[d] then
+        assert st.pending[d] >= old.write_left[d] "count taken below zero";
         st.pending[d] := st.pending[d] - old.write_left[d];
         st.write_left[d] := 0;
       elsif war_clear(old, d) then
@@ -402,7 +444,7 @@ ruleset ret: item_or_none_t; land: 0..2; resp: 0..2;
           st.fifo[st.fifo_count] := i;
           st.fifo_count := st.fifo_count + 1;
           st.step[i] := SEGMENT;
-          if is_append(i) then st.pending[d] := st.pending[d] + WRITE_BURSTS; endif;
+          if is_append(i) then st.pending[d] := st.pending[d] + writes(d); endif;
         endif;
         if st.step[i] = SEGMENT then
           st.expected[i] := bursts(i);

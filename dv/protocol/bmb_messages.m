@@ -3,9 +3,10 @@
 -- Two descriptors A and B of one sequence, two physical pages, three slots and two
 -- read IDs. A appends two chunks to page 1 and reads pages 0 and 1, B appends to page
 -- 0 and reads page 1. The block table gives A's second chunk the same page as its
--- first, either on the next logical page or on a later one, and the start state picks
--- which. Every read and write may complete in any order and any read or write response
--- may carry an error. The host may abort the sequence at any time.
+-- first, either on the next logical page or on a later one, and one descriptor is INT4
+-- and the other INT8. The start state picks both. Every read and write may complete in
+-- any order and any read or write response may carry an error. The host may abort the
+-- sequence at any time.
 
 const
   NUM_ITEMS: 6;
@@ -13,9 +14,9 @@ const
   NUM_SLOTS: 3;
   NUM_IDS: 2;
   NUM_DESC: 2;
-  WRITE_BURSTS: 2;
-  -- A logical page holds one chunk here, so only an aliased page can pass the limit
-  PEND_MAX: WRITE_BURSTS;
+  -- A chunk is one token, four writes for INT8 or FP8 and six for INT4
+  INT8_WRITES: 4;
+  INT4_WRITES: 6;
 
 type
   item_t: 0..NUM_ITEMS-1;
@@ -24,9 +25,9 @@ type
   desc_t: 0..NUM_DESC-1;
   page_t: 0..NUM_PAGES-1;
   burst_count_t: 0..2;
-  write_count_t: 0..WRITE_BURSTS;
-  pend_count_t: 0..2*WRITE_BURSTS;
-  landed_t: 0..NUM_DESC*WRITE_BURSTS;
+  write_count_t: 0..INT4_WRITES;
+  pend_count_t: 0..2*INT4_WRITES;
+  landed_t: 0..3*INT4_WRITES;
   step_t: enum {WAITING, SKIPPED, ALLOCATED, WRITING, DONE};
 
   item_r: record
@@ -34,7 +35,6 @@ type
     slot: slot_t;
     issued: burst_count_t;
     write_left: write_count_t;
-    aw_count: write_count_t;
     b_count: write_count_t;
   end;
 
@@ -58,6 +58,7 @@ var
   ids: array [id_t] of id_r;
   landed: array [page_t] of landed_t;
   pending: array [desc_t] of pend_count_t;
+  int4: array [desc_t] of boolean;
   aborted: array [desc_t] of boolean;
   bad_data: array [desc_t] of boolean;
   retired: array [desc_t] of boolean;
@@ -92,6 +93,17 @@ begin
   if d = 0 then return 1; else return 0; endif;
 end;
 
+function writes(d: desc_t): write_count_t;
+begin
+  if int4[d] then return INT4_WRITES; else return INT8_WRITES; endif;
+end;
+
+-- A logical page holds one token here, so only an aliased page can pass the limit
+function pend_max(d: desc_t): write_count_t;
+begin
+  return writes(d);
+end;
+
 function bursts(i: item_t): burst_count_t;
 begin
   if is_append(i) then return 1; else return 2; endif;
@@ -99,15 +111,15 @@ end;
 
 -- A page must hold exactly the appends of the reader and earlier descriptors
 function data_good(i: item_t): boolean;
-var writes: landed_t;
+var expected: landed_t;
 begin
-  writes := 0;
+  expected := 0;
   for j: item_t do
     if is_append(j) & owner(j) <= owner(i) & append_page(owner(j)) = page_of(i) then
-      writes := writes + WRITE_BURSTS;
+      expected := expected + writes(owner(j));
     endif;
   endfor;
-  return landed[page_of(i)] = writes;
+  return landed[page_of(i)] = expected;
 end;
 
 -- Slot and pending-append state
@@ -139,7 +151,7 @@ function page_alias(i: item_t): boolean;
 begin
   if !is_append(i) then return false; endif;
   if reopens(i) & adjacent then return true; endif;
-  return pending[owner(i)] + WRITE_BURSTS > PEND_MAX;
+  return pending[owner(i)] + writes(owner(i)) > pend_max(owner(i));
 end;
 
 function repeats_page(d: desc_t): boolean;
@@ -212,19 +224,20 @@ end;
 
 procedure finish_writes(i: item_t);
 begin
-  if items[i].write_left = 0 & items[i].aw_count = 0 & items[i].b_count = 0 then
+  if items[i].write_left = 0 & items[i].b_count = 0 then
     items[i].step := DONE;
     undefine items[i].write_left;
-    undefine items[i].aw_count;
     undefine items[i].b_count;
   endif;
 end;
 
--- Start state: A's second chunk on the next logical page or a later one
-ruleset next_page: boolean do
+-- Start state: A's second chunk on the next logical page or a later one, and which
+-- descriptor is INT4
+ruleset next_page: boolean; int4_desc: desc_t do
   startstate
   begin
     adjacent := next_page;
+    for d: desc_t do int4[d] := d = int4_desc; endfor;
     for i: item_t do
       undefine items[i];
       items[i].step := WAITING;
@@ -263,7 +276,7 @@ begin
   items[i].slot := s;
   items[i].issued := 0;
   if is_append(i) then
-    pending[owner(i)] := pending[owner(i)] + WRITE_BURSTS;
+    pending[owner(i)] := pending[owner(i)] + writes(owner(i));
   endif;
   next_item := next_item + 1;
 endrule;
@@ -292,6 +305,7 @@ rule "page alias"
   next_item < NUM_ITEMS & !aborted[owner(next_item)] & page_alias(next_item)
 ==>
 begin
+  assert reopens(next_item) | pending[owner(next_item)] != 0 "token turned away from an empty entry";
   aborted[owner(next_item)] := true;
   items[next_item].step := SKIPPED;
   next_item := next_item + 1;
@@ -355,6 +369,10 @@ ruleset r: id_t; fault: boolean do
     s := ids[r].slot;
     assert !slot_free(s) & slots[s].owner = i "burst delivered to a slot its item no longer owns";
     assert slots[s].done < slots[s].expected "burst beyond the expected count";
+    -- Short data needs an abort of the reader or an earlier descriptor, which stays set.
+    -- Checking here and not only at retirement keeps the failing runs of the variants short.
+    assert ids[r].good | exists e: desc_t do e <= owner(i) & aborted[e] endexists
+      "stale or early page data";
     slots[s].done := slots[s].done + 1;
     if !ids[r].good then bad_data[owner(i)] := true; endif;
     if fault then aborted[owner(i)] := true; endif;
@@ -406,36 +424,31 @@ ruleset i: item_t do
   begin
     release_slot(i);
     items[i].step := WRITING;
-    items[i].write_left := WRITE_BURSTS;
-    items[i].aw_count := 0;
+    items[i].write_left := writes(owner(i));
     items[i].b_count := 0;
   endrule;
 
+  -- A write lands as it issues. Every read that may overlap it waits for its B response
+  -- or, from an earlier descriptor, has returned before the issue, so a later landing
+  -- adds no order that the properties can see.
   rule "append write"
     items[i].step = WRITING & items[i].write_left > 0 & !aborted[owner(i)] & war_clear(i)
   ==>
   begin
     assert !(reopens(i) & adjacent) "token written to a repeated page";
     items[i].write_left := items[i].write_left - 1;
-    items[i].aw_count := items[i].aw_count + 1;
+    items[i].b_count := items[i].b_count + 1;
+    landed[append_page(owner(i))] := landed[append_page(owner(i))] + 1;
   endrule;
 
   rule "withdraw"
     items[i].step = WRITING & items[i].write_left > 0 & aborted[owner(i)]
   ==>
   begin
+    assert pending[owner(i)] >= items[i].write_left "count taken below zero";
     pending[owner(i)] := pending[owner(i)] - items[i].write_left;
     items[i].write_left := 0;
     finish_writes(i);
-  endrule;
-
-  rule "write lands"
-    items[i].step = WRITING & items[i].aw_count > 0
-  ==>
-  begin
-    items[i].aw_count := items[i].aw_count - 1;
-    items[i].b_count := items[i].b_count + 1;
-    landed[append_page(owner(i))] := landed[append_page(owner(i))] + 1;
   endrule;
 endruleset;
 
@@ -445,6 +458,7 @@ ruleset i: item_t; fault: boolean do
   ==>
   begin
     items[i].b_count := items[i].b_count - 1;
+    assert pending[owner(i)] > 0 "count taken below zero";
     pending[owner(i)] := pending[owner(i)] - 1;
     if fault then aborted[owner(i)] := true; endif;
     finish_writes(i);
@@ -481,7 +495,7 @@ invariant "slot owned by exactly its item"
   endforall;
 
 invariant "pending count within its limit"
-  forall d: desc_t do pending[d] <= PEND_MAX endforall;
+  forall d: desc_t do pending[d] <= pend_max(d) endforall;
 
 invariant "everything free at the end"
   (forall d: desc_t do retired[d] endforall) ->
