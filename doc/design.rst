@@ -1785,7 +1785,8 @@ that has stopped checking something shows up as a failing variant.
    * - bmb_messages
      - Message level. Steps fire in program order, allocate the lowest free slot and
        make pending-append entries per descriptor. Every burst, memory access, read
-       response, write landing and B response is a separate event, in any order. Page
+       response, write and B response is a separate event, in any order, and a write
+       lands in memory as it issues. Page
        segments may issue in any order, which covers the park queue, and the first
        burst of a page read waits for the entries of its page from its own and earlier
        descriptors. Any read or B response may carry an error, the host may abort the
@@ -1795,12 +1796,15 @@ that has stopped checking something shows up as a failing variant.
        and withdraws the appends it will not write. kvapp takes the rows of an aborted
        chunk without waiting for the write-after-read rule. A chunk step that repeats
        the page before, or whose add would take its entry past the limit, aborts its
-       descriptor (PAGE_ALIAS) and is skipped.
+       descriptor (PAGE_ALIAS) and is skipped. A chunk adds the writes of its format
+       to its entry, four for INT8 and six for INT4, and kvapp withdraws the same
+       number.
      - A appends two chunks to page 1 and reads pages 0 and 1, B of the same sequence
        appends to page 0 and reads page 1. A's second chunk is either on the next
        logical page (a repeated page) or on a later one, where only the count limit
-       applies. Six items, three slots, two read IDs, two bursts per page read, two
-       writes per chunk and a limit of one chunk per entry.
+       applies, and either A or B is INT4 and the other INT8, so four start states. Six
+       items, three slots, two read IDs, two bursts per page read, chunks of one token
+       and a limit of one token per entry (4 for INT8, 6 for INT4).
    * - bmb_issue_pipeline
      - Cycle level, with every decision taken on the registers of the cycle before.
        The sequencer fires one step a cycle, a blocked page read parks and its step
@@ -1811,9 +1815,10 @@ that has stopped checking something shows up as a failing variant.
        burst stage and its single cancel port. R returns one burst a cycle and B one
        response a cycle, and a withdraw and a B response can meet on one entry. An
        abort reaches the later descriptors of its sequence one cycle after it is set.
-     - A and B of one sequence both append to page 1 and read it, and C of another
-       sequence between them reads page 0. Five items, four slots, two read IDs, a
-       park queue of 2 and a segment FIFO of 2.
+     - A and B of one sequence both append one token to page 1 and read it, and C of
+       another sequence between them reads page 0. Either A or B is INT4, six writes to
+       its token, and the other INT8, four writes. Five items, four slots, two read IDs,
+       a park queue of 2 and a segment FIFO of 2.
    * - bmb_qbuf_handover
      - Message level. qload fills the two Q buffers in tile order, each once smax has
        handed it back. mac takes QK and PV into its load stage in order and takes a
@@ -1836,11 +1841,16 @@ The message and pipeline models assert the same properties:
 - At the end every slot, read ID and entry is free.
 - Every descriptor retires.
 
-The message model also asserts that no pending-append count passes its limit, that no
-token of a repeated page is written, and that a descriptor with a repeated append page
-never completes without an abort. The hand-over model asserts that a tile's QK and a
-marker only ever use their own tile's fill, that at most two markers wait in smax, and
-that every tile is written.
+Both models assert that no B response or withdraw takes a pending-append count below
+zero. The message model also asserts that no pending-append count passes its limit, that
+no chunk is turned away from an empty entry, that no token of a repeated page is
+written, and that a descriptor with a repeated append page never completes without an
+abort. It also checks each read's data when the read returns. Stale or early data is an
+error there unless the reader or an earlier descriptor of its sequence is aborted, which
+stays set. This check finds the failures of the variants in far fewer states than the
+one at retirement. The hand-over model asserts that a tile's QK and a marker only ever
+use their own tile's fill, that at most two markers wait in smax, and that every tile is
+written.
 
 That every descriptor retires and that every tile is written are rumur liveness
 properties, which hold when the goal can still be reached from every reachable state.
@@ -1848,7 +1858,7 @@ An abort always lets a run finish, so with an abort possible in every state the 
 would pass even over a hang. The message and pipeline models therefore have a rule that
 turns further errors and host aborts off, and the check must hold after it too.
 
-The last run gave these results:
+The last run, at commit c1ab3a3, gave these results:
 
 .. list-table::
    :header-rows: 1
@@ -1860,51 +1870,63 @@ The last run gave these results:
      - Time
    * - bmb_messages
      - No error
-     - 357,230
-     - 13 s
+     - 2,185,208
+     - 99 s
    * - bmb_issue_pipeline
      - No error
-     - 5,326
-     - 22 s
+     - 41,258
+     - 18 s
    * - bmb_qbuf_handover
      - No error
      - 5,528
      - 0 s
    * - Pipeline, one shared entry per page
      - Livelock
-     - 4,196
-     - 18 s
+     - 35,426
+     - 16 s
    * - Pipeline, write-after-read rule ignores parked reads
      - Stale or early data
-     - 10,247
-     - 12 s
+     - 117,200
+     - 15 s
+   * - Pipeline, INT4 token counted as four writes
+     - Count taken below zero
+     - 49
+     - 0 s
    * - Messages, a read waits for its own entries only
      - Stale or early data
-     - 339,041
-     - 5 s
+     - 908,919
+     - 14 s
    * - Messages, no write-after-read rule
      - Stale or early data
-     - 66,672
-     - 0 s
+     - 295,977
+     - 3 s
    * - Messages, cancel with the bursts done instead of issued
      - Burst in a slot its item no longer owns
-     - 4,610
+     - 9,709
      - 0 s
    * - Messages, dropped segment not cancelled
      - Hang
-     - 203,700
-     - 20 s
+     - 1,192,620
+     - 100 s
    * - Messages, no withdraw
      - Append entry left behind
-     - 338
+     - 830
      - 0 s
    * - Messages, no repeated-page check
      - Token written to a repeated page
-     - 9,636
+     - 38,236
      - 0 s
    * - Messages, no count limit
      - Pending count past its limit
-     - 5
+     - 10
+     - 0 s
+   * - Messages, INT4 token counted as four writes
+     - Count taken below zero
+     - 99
+     - 0 s
+   * - Messages, INT4 entries held to the INT8 limit
+     - Token turned away from an empty entry
+     - 4
      - 0 s
    * - Hand-over, no marker
      - QK on another tile's queries
@@ -1916,7 +1938,13 @@ The last run gave these results:
      - 0 s
 
 The variants stop at their first error, so their state counts vary between runs. The
-times were taken on a shared machine, and all of ``make model`` took under four minutes.
+times were taken on a shared machine, and all of ``make model`` took 5 min 16 s, each
+model and variant well inside its five-minute limit. The two INT4 variants of the
+message model count four writes for an INT4 token, as INT4-1 of the Design review
+describes, and hold an INT4 entry to the INT8 limit. The first takes an entry below zero
+with the fifth B response of the token, and the second turns the first INT4 token of an
+append away from an empty entry. The pipeline model's INT4 variant counts four as well
+and fails in the same way.
 
 The pipeline model found that run-ahead reads livelock with one shared entry per page.
 A appends position 16 and its read of page 1 parks. B's chunk then adds to the same
@@ -1935,16 +1963,23 @@ fill of an empty tile, and computes on that tile's queries. Without the hold in 
 an empty tile's buffer goes back and is filled for the next tile on it before mac takes
 the marker, which then spends that fill.
 
-The models leave out burst splitting (a page read is two bursts, a chunk source read one
-and a chunk two writes), the D = 128 split into K and V slots with the second lookup of
-the V half, Q rows and their slots, translations and the walker, the QK and PV
-interleave of tiles with more than one page, the hand-over of score banks, P buffers
-and accumulators, the shared quantizer, the two users of a page slot, the table's
-capacity of 16 entries, the aborted set, fetch and ring errors, and completion records.
-Aborts are modeled as flags with the later-descriptor rule, without statuses. A chunk
-touches one page, so the fold of a repeated second page into the chunk's first entry is
-left out. The pipeline model has one chunk per descriptor, so an add never meets a B
-response or a withdraw on one entry in the same cycle. The hand-over model has no aborts,
-because mac, smax and qload never see them. Skipping the rest of an aborted tile has no
-effect on the message model's properties, because the compute hand-over it protects is
-not part of that model.
+The models leave out burst splitting (a page read is two bursts in every format and a
+chunk source read one), the sub-scale bursts of INT4 page reads, the D = 128 split into
+K and V slots with the second lookup of the V half, Q rows and their slots, translations
+and the walker, the QK and PV interleave of tiles with more than one page, the hand-over
+of score banks, P buffers and accumulators, the shared quantizer, the two users of a
+page slot, the table's capacity of 16 entries, the aborted set, fetch and ring errors,
+and completion records. Aborts are modeled as flags with the later-descriptor rule,
+without statuses. FP8 is left out because its pages and writes count as INT8's. A chunk
+is one token, and the limit of an entry is one token of its format where the RTL allows
+16, so only a repeated or aliased page can reach it. In the message model a write lands
+in the step that issues it. A read that may overlap the write either waits for its B
+response or, for an earlier descriptor, has returned before the write could issue, so a
+later landing would add no order that the properties can see. Keeping them apart made
+the model run past the five-minute limit with six writes a token. A chunk touches one
+page, so the fold of a repeated second page into the chunk's first entry is left out.
+The pipeline model has one chunk per descriptor, so an add never meets a B response or a
+withdraw on one entry in the same cycle. The hand-over model has no aborts, because mac,
+smax and qload never see them. Skipping the rest of an aborted tile has no effect on the
+message model's properties, because the compute hand-over it protects is not part of
+that model.

@@ -371,7 +371,8 @@ covers it.
      - tb_bmb_rdma_kvbuf with reads in the release cycle, which also reaches the kvbuf
        cover of a reallocation right after a load. The top-level tests fp8_slot_reuse,
        fp8_one_page_b2b and fp8_one_page_b2b_fast reuse slots quickly and pass bit-exact,
-       but none of them reaches that exact cycle
+       but none of them can reach that exact cycle, because bmb_mac releases a slot in the
+       cycle after its last load (Verification, Cover points)
    * - FP8-3
      - The storage table gave partial-score banks of 352 bits and 36.9 KB of macros in
        all, which suggests that 28-bit FP8 scores overflow the banks and need rounding,

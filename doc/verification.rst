@@ -509,13 +509,11 @@ settings. Each runs one case.
        only in rows whose absmax has the fraction 0 or 96, where 448 / absmax is exact in
        binary. On the suite's seed five rows, in K and in V, have them
    * - fp8_malformed
-     - KV_FORMAT 3 with and without appends, and reserved flag bit 4 on an FP8 descriptor,
-       among good INT8 and FP8 descriptors of the same sequences. They complete MALFORMED
-       and abort nothing. The case was written while KV_FORMAT 2 was reserved, and its
-       two KV_FORMAT 2 descriptors (one at D = 64, one at D = 128, each with an append)
-       now read their sequences' FP8 pages as INT4 and append to them as INT4. They must
-       complete OK and bit-exact to the model, with the meaningless outputs that
-       Interface allows for a page read in another format
+     - KV_FORMAT 3 with and without appends at D = 64 and D = 128, and reserved flag bit
+       5 on an FP8 descriptor, among good INT8 and FP8 descriptors of the same sequences.
+       They complete MALFORMED and abort nothing. The later FP8 steps of their sequences
+       read the positions the malformed descriptors would have appended, and must
+       complete OK and bit-exact with the host's data there
    * - fp8_v_late, fp8_v_late_fast
      - D = 128 FP8 decodes with G of 4, 8 and 16, two of the sequences with every token
        exponent. The memory adds 400 cycles to every read in the V half of a D = 128 page
@@ -570,6 +568,15 @@ settings. Each runs one case.
        descriptors. These complete MALFORMED and abort nothing. INT8 and FP8 descriptors
        with such a scale_base are well-formed and must complete OK. The second run has read
        latency of 1 to 8 cycles, AR and W backpressure and B delays of up to 40 cycles
+   * - int4_reads_fp8_pages
+     - INT4 descriptors (KV_FORMAT 2) on two sequences whose pages the host wrote as FP8,
+       one at D = 64 and one at D = 128 with four query tokens. Each appends a token as
+       INT4, and a second INT4 step of its sequence reads it back, among FP8 and INT8
+       descriptors of other sequences. They read other addresses than the host wrote and
+       must complete OK and bit-exact to the model, with the meaningless outputs that
+       Interface allows for a page read in another format. No FP8 step follows them on
+       their sequences, because the engine keeps no order between overlapping pages of
+       different formats
    * - int4_prefill_chunks2, int4_prefill_chunks2_fast, int4_prefill_chunks4,
        int4_prefill_chunks4_fast
      - Tokens 0 to 15 of one INT4 page appended in two causal chunks of 8 or in four of
@@ -603,6 +610,9 @@ settings. Each runs one case.
        int4_err_range_bp, int4_err_append, int4_abort_clear, int4_abort_clear_fast
      - Read errors on INT4 data and sub-scale beats, write errors on appended rows and
        sub-scales, out-of-range entries and a host abort on INT4 pages (below)
+   * - mixed_formats_random, mixed_formats_random_fast, mixed_formats_random_reset
+     - A random ring of INT8, FP8 and INT4 sequences with appends, read and write faults,
+       two host aborts and, in the third run, a reset (below)
    * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
      - Read errors on a page beat, a scale line, a Q row, an append source row and a
        block-table beat (below)
@@ -868,9 +878,13 @@ to be READY before it reads the V token exponents) must be among them, so the re
 also fails when it is missing. Every FP8 test with D = 128 pages of more than one page
 per tile reaches it, fp8_v_late and throughput_decode_fp8 most often. The cover of
 bmb_kvbuf for a slot allocated in the cycle after a load from it (c_realloc_after_load)
-is reached only by tb_bmb_rdma_kvbuf. No top-level test reaches it, fp8_slot_reuse and
-fp8_one_page_b2b_fast included, and neither did FP8 decodes and random mixes at D = 64
-and D = 128 with G of 1 to 16 and read latencies of 1 to 300 cycles that we ran for it.
+is reached only by tb_bmb_rdma_kvbuf. No top-level test can reach it. bmb_mac is the only
+user of the load port, and it releases a slot from a register in the cycle after its
+last load, so the last release never falls in a cycle with a load of the same slot. At
+the top level a slot is allocated again two cycles after its last load at the earliest.
+The FP8 tests reach that often: a cover property of that sequence, added to a copy of
+bmb_kvbuf, counted 188 such reallocations in fp8_decode_d64_bp, 287 in fp8_slot_reuse
+and 851 in mixed_formats_random_fast.
 
 int4_subscale_reload of bmb_kvdec must be among the RTL's cover properties as well. It
 marks the tightest reload of the sub-scale register, a block's sub-scale word written
@@ -1204,6 +1218,20 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
      - 64 random descriptors over 10 sequences through a ring of 16 entries and a completion
        ring of 8 records, with 6 faults, two host aborts, long WREADY holds and slow B
        responses
+   * - mixed_formats_random, mixed_formats_random_fast, mixed_formats_random_reset
+     - 72 random descriptors over 12 sequences, each sequence INT8, FP8 or INT4 at
+       D = 64 or D = 128 (``int4_share`` and ``fp8_share``), with contexts of up to 434
+       tokens and appends of up to 16 tokens a step. On the suite's seed 30 descriptors
+       are INT8, 25 FP8 and 17 INT4, every format at both head sizes. Eight random
+       faults (as in err_random) hit every format: SLVERR or DECERR on output rows, a
+       log-sum-exp beat, append source rows, appended token scales and the K sub-scale
+       beat of an INT4 side entry. Two host aborts come at random cycles, one of them
+       while its sequence writes. Every status must be in the model's set and every
+       descriptor that completes OK bit-exact. The runs ended with 46 OK, 2 READ_ERROR,
+       2 WRITE_ERROR and 22 ABORTED records. The first run has AR, R and W backpressure
+       and B delays of up to 50 cycles, the second read latency of 1 to 8 cycles, WREADY
+       holds and B delays of up to 100 cycles, and the third a reset at cycle 20,000
+       with four reads open and 6 of 72 records in, after which the case runs again
    * - ring_wrap_set_full
      - err_set_full with 24 descriptors over three sequences through a ring of 4 entries.
        While the failing descriptor holds retirement, fetch stops and the host finds the

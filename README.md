@@ -134,11 +134,11 @@ measured results below each name the commit they were measured on.
 | SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit bcb10ec with the INT4 format, the same as at the release | `make synth` |
 | Logic area outside macros over MAC array area | at most 2.0 | 1.93: 85,968 um2 of logic, 44,573 um2 of it in the array, at commit bcb10ec with the INT4 format (1.89 at 24b3b0b without it, 1.98 at the release, see Area by unit) | `make synth` |
 | Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +835.9 ps, no failing endpoint, at commit bcb10ec (+914.9 ps at 24b3b0b) | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 247 passed (238 top-level, 9 unit), 0 failed, at commit 4428f76 | `make test` (`make coverage` in CI) |
+| Unit and top-level tests | all pass | 247 passed (238 top-level, 9 unit), 0 failed, at commit 4428f76. The four top-level tests added since (int4_reads_fp8_pages, mixed_formats_random and its _fast and _reset runs) and the changed fp8_malformed passed on their own at commit 2540b70 | `make test` (`make coverage` in CI) |
 | Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues): 48 on the RTL of bcb10ec and m023 at 4428f76, whose RTL differs only in how one package constant is written. The ten rows drawn over the INT4 lines are included | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard, now with INT4 descriptors, bounded at depth 16), 4 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit 4428f76 | `make formal` |
-| Protocol models | no error | all three passed (357,230, 5,326 and 5,528 states) with PAGE_ALIAS and the no_pages marker modelled, and the eleven rule-removal variants failed as they must, at commit 8f08f38. They were not run again for the FP8 and INT4 formats. INT4 changes the number of writes an append token owes (six instead of four), and the models were not changed for it | `make model` |
+| Protocol models | no error | all three passed (2,185,208, 41,258 and 5,528 states) with INT8 tokens of four writes and INT4 tokens of six, PAGE_ALIAS and the no_pages marker modelled, and the fourteen rule-removal variants, three of them for INT4, failed as they must, at commit c1ab3a3, in 5 min 16 s with every run under 100 s. FP8 is modelled as INT8, whose writes it shares (Design, Protocol models) | `make model` |
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 20 of the 22 layout tops pass on the RTL of main: bmb_sched, bmb_qload, bmb_kvapp and bmb_mac_ctrl at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_mac_acc and bmb_norm_lanes changed only in declarations since their layouts (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlists of commit bcb10ec, whose RTL is that of main, and of 24b3b0b | `make gls-x` |
 | Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles), fp8_one_page_b2b (3,482 cycles) and int4_app_boundary (7,450 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit bcb10ec, whose RTL is that of main, with the cell models that Yosys makes from the Liberty functions, in 37 min (Verification, Gate-level checks). FP8 alone passed the first two on the netlist of 5b2b565 | `make gls` |
@@ -336,7 +336,10 @@ Verification, Place and route.
   results).
 - The reallocation of a slot in the cycle right after a load of its last word (the case of
   FP8-2 in Design review) is reached only in the unit testbench tb_bmb_rdma_kvbuf. The
-  FP8 top-level tests reuse slots quickly but none reaches that exact cycle.
+  FP8 top-level tests reuse slots quickly but none reaches that exact cycle, and none can,
+  because bmb_mac releases a slot in the cycle after its last load. At the top level a
+  slot comes back two cycles after its last load at the earliest, which the FP8 tests
+  reach often (Verification, Cover points).
 - The read-port use of the target case with INT4 pages is 52.3 % on the suite's seed, a
   miss of the 90 % target. An INT4 page at D = 128 is 68 beats but still takes 130 array
   cycles, because the array loads one token's slice per cycle whatever the format and QK
@@ -350,10 +353,6 @@ Verification, Place and route.
 - INT4 pages and INT8 or FP8 pages of one pool overlap in memory, and the engine orders
   appends and reads by page number, not by address, so it keeps no order between
   overlapping pages of different formats. Interface makes this a host rule.
-- fp8_malformed was written when KV_FORMAT 2 was malformed. Two of its descriptors use
-  KV_FORMAT 2, which is now INT4, so they read their sequences' FP8 pages as INT4 and
-  complete OK, bit-exact to the model and with the meaningless outputs Interface allows.
-  Its KV_FORMAT 3 descriptors and int4_malformed cover the MALFORMED rule.
 - Two mutants drawn over the INT4 lines are waived as equivalent (`dv/mutants/waivers.txt`):
   m050 widens the load enable of data registers that are read only in the cycle after an
   INT4 load, and m058 changes a field of the query beat that bmb_qload never reads. No
