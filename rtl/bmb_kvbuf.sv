@@ -756,6 +756,11 @@ module bmb_kvbuf
     c_realloc_after_load :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
         load_hit[s] && state_r[s] == SLOT_READY && state_nxt[s] == SLOT_FREE ##1 alloc_hit[s]);
+
+    // The earliest reallocation after a load that the registered release of bmb_mac allows
+    c_realloc_after_release :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        load_hit[s] ##1 (state_r[s] == SLOT_READY && state_nxt[s] == SLOT_FREE) ##1 alloc_hit[s]);
   end
 `endif
 
