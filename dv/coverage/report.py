@@ -13,7 +13,8 @@ COVERAGE_OFF = re.compile(r"/\*\s*verilator\s+coverage_off\s*\*/")
 COVERAGE_ON = re.compile(r"/\*\s*verilator\s+coverage_on\s*\*/")
 REASON = re.compile(r"^\s*//\s*(\S.*)$")
 # Cover properties of the RTL that must be in the data, so that one renamed or dropped is not missed
-RTL_COVERS = ("fp8_fold_waits_v_slot", "int4_subscale_reload")
+RTL_COVERS = ("fp8_fold_waits_v_slot", "int4_subscale_reload", "c_realloc_after_release", "topk_hold_selection",
+              "topk_tie_boundary", "topk_saturated_key", "topk_backpressure")
 # Testbench cover points held to the same rule
 TB_COVERS = ("int4_g0", "int4_g15", "int4_minus8", "int4_d64_group_0", "int4_d64_group_1",
              "int4_d128_group_0", "int4_d128_group_1", "int4_d128_group_2", "int4_d128_group_3",
