@@ -410,7 +410,10 @@ module tb_bmb_sched;
 
   // Reference model: items and commands of one descriptor in program order
   function automatic bit is_malformed(desc_t d);
-    if (d.flags[7:4] != 0 || d.flags[3:2] == 3) return 1'b1;
+    if (d.flags[7:5] != 0 || d.flags[3:2] == 3) return 1'b1;
+    if (d.top_k > 32) return 1'b1;
+    if (d.top_k != 0 && (!d.flags[4] || d.window != 0 || d.local_pages == 0)) return 1'b1;
+    if (d.flags[4] && d.sum_bt_ptr % 32 != 0) return 1'b1;
     if (d.group == 0 || d.group > 16) return 1'b1;
     if (d.ctx_len == 0 || d.ctx_len > 32768) return 1'b1;
     if (longint'(d.app_count) > longint'(d.ctx_len)) return 1'b1;
@@ -952,7 +955,7 @@ module tb_bmb_sched;
     d.scale_base = '0;
     d.flags = 8'h0c;
     add_raw(d);
-    d.flags = 8'h15;
+    d.flags = 8'h25;
     add_raw(d);
     d.flags = 8'h80;
     add_raw(d);
