@@ -1430,9 +1430,10 @@ def merge(lanes, addr, new, earlier):
         if old[2] < new[2]:
             earlier.setdefault(addr, old[1])
         lanes[addr] = new
-    elif old[0] == "E" and new[0] == "E" and old[2] < new[2] and addr not in earlier:
+    elif old[0] in "EC" and new[0] == "E" and old[2] < new[2] and addr not in earlier:
         # written again by a later descriptor, whose value must stay
-        earlier[addr] = old[1]
+        if old[1] != new[1]:
+            earlier[addr] = old[1]
         lanes[addr] = new
     else:
         raise ValueError(f"byte {addr:010x} written by descriptors {old[2]} and {new[2]} with no fixed final value")
