@@ -30,8 +30,10 @@ RANDOM_DEFAULTS = {
 }
 RANDOM_ERROR_KINDS = ["page", "scale", "q", "app", "bt", "out", "lse", "app_k", "app_scale", "range"]
 RESP_CODES = {"SLVERR": ref.RESP_SLVERR, "DECERR": ref.RESP_DECERR}
-# Traffic a reset action can wait for
-RESET_EVENTS = ("fetch", "read", "write", "append", "abort", "apb")
+# Traffic a reset or an ABORT can wait for
+RESET_EVENTS = ("fetch", "read", "write", "append", "abort", "apb", "summary", "between", "attend")
+# Events of the sparse phases of the sequence named by param, with the tiles with candidates each needs
+PHASE_EVENTS = {"summary": 1, "between": 1, "attend": 2}
 # Registers read back after a reset: none, the engine state, or every register
 RESET_CHECKS = ("none", "state", "all")
 KV_FORMATS = {"int8": ref.KV_INT8, "fp8": ref.KV_FP8, "int4": ref.KV_INT4}
@@ -1307,6 +1309,19 @@ class CaseBuilder:
             if sum(1 for desc in self.descs if desc["seq"] == self.descs[k]["seq"]) != 1:
                 raise ValueError(f"descriptor {k} of the pair sweep shares its sequence")
 
+    def check_event(self, item, kind, arg):
+        """A reset of at least one cycle or an ABORT may wait for traffic. A sparse phase event must be
+        able to come, so its sequence needs tiles with candidates."""
+        event = item["on"]
+        if kind not in ("reset", "abort") or event not in RESET_EVENTS or (kind == "reset" and arg < 1):
+            raise ValueError(f"bad host event {item}")
+        if event in PHASE_EVENTS:
+            seq = int(item.get("param", 0))
+            tiles = sum(1 for fields in self.fields if fields["seq_id"] == seq and fields["top_k"] and not ref.is_malformed(fields)
+                        for _, _, candidates in self.sparse_tiles(fields) if candidates > 0)
+            if tiles < PHASE_EVENTS[event]:
+                raise ValueError(f"{event} event of sequence {seq}, which has {tiles} tiles with candidates")
+
     def host_plan(self):
         """Records known in and RING_TAIL in force at each host action, in list order.
 
@@ -1357,8 +1372,7 @@ class CaseBuilder:
             flags = ",".join(name for name in ("refused", "once", "check") if item.get(name)) or "-"
             line = f"{trigger} {value:x} {kind} {arg:x} {flags}"
             if "on" in item:
-                if kind != "reset" or item["on"] not in RESET_EVENTS or arg < 1:
-                    raise ValueError(f"bad reset event {item}")
+                self.check_event(item, kind, arg)
                 line += f" {item['on']} {int(item.get('param', 0)):x}"
             if grow_addr is not None:
                 line += f" at {grow_addr:x}"
