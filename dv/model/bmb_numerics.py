@@ -504,6 +504,10 @@ def score_key(best):
     return min(KEY_MAX, max(KEY_MIN, best >> KEY_SHIFT))
 
 
+def key_saturates(best):
+    return not KEY_MIN <= best >> KEY_SHIFT <= KEY_MAX
+
+
 # Online softmax
 
 @dataclass

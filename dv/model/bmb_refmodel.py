@@ -246,6 +246,15 @@ class Selection:
     # key of each candidate page, None when its summary page is out of range
     keys: list = field(default_factory=list)
     selected: list = field(default_factory=list)
+    # a candidate's largest score lies beyond the key range
+    saturated: bool = False
+
+    @property
+    def tie(self):
+        """The last selected key equals the best key left out, so page order decides between them."""
+        ranked = rank_pages(self.keys)
+        count = len(self.selected)
+        return 0 < count < len(ranked) and self.keys[ranked[count - 1]] == self.keys[ranked[count]]
 
     @property
     def window(self):
@@ -276,14 +285,14 @@ def summary_slot(desc, d, page, slot):
     return row % (1 << 40), (desc["scale_base"] + side_bytes(desc) * page + 2 * slot) % (1 << 40)
 
 
-def summary_keys(q_int, q_scale, rows, scales):
-    """Keys of summary rows: each row scored as an INT8 K token against every query row, the largest kept."""
+def summary_maxima(q_int, q_scale, rows, scales):
+    """Largest score of each summary row over the query rows, the row scored as an INT8 K token."""
     dots = q_int @ rows.T
-    keys = []
-    for t in range(rows.shape[0]):
-        best = max(nm.score(int(dots[r, t]), qm, qe, scales[t]) for r, (qm, qe) in enumerate(q_scale))
-        keys.append(nm.score_key(best))
-    return keys
+    return [max(nm.score(int(dots[r, t]), qm, qe, scales[t]) for r, (qm, qe) in enumerate(q_scale)) for t in range(rows.shape[0])]
+
+
+def summary_keys(q_int, q_scale, rows, scales):
+    return [nm.score_key(best) for best in summary_maxima(q_int, q_scale, rows, scales)]
 
 
 def rank_pages(keys):
@@ -304,7 +313,9 @@ def select_pages(mem, desc, d, q_int, q_scale, first_token, last_token):
         sel.summary_pages.append(page)
         row, scale = summary_slot(desc, d, page, 0)
         rows = mem.read_i8s(row, SUMMARY_ENTRIES * d).reshape(SUMMARY_ENTRIES, d)[:count]
-        sel.keys += summary_keys(q_int, q_scale, rows, mem.read_u16s(scale, SUMMARY_ENTRIES)[:count])
+        maxima = summary_maxima(q_int, q_scale, rows, mem.read_u16s(scale, SUMMARY_ENTRIES)[:count])
+        sel.keys += [nm.score_key(best) for best in maxima]
+        sel.saturated |= any(nm.key_saturates(best) for best in maxima)
     sel.selected = rank_pages(sel.keys)[:min(desc["top_k"], candidates)]
     return sel
 

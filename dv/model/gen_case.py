@@ -1461,7 +1461,9 @@ def write_sparse_reads(out, builder, result):
     of every summary page it scores and the 32-byte scale beat at the start of its side entry.
     SUMPAGE gives sequence, data address, data bytes and scale address of every summary page, whose
     rows are INT8 in any pool. SELECT gives descriptor, tile, candidates c, last page and the selected
-    logical pages in rank order. The tile reads those pages, then pages c to last, each once."""
+    logical pages in rank order. The tile reads those pages, then pages c to last, each once. KEYS gives
+    descriptor, tile, 1 when the last selected key equals the best key left out, and 1 when a candidate's
+    key was clamped."""
     tables = {seq.sum_bt_ptr: seq.sum_bt_bytes for seq in builder.seqs.values() if seq.summary}
     for seq in builder.seqs.values():
         for page in seq.sum_pages:
@@ -1479,6 +1481,7 @@ def write_sparse_reads(out, builder, result):
             continue
         pages = "".join(f" {page:x}" for page in sel.selected)
         out.write(f"SELECT {tile.desc_index:x} {tile.tile:x} {sel.candidates:x} {sel.last:x}{pages}\n")
+        out.write(f"KEYS {tile.desc_index:x} {tile.tile:x} {int(sel.tie)} {int(sel.saturated)}\n")
 
 
 def write_case(builder, result, outdir):

@@ -383,14 +383,15 @@ def exact_score(dot, qm, qe, kscale):
     return -mag if dot < 0 else mag
 
 
-def plain_keys(q_rows, summaries, scales, d):
+def plain_keys(q_rows, summaries, scales, d, clamp=True):
     """Keys from the query rows and summaries: exact scores, the largest over the rows, floor(Mx / 16) clamped."""
     quantized = [nm.quantize_row(bits, d, True) for bits in q_rows]
     keys = []
     for row, scale in zip(summaries, scales):
         best = max(exact_score(sum(int(a) * int(b) for a, b in zip(fine, row)), qm, qe, scale)
                    for fine, (qm, qe) in quantized)
-        keys.append(max(-32768, min(32767, math.floor(Fraction(best, 16)))))
+        key = math.floor(Fraction(best, 16))
+        keys.append(max(-32768, min(32767, key)) if clamp else key)
     return keys
 
 
@@ -570,6 +571,8 @@ def check_sparse_case():
         case.write_text(gen_case.json.dumps(SPARSE_CASE))
         builder, result = gen_case.generate(case, pathlib.Path(folder) / "out")
         reads = (pathlib.Path(folder) / "out" / "reads.txt").read_text()
+    key_lines = {tuple(int(word, 16) for word in line.split()[1:3]): line.split()[3:]
+                 for line in reads.splitlines() if line.startswith("KEYS ")}
     problems = []
     expected = {}
     found = dict(planted=0, tied=0, saturated=0, dense=0)
@@ -587,6 +590,7 @@ def check_sparse_case():
             q_rows = [builder.mem.read_u16s(fields["q_ptr"] + 2 * d * (fields["group"] * first + r), d)
                       for r in range(rows)]
             keys = []
+            wide = []
             seq = builder.seqs[fields["seq_id"]]
             for index in range(-(-sel.candidates // 16)):
                 row, scale = ref.summary_slot(fields, d, seq.sum_pages[index], 0)
@@ -595,7 +599,14 @@ def check_sparse_case():
                 count = min(16, sel.candidates - 16 * index)
                 summaries = builder.mem.read_i8s(row, 16 * d).reshape(16, d)[:count]
                 keys += plain_keys(q_rows, summaries, builder.mem.read_u16s(scale, 16)[:count], d)
+                wide += plain_keys(q_rows, summaries, builder.mem.read_u16s(scale, 16)[:count], d, clamp=False)
             chosen = insertion_select(keys, sel.candidates, fields["top_k"])
+            left = [keys[page] for page in range(sel.candidates) if page not in chosen]
+            tie = int(bool(left) and keys[chosen[-1]] == max(left))
+            clamped = int(any(not -32768 <= key <= 32767 for key in wide))
+            if key_lines.get((tile.desc_index, tile.tile)) != [str(tie), str(clamped)]:
+                problems.append(f"desc {tile.desc_index} tile {tile.tile}: KEYS {key_lines.get((tile.desc_index, tile.tile))}, "
+                                f"tie {tie} saturated {clamped}")
             if chosen != sel.selected or keys != sel.keys:
                 problems.append(f"desc {tile.desc_index} tile {tile.tile}: selection {sel.selected} for {chosen}")
             if pages != chosen + list(range(sel.candidates, sel.last + 1)):
