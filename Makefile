@@ -99,7 +99,7 @@ netlist-sim:
 	python3 dv/run_tests.py --rtl $(BUILD)/netlist/rtl --build $(BUILD)/netlist/tb --only $(NETLIST_TESTS) --jobs 2
 
 accuracy:
-	python3 dv/run_tests.py --build $(BUILD)/tb --only accuracy_full,accuracy_full_fp8,accuracy_full_int4
+	python3 dv/run_tests.py --build $(BUILD)/tb --only accuracy_full,accuracy_full_fp8,accuracy_full_int4,accuracy_full_sparse
 
 tables:
 	python3 rtl/gen_tables.py
