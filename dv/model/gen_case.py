@@ -30,8 +30,10 @@ RANDOM_DEFAULTS = {
 }
 RANDOM_ERROR_KINDS = ["page", "scale", "q", "app", "bt", "out", "lse", "app_k", "app_scale", "range"]
 RESP_CODES = {"SLVERR": ref.RESP_SLVERR, "DECERR": ref.RESP_DECERR}
-# Traffic a reset action can wait for
-RESET_EVENTS = ("fetch", "read", "write", "append", "abort", "apb")
+# Traffic a reset or an ABORT can wait for
+RESET_EVENTS = ("fetch", "read", "write", "append", "abort", "apb", "summary", "between", "attend")
+# Events of the sparse phases of the sequence named by param, with the tiles with candidates each needs
+PHASE_EVENTS = {"summary": 1, "between": 1, "attend": 2}
 # Registers read back after a reset: none, the engine state, or every register
 RESET_CHECKS = ("none", "state", "all")
 KV_FORMATS = {"int8": ref.KV_INT8, "fp8": ref.KV_FP8, "int4": ref.KV_INT4}
@@ -1307,6 +1309,19 @@ class CaseBuilder:
             if sum(1 for desc in self.descs if desc["seq"] == self.descs[k]["seq"]) != 1:
                 raise ValueError(f"descriptor {k} of the pair sweep shares its sequence")
 
+    def check_event(self, item, kind, arg):
+        """A reset of at least one cycle or an ABORT may wait for traffic. A sparse phase event must be
+        able to come, so its sequence needs tiles with candidates."""
+        event = item["on"]
+        if kind not in ("reset", "abort") or event not in RESET_EVENTS or (kind == "reset" and arg < 1):
+            raise ValueError(f"bad host event {item}")
+        if event in PHASE_EVENTS:
+            seq = int(item.get("param", 0))
+            tiles = sum(1 for fields in self.fields if fields["seq_id"] == seq and fields["top_k"] and not ref.is_malformed(fields)
+                        for _, _, candidates in self.sparse_tiles(fields) if candidates > 0)
+            if tiles < PHASE_EVENTS[event]:
+                raise ValueError(f"{event} event of sequence {seq}, which has {tiles} tiles with candidates")
+
     def host_plan(self):
         """Records known in and RING_TAIL in force at each host action, in list order.
 
@@ -1357,8 +1372,7 @@ class CaseBuilder:
             flags = ",".join(name for name in ("refused", "once", "check") if item.get(name)) or "-"
             line = f"{trigger} {value:x} {kind} {arg:x} {flags}"
             if "on" in item:
-                if kind != "reset" or item["on"] not in RESET_EVENTS or arg < 1:
-                    raise ValueError(f"bad reset event {item}")
+                self.check_event(item, kind, arg)
                 line += f" {item['on']} {int(item.get('param', 0)):x}"
             if grow_addr is not None:
                 line += f" at {grow_addr:x}"
@@ -1430,9 +1444,10 @@ def merge(lanes, addr, new, earlier):
         if old[2] < new[2]:
             earlier.setdefault(addr, old[1])
         lanes[addr] = new
-    elif old[0] == "E" and new[0] == "E" and old[2] < new[2] and addr not in earlier:
+    elif old[0] in "EC" and new[0] == "E" and old[2] < new[2] and addr not in earlier:
         # written again by a later descriptor, whose value must stay
-        earlier[addr] = old[1]
+        if old[1] != new[1]:
+            earlier[addr] = old[1]
         lanes[addr] = new
     else:
         raise ValueError(f"byte {addr:010x} written by descriptors {old[2]} and {new[2]} with no fixed final value")
@@ -1446,7 +1461,9 @@ def write_sparse_reads(out, builder, result):
     of every summary page it scores and the 32-byte scale beat at the start of its side entry.
     SUMPAGE gives sequence, data address, data bytes and scale address of every summary page, whose
     rows are INT8 in any pool. SELECT gives descriptor, tile, candidates c, last page and the selected
-    logical pages in rank order. The tile reads those pages, then pages c to last, each once."""
+    logical pages in rank order. The tile reads those pages, then pages c to last, each once. KEYS gives
+    descriptor, tile, 1 when the last selected key equals the best key left out, and 1 when a candidate's
+    key was clamped."""
     tables = {seq.sum_bt_ptr: seq.sum_bt_bytes for seq in builder.seqs.values() if seq.summary}
     for seq in builder.seqs.values():
         for page in seq.sum_pages:
@@ -1464,6 +1481,7 @@ def write_sparse_reads(out, builder, result):
             continue
         pages = "".join(f" {page:x}" for page in sel.selected)
         out.write(f"SELECT {tile.desc_index:x} {tile.tile:x} {sel.candidates:x} {sel.last:x}{pages}\n")
+        out.write(f"KEYS {tile.desc_index:x} {tile.tile:x} {int(sel.tie)} {int(sel.saturated)}\n")
 
 
 def write_case(builder, result, outdir):
