@@ -64,7 +64,7 @@ pnr-report:
 
 # Netlist checks of the bmb_top netlist that make synth left in BUILD
 GLS_NETLIST = $(BUILD)/synth/results/asap7/bmb/base/1_2_yosys.v
-GLS_TESTS ?= four_sequences,fp8_one_page_b2b,int4_app_boundary
+GLS_TESTS ?= four_sequences,fp8_one_page_b2b,int4_app_boundary,topk3_g1_20
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 ASAP7_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
@@ -89,7 +89,7 @@ gls-x:
 	vvp -n $(BUILD)/gls/tb_x.vvp
 
 # Generic netlist of bmb_top from the synthesis frontend, through the top-level testbench
-NETLIST_TESTS ?= four_sequences,mixed_dims,long_random,accuracy_ci,prefill_causal,decode_g16_d128,err_random_1,abort_clear,fp8_mixed_formats,fp8_special_bytes,accuracy_ci_fp8,int4_mixed_formats,int4_specials,accuracy_ci_int4
+NETLIST_TESTS ?= four_sequences,mixed_dims,long_random,accuracy_ci,prefill_causal,decode_g16_d128,err_random_1,abort_clear,fp8_mixed_formats,fp8_special_bytes,accuracy_ci_fp8,int4_mixed_formats,int4_specials,accuracy_ci_int4,sparse_mixed,topk3_g1_20,sparse_abort_between,accuracy_ci_sparse
 
 netlist-sim:
 	mkdir -p $(BUILD)/netlist/rtl
