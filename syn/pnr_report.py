@@ -11,6 +11,7 @@ CORNERS = ("WC", "BC")
 # Units that are not laid out whole
 SIZE_NOTES = {
     "bmb_smax_ctrl": "part of bmb_smax",
+    "bmb_smax_cand": "part of bmb_smax",
     "bmb_smax_exp": "part of bmb_smax",
     "bmb_smax_pquant": "part of bmb_smax",
     "bmb_smax_row": "part of bmb_smax",
@@ -28,8 +29,8 @@ SIZE_NOTES = {
 # Every layout top of the block, in the order of the README table
 UNITS = ["bmb_csr", "bmb_cmdq", "bmb_kvapp", "bmb_wdma", "bmb_rdma", "bmb_bwalk", "bmb_kvbuf",
          "bmb_sched", "bmb_qload", "bmb_smax_ctrl", "bmb_smax_row", "bmb_smax_score", "bmb_smax_exp",
-         "bmb_smax_pquant", "bmb_norm_ctrl", "bmb_norm_lanes", "bmb_norm_recip", "bmb_mac_array",
-         "bmb_mac_score", "bmb_mac_acc", "bmb_mac_ctrl", "bmb_kvdec", "bmb_topk"]
+         "bmb_smax_pquant", "bmb_smax_cand", "bmb_norm_ctrl", "bmb_norm_lanes", "bmb_norm_recip",
+         "bmb_mac_array", "bmb_mac_score", "bmb_mac_acc", "bmb_mac_ctrl", "bmb_kvdec", "bmb_topk"]
 
 # The array may be laid out with fewer lanes than the block has
 BLOCK_LANES = re.compile(r"localparam\s+int\s+LANES\s*=\s*([0-9]+)\s*;")
