@@ -95,6 +95,8 @@ module bmb_sched_plan
   logic desc_take;
   logic desc_done;
   logic hoist_ready;
+  logic sel_valid_r;
+  logic same_seq_r;
   logic d128;
   logic causal;
   logic summary;
@@ -197,9 +199,12 @@ module bmb_sched_plan
   // cmdq's port. The next descriptor is taken in the cycle the end record goes, which
   // lets cmdq fetch it from its RAM while this one is planned. While the last attention
   // phase of a descriptor waits for its selection, the next one is taken early, so its
-  // first items can go ahead of that phase.
+  // first items can go ahead of that phase. The early take looks at topk's valid of the
+  // cycle before, to keep topk off cmdq's ready. A selection that arrives in the cycle of
+  // the take still sends the held phase first, with its end, and the early descriptor then
+  // waits in the register.
   assign desc_done = state_r == P_END && !hold_r && i_rec_ready && !job_valid_r;
-  assign hoist_ready = state_r == P_END && hold_r && !hold_end_r && !i_sel_valid && !job_valid_r;
+  assign hoist_ready = state_r == P_END && hold_r && !hold_end_r && !sel_valid_r && !job_valid_r;
   assign o_desc_ready = !desc_valid_r || desc_done || hoist_ready;
   assign desc_take = i_desc_valid && o_desc_ready;
 
@@ -210,6 +215,14 @@ module bmb_sched_plan
       desc_valid_r <= 1'b1;
     end else if (desc_done) begin
       desc_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_valid_r <= 1'b0;
+    end else begin
+      sel_valid_r <= i_sel_valid;
     end
   end
 
@@ -391,8 +404,19 @@ module bmb_sched_plan
   // Hoisting. The next descriptor goes ahead of the held phase only when it belongs to
   // another sequence and is well formed. It shares the held phase's sequence exactly when
   // the queue marks the held entry as older than it, because that entry is still queued.
-  assign same_seq = i_older[desc_cmd_r.qid][held_r.qid];
-  assign hoist_block = hold_end_r && !cross_r && (malformed || same_seq);
+  // We note that at the early take, so cmdq's older masks do not reach the record valid.
+  // Both entries stay queued until the held phase ends, so the mask bit cannot change in
+  // between.
+  assign same_seq = i_older[i_desc.qid][held_r.qid];
+  assign hoist_block = hold_end_r && !cross_r && (malformed || same_seq_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      same_seq_r <= 1'b0;
+    end else if (hoist_ready && desc_take) begin
+      same_seq_r <= same_seq;
+    end
+  end
 
   // Selection list
   assign o_sel_ready = state_r == P_SELECT;
@@ -547,9 +571,12 @@ module bmb_sched_plan
         if (!hold_r) begin
           o_rec_valid = !job_valid_r;
           if (desc_done) state_nxt = P_IDLE;
-        end else if (hold_end_r || i_sel_valid) begin
+        end else if (hold_end_r || sel_valid_r) begin
           flush_start  = 1'b1;
           flush_return = P_END;
+        end else if (i_sel_valid) begin
+          flush_start  = 1'b1;
+          flush_return = desc_take ? P_IDLE : P_END;
         end else if (desc_take) begin
           state_nxt = P_IDLE;
         end
@@ -780,7 +807,7 @@ module bmb_sched_plan
 
   a_desc_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      desc_take |-> !desc_valid_r || state_nxt == P_IDLE)
+      desc_take |-> !desc_valid_r || state_nxt == P_IDLE || hoist_ready && state_nxt == P_SELECT)
   else $error("bmb_sched_plan: descriptor taken over one still in work");
 
   a_job_stable :
@@ -876,6 +903,17 @@ module bmb_sched_plan
       state_r == P_IDLE && rec_push && hold_r |-> hold_end_r && !malformed &&
       !i_older[desc_cmd_r.qid][held_r.qid] && desc_cmd_r.qid != held_r.qid)
   else $error("bmb_sched_plan: descriptor hoisted over a phase of its sequence");
+
+  a_same_seq_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_IDLE && hold_end_r && !cross_r |->
+      same_seq_r == i_older[desc_cmd_r.qid][held_r.qid])
+  else $error("bmb_sched_plan: older mask of the early descriptor changed after its take");
+
+  a_sel_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == P_END && sel_valid_r |-> i_sel_valid)
+  else $error("bmb_sched_plan: selection withdrawn before it was taken");
 
   a_hoist_tile_other_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
