@@ -328,7 +328,14 @@ def sparse_random(descs, spec, rng):
         if rng.random() < spec.get("dense", 0.0):
             continue
         desc["top_k"] = int(rng.integers(top_k[0], top_k[1] + 1))
-        desc["local"] = int(rng.integers(local[0], local[1] + 1))
+        high = local[1]
+        if spec.get("candidates"):
+            # L stays at or below the last page of the first tile, which has the fewest candidates
+            first = min(desc["q_pos"], desc["ctx_len"] - 1) if desc["causal"] else desc["ctx_len"] - 1
+            high = min(high, first >> 4)
+            if high < local[0]:
+                raise ValueError(f"sparse: a context of {desc['ctx_len']} tokens leaves no candidates at L = {local[0]}")
+        desc["local"] = int(rng.integers(local[0], high + 1))
         for option in ("plant", "saturate", "tie"):
             if rng.random() < spec.get(option, 0.0):
                 desc[option] = int(rng.integers(1, 4)) if option == "plant" else True
@@ -477,10 +484,11 @@ class CaseBuilder:
       fp8_exp_random   share of the FP8 sequences written with random largest exponents
       int4_specials, int4_app_rows, int4_group_spread   passed to every descriptor of an
                        INT4 sequence
-      sparse           {"share", "top_k", "local", "sum_host", "dense", "plant", "saturate", "tie"}:
-                       share of sparse sequences (1), ranges of top_k ([1, 32]) and L ([1, 8]),
-                       and the shares of host summaries (1), of dense SUMMARY descriptors (0) and
-                       of descriptors with each option (0)
+      sparse           {"share", "top_k", "local", "sum_host", "dense", "plant", "saturate", "tie",
+                       "candidates"}: share of sparse sequences (1), ranges of top_k ([1, 32]) and
+                       L ([1, 8]), the shares of host summaries (1), of dense SUMMARY descriptors (0)
+                       and of descriptors with each option (0), and whether every tile must have
+                       candidates (L is then drawn no larger than the first tile's last page)
     """
 
     def __init__(self, case):
