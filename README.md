@@ -3,7 +3,8 @@
 Bamburgh-ATTN is a paged-KV-cache attention engine for LLM decode and chunked prefill,
 written in SystemVerilog. A host queues descriptors in a memory ring. For each one the
 engine appends new K and V tokens to a paged cache of INT8, FP8 E4M3 or 4-bit values,
-computes attention for up to 16 query rows per tile against every visible page, and
+computes attention for up to 16 query rows per tile against every visible page, or for a
+sparse descriptor against the pages whose summaries score highest and a local window, and
 writes BF16 outputs, per-row log-sum-exp values and a completion record. Everything runs
 on one clock with one synchronous reset. Memory is reached through one 256-bit AXI4 read
 master and one AXI4 write master, and the host programs the block through APB.
@@ -22,13 +23,15 @@ the protocol models and the mutant table in `dv`, the synthesis and layout confi
 in `syn`, and the documents in `doc`. It passed CI, `make synth`, `make pnr` for each of
 the 21 units and sub-modules it is laid out as, `make gls` and `make gls-x`.
 
-Since the release, main adds the FP8 E4M3 KV format and the 4-bit format with group scales
-(INT4), the first two of the later features, and makes the error record take errors in the
-order the ports saw them, so err_order_sweep passes. Every feature listed below is in
-bmb_top and runs bit-exact to the reference model in the top-level tests, errors and abort
-included. Both formats have their synthesis, `make netlist-sim`, `make gls`, `make
-gls-x` and the layouts of every unit they changed, except two whose changes are
-declarations only (Place and route). Known issues lists the things main does not do or
+Since the release, main adds the FP8 E4M3 KV format, the 4-bit format with group scales
+(INT4) and top-k page selection for sparse attention, the first three of the later
+features, and makes the error record take errors in the order the ports saw them, so
+err_order_sweep passes. Every feature listed below is in bmb_top and runs bit-exact to the
+reference model in the top-level tests, errors and abort included. Both formats have
+their synthesis, `make netlist-sim`, `make gls`, `make gls-x` and the layouts of every
+unit they changed. Sparse selection has its synthesis, `make netlist-sim`, `make gls` and
+`make gls-x` on the RTL before one last planner change, and the layouts of part of the
+units it changed (Place and route). Known issues lists the things main does not do or
 has not been shown to do. None of the known issues is a data corruption or a hang. The
 measured results below each name the commit they were measured on.
 
@@ -68,6 +71,11 @@ measured results below each name the commit they were measured on.
                                +-----------+   rows   +----------+                  |
                                | bmb_smax  |--------->| bmb_norm |                  |
                                +-----------+          +----------+                  |
+                                 | summary keys                                     |
+                                 v                                                  |
+                               +-----------+  selected pages, to bmb_sched          |
+                               | bmb_topk  |-------------------------------->       |
+                               +-----------+                                        |
                                                           | outputs, LSE            |
                                                           v                         v
                                  completion records +----------------------------------+
@@ -95,6 +103,13 @@ measured results below each name the commit they were measured on.
   group maxima, and pages are decoded on their way into the array as the exact product of
   sub-scale and element, so everything after the decoder runs as for INT8, bit-exact to the
   Numerics section
+- Top-k page selection for sparse attention, chosen per descriptor: each tile scores the
+  INT8 summary rows of its candidate pages against its queries, keeps the top_k (1 to
+  32) pages by a 16-bit key with ties to the lower page, and attends to them in rank
+  order and then to a local window of the newest pages, bit-exact to the Numerics
+  section. The scoring of the next tile runs ahead of the attention of the current one,
+  within a descriptor and across sequences. Summary rows are written by the host or
+  appended by the engine with the tokens that complete a page
 - INT8 query rows with a 4-bit residual row, so scores carry the query to 1/32 of an INT8
   step
 - Online softmax across pages with the deferred accumulator rescale, BF16 outputs and a
@@ -124,25 +139,29 @@ measured results below each name the commit they were measured on.
 | The same with FP8 pages | at least 90 % | 96.1 % | `make test` (throughput_decode_fp8) |
 | The same with INT4 pages | at least 90 % | 52.3 %, a known miss that the array's load rate bounds near 52 % (Known issues) | `make test` (throughput_decode_int4) |
 | Tokens per cycle of the same case with INT4 pages, against INT8 pages in the same run | at least 95 % | 101.9 % (0.1214 tokens per cycle) | `make test` (throughput_decode_int4 against throughput_decode) |
+| The same case with sparse selection, top_k = 32 and L = 2, summary and page reads both counted | at least 90 % | 91.6 % at commit fcaf2fe | `make test` (throughput_decode_sparse) |
+| Cycles per decode step of that sparse case against the dense case | none | 24,351 against 136,611 cycles for the four steps, 5.6 times fewer (0.644 tokens per cycle, 540.9 % of throughput_decode, checked against at least 400 %) | `make test` (throughput_decode_sparse against throughput_decode) |
 | Read-port use, short-context prefill (32-token causal chunks with appends) | none | 50.0 % on the suite's seed, which spreads by about 10 points between memory seeds | `make test` (short_prefill) |
 | Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 53.0 % on the suite's seed | `make test` (short_decode_mix) |
 | Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 63.6 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
 | Accuracy, worst element error over 2,000 heads, INT8, FP8 and INT4 | at most 1.5 % | 0.360 % (INT8), 0.460 % (FP8) and 0.370 % (INT4) at commit 5f310b7, with the BF16 and E4M3 decode of ml_dtypes. The three test lines of `make accuracy` ran with two jobs in place of the target's default | `make accuracy` (accuracy_full, accuracy_full_fp8, accuracy_full_int4) |
-| Accuracy, mean error over 2,000 heads, INT8, FP8 and INT4 | at most 0.25 % | 0.0113 % (INT8), 0.0167 % (FP8) and 0.0065 % (INT4) | `make accuracy` |
-| Accuracy on the 200-head CI subsets, worst and mean | 1.5 % and 0.25 % | INT8 0.234 % and 0.0100 %, FP8 0.245 % and 0.0106 %, INT4 0.237 % and 0.0098 % | `make test` (accuracy_ci, accuracy_ci_fp8, accuracy_ci_int4) |
+| Accuracy, mean error over 2,000 heads, INT8, FP8 and INT4 | at most 0.25 % | 0.0113 % (INT8), 0.0167 % (FP8) and 0.0065 % (INT4) at commit 5f310b7 | `make accuracy` |
+| Accuracy on the 200-head CI subsets, worst and mean | 1.5 % and 0.25 % | INT8 0.234 % and 0.0100 %, FP8 0.245 % and 0.0106 %, INT4 0.237 % and 0.0098 %, sparse 0.294 % and 0.0144 % | `make test` (accuracy_ci, accuracy_ci_fp8, accuracy_ci_int4, accuracy_ci_sparse) |
+| Accuracy over 2,000 sparse heads (random top_k and L, every head in a tile with candidates, INT8, FP8 and INT4 pools) against float64 attention over the pages the specification selects, worst and mean | 1.5 % and 0.25 % | 0.478 % and 0.0166 % at commit fcaf2fe, run on its own with two jobs | `make accuracy` (accuracy_full_sparse) |
+| Recall of the selection against the float64 top-k of float64 summary scores | none | 99.14 % (2,203 of 2,222 pages over 172 tiles) in the same run, 99.57 % on the CI subset | `make accuracy` (accuracy_full_sparse) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16, and prefill_causal 3 and prefill_chunks_d128 2, whose contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
-| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit bcb10ec with the INT4 format, the same as at the release | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 1.93: 85,968 um2 of logic, 44,573 um2 of it in the array, at commit bcb10ec with the INT4 format (1.89 at 24b3b0b without it, 1.98 at the release, see Area by unit) | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +835.9 ps, no failing endpoint, at commit bcb10ec (+914.9 ps at 24b3b0b) | `make synth` (`make sta`) |
+| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 1fa3b49 with sparse selection, the same as at the release | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | 1.99 (1.995): 87,574 um2 of logic, 43,900 um2 of it in the array, at commit 1fa3b49 with sparse selection, 226 um2 under the limit (1.93 at bcb10ec with the INT4 format, 1.98 at the release, see Area by unit and Known issues) | `make synth` |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +884.5 ps, no failing endpoint, at commit 1fa3b49 (+835.9 ps at bcb10ec) | `make synth` (`make sta`) |
 | Unit and top-level tests | all pass | 247 passed (238 top-level, 9 unit), 0 failed, at commit 4428f76. The four top-level tests added since (int4_reads_fp8_pages, mixed_formats_random and its _fast and _reset runs) and the changed fp8_malformed passed on their own at commit 2540b70 | `make test` (`make coverage` in CI) |
 | Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues): 48 on the RTL of bcb10ec and m023 at 4428f76, whose RTL differs only in how one package constant is written. The ten rows drawn over the INT4 lines are included | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard, now with INT4 descriptors, bounded at depth 16), 4 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit 4428f76 | `make formal` |
 | Protocol models | no error | all three passed (2,185,208, 41,258 and 5,528 states) with INT8 tokens of four writes and INT4 tokens of six, PAGE_ALIAS and the no_pages marker modelled, and the fourteen rule-removal variants, three of them for INT4, failed as they must, at commit c1ab3a3, in 5 min 16 s with every run under 100 s. FP8 is modelled as INT8, whose writes it shares (Design, Protocol models) | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 20 of the 22 layout tops pass on the RTL of main: bmb_sched, bmb_qload, bmb_kvapp and bmb_mac_ctrl at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_mac_acc and bmb_norm_lanes changed only in declarations since their layouts (see Place and route and Known issues) | `make pnr`, `make pnr-report` |
-| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlists of commit bcb10ec, whose RTL is that of main, and of 24b3b0b | `make gls-x` |
-| Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles), fp8_one_page_b2b (3,482 cycles) and int4_app_boundary (7,450 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit bcb10ec, whose RTL is that of main, with the cell models that Yosys makes from the Liberty functions, in 37 min (Verification, Gate-level checks). FP8 alone passed the first two on the netlist of 5b2b565 | `make gls` |
-| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 14 tests of `NETLIST_TESTS`, three of them FP8 and three INT4, pass at commit 4428f76, the RTL of main, in about 9 min | `make netlist-sim` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 19 of the 24 layout tops pass on the RTL of main: the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_sched, bmb_smax_ctrl, bmb_smax_score and bmb_mac_ctrl changed for sparse selection and were not laid out again, and bmb_smax_row changed in one assertion (Place and route and Known issues) | `make pnr`, `make pnr-report` |
+| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 1fa3b49 with sparse selection, and before it on those of bcb10ec and 24b3b0b | `make gls-x` |
+| Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles), fp8_one_page_b2b (3,482 cycles), int4_app_boundary (7,450 cycles) and the sparse topk3_g1_20 (9,684 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 1fa3b49, with the cell models that Yosys makes from the Liberty functions, in under 30 min (Verification, Gate-level checks). The first three passed before on the netlist of bcb10ec | `make gls` |
+| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 18 tests of `NETLIST_TESTS`, three of them FP8, three INT4 and four sparse, pass at commit 1cd2e79 | `make netlist-sim` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
@@ -172,30 +191,40 @@ on its own at 4428f76.
 
 ## Area by unit
 
-Cell area in um2 after `make synth` at commit 24b3b0b, which is the FP8 block with the
-bmb_kvbuf timing fix and without the INT4 format, with flops apart from the other cells.
-Beside it are the logic of `make synth` at commit bcb10ec, whose RTL is that of main with
-the INT4 format, and the logic of the release. Macros are the SRAM macros of the unit and
-do not count as logic. Each entry is rounded on its own, so a column can differ from its
-total by up to 3 um2.
+Cell area in um2 after `make synth` at commit 1fa3b49, which has sparse selection, with
+flops apart from the other cells. Beside it are the logic of `make synth` at commit
+bcb10ec, with the INT4 format and without sparse selection, and the logic of the release.
+Macros are the SRAM macros of the unit and do not count as logic. Each entry is rounded on
+its own, so a column can differ from its total by up to 3 um2.
 
-| Unit | Flops | Other cells | Logic | Logic with INT4 | Logic at the release | Macros |
+| Unit | Flops | Other cells | Logic | Logic at bcb10ec | Logic at the release | Macros |
 |---|---|---|---|---|---|---|
-| bmb_mac_array | 6,218 | 38,328 | 44,546 | 44,573 | 36,541 | 0 |
-| bmb_smax (ctrl, score, row, exp, pquant) | 3,498 | 6,143 | 9,640 | 9,696 | 9,045 | 330 |
-| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,843 | 8,144 | 8,144 | 8,187 | 0 |
-| bmb_mac without the array and the decoder (accumulators, scores, control) | 809 | 4,133 | 4,942 | 4,948 | 4,693 | 5,317 |
-| bmb_sched | 1,931 | 2,528 | 4,459 | 4,584 | 4,456 | 0 |
-| bmb_qload with bmb_quant | 1,078 | 3,308 | 4,385 | 5,320 | 3,875 | 3,952 |
-| bmb_kvbuf | 586 | 1,583 | 2,169 | 2,169 | 672 | 13,657 |
-| bmb_cmdq with bmb_cmdq_abort | 684 | 1,222 | 1,906 | 1,907 | 1,794 | 0 |
-| bmb_rdma | 506 | 561 | 1,066 | 1,066 | 1,058 | 0 |
+| bmb_mac_array | 6,218 | 37,682 | 43,900 | 44,573 | 36,541 | 0 |
+| bmb_smax (ctrl, score, row, exp, pquant, cand) | 3,642 | 6,314 | 9,955 | 9,696 | 9,045 | 330 |
+| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,845 | 8,145 | 8,144 | 8,187 | 0 |
+| bmb_mac without the array and the decoder (accumulators, scores, control) | 811 | 4,123 | 4,934 | 4,948 | 4,693 | 5,317 |
+| bmb_sched | 2,330 | 3,219 | 5,549 | 4,584 | 4,456 | 0 |
+| bmb_qload with bmb_quant | 1,250 | 4,057 | 5,307 | 5,320 | 3,875 | 3,952 |
+| bmb_kvbuf | 586 | 1,549 | 2,135 | 2,169 | 672 | 13,657 |
+| bmb_cmdq with bmb_cmdq_abort | 699 | 1,227 | 1,926 | 1,907 | 1,794 | 0 |
+| bmb_rdma | 506 | 566 | 1,071 | 1,066 | 1,058 | 0 |
 | bmb_wdma | 355 | 541 | 896 | 896 | 896 | 1,147 |
-| bmb_kvdec | 129 | 542 | 671 | 1,342 | none | 0 |
-| bmb_kvapp | 251 | 370 | 621 | 723 | 622 | 0 |
-| bmb_bwalk | 167 | 275 | 442 | 442 | 442 | 494 |
-| bmb_csr | 59 | 99 | 158 | 158 | 158 | 0 |
-| Total | 18,572 | 65,475 | 84,047 | 85,968 | 72,438 | 24,897 |
+| bmb_kvdec | 223 | 1,143 | 1,366 | 1,342 | none | 0 |
+| bmb_topk | whole | 6,916 | 940.4 | 0 | 41.1 | 881.0 | 68.1 | 1069.6 | 36.1 | 0 | 0 | 1cd2e795fdfd |
+| bmb_topk | 343 | 615 | 958 | none | none | 0 |
+| bmb_kvapp | whole | 6,079 | 790.1 | 0 | 43.2 | 584.9 | 48.3 | 953.1 | 35.9 | 0 | 0 | 1cd2e795fdfd |
+| bmb_bwalk | whole | 5,403 | 655.2 | 6 | 27.1 | 423.2 | 61.9 | 870.4 | 13.2 | 0 | 0 | 1cd2e795fdfd |
+| bmb_csr | 59 | 91 | 150 | 158 | 158 | 0 |
+| Total | 19,807 | 67,767 | 87,574 | 85,968 | 72,438 | 24,897 |
+
+Sparse selection added about 2,300 um2 of logic, all outside the array: the selection
+list, the held attention phase, the summary records and the phase steps of bmb_sched
+(965), bmb_topk (958), the candidate stage and scoring control of bmb_smax (259, of which
+bmb_smax_cand is 272), the table tag, logical pages and deeper lookahead of bmb_bwalk
+(106), and the summary writes of bmb_kvapp (10) and descriptor bytes of bmb_cmdq (19). No
+macro was added. The array came out 673 um2 smaller than at bcb10ec with no change to its
+RTL, so the logic outside the macros grew by 1,606 um2 in all, and the ratio rose from
+1.93 to 1.995, 226 um2 under the limit.
 
 The FP8 format added 8,005 um2 to the array, for its 10-bit stationary operands, 9 x 10
 multipliers and 22-bit QK sums, and about 3,300 um2 outside it at commit 5b2b565: the
@@ -220,7 +249,7 @@ their RTL. The logic ratio rises from 1.89 to 1.93.
 
 ## Place and route
 
-The block is about 565,000 cells after `make synth`, far past the 40,000 cells beyond
+The block is about 570,000 cells after `make synth`, far past the 40,000 cells beyond
 which the requirements let it be laid out unit by unit. `make pnr UNIT=name` lays out one
 unit as its own top with its macros placed, from the one `syn/config.mk` and
 `syn/constraints.sdc`. bmb_smax, bmb_norm and bmb_mac are each about 60,000 cells or more,
@@ -256,36 +285,38 @@ unit that the folder does not hold.
 | bmb_sched | whole | 32,386 | 4,634.0 | 0 | 41.3 | 285.3 | 66.2 | 783.2 | 29.6 | 0 | 0 | 5f310b726e27 |
 | bmb_qload | whole | 44,926 | 5,509.2 | 6 | 41.0 | 320.5 | 37.3 | 864.1 | 29.8 | 0 | 0 | 5f310b726e27 |
 | bmb_smax_ctrl | part of bmb_smax | 15,812 | 2,098.6 | 4 | 44.4 | 451.2 | 54.9 | 877.5 | 24.3 | 0 | 0 | 5036020df092 |
+| bmb_smax_cand | part of bmb_smax | 2,084 | 289.7 | 0 | 41.1 | 355.9 | 35.5 | 850.3 | 34.1 | 0 | 0 | 1cd2e795fdfd |
 | bmb_smax_row | part of bmb_smax | 17,446 | 2,443.7 | 0 | 40.9 | 31.5 | 13.8 | 668.4 | 20.3 | 0 | 0 | c0983b3610f0 |
 | bmb_smax_score | part of bmb_smax | 24,255 | 3,087.2 | 0 | 40.5 | 73.2 | 23.8 | 659.0 | 25.5 | 0 | 0 | 43be405ca76d |
 | bmb_smax_exp | part of bmb_smax | 13,139 | 2,087.7 | 0 | 42.6 | 358.8 | 20.4 | 837.8 | 24.5 | 0 | 0 | 9d82e8f86352 |
 | bmb_smax_pquant | part of bmb_smax | 2,492 | 432.1 | 0 | 43.1 | 373.1 | 19.0 | 855.1 | 24.9 | 0 | 0 | ae4fb5725b7e |
 | bmb_norm_ctrl | part of bmb_norm | 16,631 | 2,380.3 | 0 | 43.4 | 395.8 | 58.5 | 818.5 | 33.7 | 0 | 0 | 6f3e6efaddd7 |
-| bmb_norm_lanes | part of bmb_norm | 35,188 | 4,543.0 | 0 | 40.3 | 522.8 | 47.9 | 876.4 | 29.1 | 0 | 0 | 7e3c6e45c96b |
+| bmb_norm_lanes | part of bmb_norm | 35,327 | 4,558.5 | 0 | 40.2 | 449.0 | 46.2 | 862.0 | 29.5 | 0 | 0 | 617a9a72ced1 |
 | bmb_norm_recip | part of bmb_norm | 9,989 | 1,432.5 | 0 | 40.8 | 488.5 | 22.9 | 903.6 | 26.0 | 0 | 0 | ae4fb5725b7e |
 | bmb_mac_array | part of bmb_mac, 1 of 16 lanes | 24,569 | 3,102.1 | 0 | 40.7 | 606.5 | 54.3 | 940.0 | 29.6 | 0 | 0 | 21911094458c |
 | bmb_mac_score | part of bmb_mac | 8,773 | 806.8 | 20 | 21.2 | 351.8 | 43.8 | 816.0 | 19.3 | 0 | 0 | 9d82e8f86352 |
-| bmb_mac_acc | part of bmb_mac | 35,858 | 4,170.1 | 16 | 30.8 | 577.1 | 52.9 | 888.8 | 29.3 | 0 | 0 | fcb50338b27c |
+| bmb_mac_acc | part of bmb_mac | 35,863 | 4,167.5 | 16 | 30.8 | 584.6 | 45.1 | 896.7 | 31.6 | 0 | 0 | 617a9a72ced1 |
 | bmb_mac_ctrl | part of bmb_mac | 1,002 | 155.9 | 0 | 43.5 | 843.3 | 39.3 | 1065.3 | 31.8 | 0 | 0 | 5f310b726e27 |
 | bmb_kvdec | part of bmb_mac | 10,923 | 1,351.6 | 0 | 40.7 | 287.5 | 69.5 | 749.7 | 35.8 | 0 | 0 | bcb10eca20ab |
 
-Four rows come from layouts of commit 5f310b7, the RTL of main: bmb_sched, bmb_qload,
-bmb_kvapp and bmb_mac_ctrl, which the INT4 format changed (and FP8 before it for bmb_sched
-and bmb_qload), all four passing. bmb_kvdec passes at bcb10ec, whose RTL is that of main,
-with its sub-scale register and 32 multipliers. Eight rows come from layouts of the FP8
-format and the error-record fix (bmb_cmdq, bmb_rdma, bmb_smax_ctrl, bmb_smax_score,
-bmb_smax_exp, bmb_mac_array, bmb_mac_score and bmb_kvbuf), and these units have not
-changed since. bmb_kvbuf missed setup at WC by 5.2 ps at 632248c, on the path from the
-load port's slot input through the D = 128 exponent compare into the register of
-`o_load_exp`. At 24b3b0b the load port returns the token's two exponent entries and
-bmb_kvdec takes the larger, and the layout of that commit has +284.5 ps at WC. Its hold
-slack at BC is 8.8 ps, which is under the 20 ps margin of the estimated wires but not
-negative. bmb_mac_acc and bmb_norm_lanes changed only in declarations (the width of an
-input port whose extra bit bmb_mac_acc does not use, and a packed sign pipeline with the
-same 776 flops in `make synth`), and they were not laid out again. The other rows are
-those of the release, whose RTL is unchanged since. The misses of earlier layouts, the
-registers added at unit boundaries to fix them, and the macro hold fix of bmb_kvbuf are in
-Verification, Place and route.
+Sparse selection added two layout tops, bmb_topk and bmb_smax_cand, which pass at
+1cd2e79, and changed bmb_kvapp and bmb_bwalk, which pass at the same commit, whose RTL of
+those four units is that of main. bmb_bwalk's hold slack at BC is 13.2 ps, under the 20 ps
+margin of the estimated wires but not negative. It also changed bmb_sched, bmb_smax_ctrl,
+bmb_smax_score and bmb_mac_ctrl, whose rows are still those of their last layouts before
+the feature (Known issues), and bmb_smax_row in one assertion only. bmb_mac_acc and
+bmb_norm_lanes now pass on the RTL of 617a9a7, which is theirs on main. bmb_qload at
+5f310b7 and bmb_kvdec at bcb10ec are on the RTL of main. Eight rows come from layouts of
+the FP8 format and the error-record fix (bmb_cmdq, bmb_rdma, bmb_smax_ctrl,
+bmb_smax_score, bmb_smax_exp, bmb_mac_array, bmb_mac_score and bmb_kvbuf). bmb_kvbuf
+missed setup at WC by 5.2 ps at 632248c, on the path from the load port's slot input
+through the D = 128 exponent compare into the register of `o_load_exp`. At 24b3b0b the
+load port returns the token's two exponent entries and bmb_kvdec takes the larger, and the
+layout of that commit has +284.5 ps at WC. Its hold slack at BC is 8.8 ps, which is under
+the 20 ps margin of the estimated wires but not negative. The other rows are those of the
+release, whose RTL is unchanged since. The misses of earlier layouts, the registers added
+at unit boundaries to fix them, and the macro hold fix of bmb_kvbuf are in Verification,
+Place and route.
 
 ## Known issues
 
@@ -307,10 +338,12 @@ Verification, Place and route.
   completes OK or PAGE_ALIAS depending on write timing.
 - The SRAM macros hold 40,848 bytes, within the 40 KB budget with the KB of 1,024 bytes
   that the design uses throughout, and above it with a KB of 1,000 bytes.
-- The logic outside the macros is 1.93 times the MAC array with the INT4 format (`make
-  synth` at bcb10ec), 1.89 without it at 24b3b0b and 1.98 at the release. It fell from the
-  release only because FP8 made the array larger, and INT4 took 1,921 um2 of that room
-  back, so about 3,200 um2 of logic is left under the limit of twice the array.
+- The logic outside the macros is 1.995 times the MAC array with sparse selection (`make
+  synth` at 1fa3b49), 1.93 with the INT4 format at bcb10ec and 1.98 at the release, so only
+  226 um2 of logic is left under the limit of twice the array. The array itself came out
+  673 um2 smaller than at bcb10ec with no change to its RTL, which is more than that
+  margin, so a later synthesis of the same RTL may land just above 2.0. The next feature
+  must recover area before it adds any.
 - The one-lane layout of bmb_mac_array drives its broadcast and swap nets into one lane,
   so their fanout to 16 lanes is timed only in the synthesis of the whole block.
 - The synthesis frontend reads a select of a signal of a signed typedef as signed.
@@ -324,11 +357,31 @@ Verification, Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
-- bmb_mac_acc and bmb_norm_lanes changed only in declarations after their layouts and
-  were not laid out again, so their rows in Place and route are of earlier RTL.
+- bmb_sched, bmb_smax_ctrl, bmb_smax_score and bmb_mac_ctrl changed for sparse selection
+  and were not laid out on that RTL in this landing, so their rows in Place and route are
+  of the RTL before it. bmb_sched now holds the selection list, the held attention phase
+  and the phase steps, and a path from bmb_topk's selection valid to bmb_cmdq's
+  descriptor ready was taken out of its planner (commit 5ba58e5) for that layout.
+- The synthesis, `make gls` and `make gls-x` ran on the netlist of 1fa3b49. The planner
+  change of 5ba58e5 (the selection valid and the older mask registered before use) came
+  after it, so those netlist checks do not cover it. The RTL tests, lint and elaboration
+  ran on it.
+- Two descriptors whose tiles share the walker's four lines while an attention phase is
+  held over the next descriptor (the held one and the next) can evict each other's lines,
+  so for such a pair the walker reads a block-table beat at most once per job that needs
+  it rather than once per descriptor (Design, Block-table walker). The testbench checks
+  the upper bound for them.
+- The sparse accuracy set has 2,000 heads in 172 tiles, every one with candidates, so the
+  recall figure is measured over 172 selections. Its summary rows are the mean K row of
+  each page, which ties the selection only loosely to a page's attention mass, so the
+  recall measures how closely the engine's quantized keys follow float64 ranking, not how
+  good a summary is.
+- An aborted summary entry whose row write went out before the abort and whose scale
+  write did not withdraws 1, not 2, from its pending entry (Design, Sparse page
+  selection). The counts still add up to two per entry.
 - The rows of Place and route come from separate layout runs in separate build folders,
   because two large detail routes do not fit the machine's memory together, so no one
-  `make pnr-report` holds all 22 tops.
+  `make pnr-report` holds all 24 tops.
 - An FP8 page at D = 128 whose V slot is not READY when its scores are holds back the
   whole page in bmb_smax, not only its weight fold, because holding the exponentials of a
   page would need a store of up to 256 weights (Design, V slot wait). The read-port figure
@@ -381,11 +434,11 @@ with the ASAP7 platform, found through `FLOW_HOME`.
 | `make synth` | OpenROAD synthesis on ASAP7 with the hierarchy kept, then the area report and `make sta` (not in CI) |
 | `make sta` | Setup timing of the synthesized netlist at the slow corner, failing on negative slack (not in CI) |
 | `make pnr UNIT=name` | Place and route of one unit as its own top (default `bmb_top`) with the stock flow, then its sign-off timing at WC and BC and its line of the table (not in CI) |
-| `make pnr-report` | The sign-off table of the 22 layout tops in `BUILD`, failing on a unit not laid out there, any miss, missing report or unparsed line |
+| `make pnr-report` | The sign-off table of the 24 layout tops in `BUILD`, failing on a unit not laid out there, any miss, missing report or unparsed line |
 | `make gls` | The netlist of `make synth`, flattened by Yosys into the gates and flops of its Liberty cell functions, run through the top-level testbench on `GLS_TESTS` (default four_sequences, fp8_one_page_b2b and int4_app_boundary) (not in CI) |
 | `make gls-x` | The netlist of `make synth` in Icarus from unknown state, checking that every control output is known from the first cycle after reset (not in CI) |
 | `make netlist-sim` | A generic netlist of bmb_top from the synthesis frontend, run through the top-level testbench on `NETLIST_TESTS` (not in CI) |
-| `make accuracy` | The full 2,000-head accuracy runs of the INT8, FP8 and INT4 sets (not in CI) |
+| `make accuracy` | The full 2,000-head accuracy runs of the INT8, FP8, INT4 and sparse sets (not in CI) |
 | `make tables` | Regenerates `rtl/bmb_tables_pkg.sv` from `rtl/gen_tables.py` |
 
 Every target takes `BUILD=dir` for its outputs (default `build`). CI runs `.ci/run`,
