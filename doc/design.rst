@@ -42,9 +42,10 @@ request.
      - Checks and tiles descriptors, cuts appends into chunks, allocates slots in
        program order, keeps the pending-append table, issues read bursts and pushes
        the consumer commands
-     - cmdq, bwalk, kvbuf, rdma, qload, mac, smax, norm, kvapp, wdma
+     - cmdq, bwalk, kvbuf, rdma, qload, mac, smax, topk, norm, kvapp, wdma
    * - bmb_bwalk
-     - Block-table walker with 4 lines of 16 page numbers and the pool range check
+     - Block-table walker with 4 lines of 16 page numbers, for the KV and the summary
+       table, and the pool range check
      - sched, rdma, cmdq
    * - bmb_rdma
      - AR arbitration, 24-ID pool, ID table, beat steering and per-entry read busy
@@ -61,16 +62,21 @@ request.
      - Phase controller, FP8 and INT4 load decoder, 16 x 32 array, two partial-score
        banks, accumulator file
      - sched, kvbuf, qload, smax, norm
-   * - bmb_smax (smax_ctrl, smax_score, smax_row, smax_exp, smax_pquant)
+   * - bmb_smax (smax_ctrl, smax_score, smax_row, smax_exp, smax_pquant, smax_cand)
      - Score scaling, masks, running maximum, four exp lanes, P quantization,
-       accumulator control and the two P buffers
-     - sched, mac, qload, kvbuf, norm
+       accumulator control and the two P buffers, and the candidate keys of summary
+       pages
+     - sched, mac, qload, kvbuf, norm, topk
+   * - bmb_topk
+     - Ranked list of up to 32 candidate pages, one selection per scoring phase
+     - smax, sched
    * - bmb_norm (norm_ctrl, norm_recip, norm_lanes)
      - Reciprocal and log-sum-exp per row, eight output lanes, output and LSE bursts
      - sched, smax, mac, wdma, cmdq
    * - bmb_kvapp
      - Quantizes appended K and V rows through the shared quantizer and writes the
-       rows in the descriptor's format, their scales and the INT4 sub-scales
+       rows in the descriptor's format, their scales and the INT4 sub-scales, and the
+       appended summary rows with their scales
      - sched, qload, kvbuf, wdma, cmdq
    * - bmb_wdma
      - AXI4 write master with a 64-beat buffer, B responses in order, per-entry write
@@ -134,7 +140,9 @@ of their six macros, because fakeregfile_32x46 is the smallest 1R1W macro of the
 platform and one beat per word lets a line fill at the read port's rate. The descriptor store and the scale lines share one macro,
 because each used only part of it, and the 2 KB that frees pays for the residual store
 of the query rows. The Q scales and the smax row state are flops. The FP8 and INT4
-formats add no store. FP8 token exponents are flops, and INT4 sub-scales land in slot
+formats add no store, and neither does sparse selection. Summary pages land in ordinary
+slots, and the ranked list of bmb_topk and the planner's list of selected pages are
+flops. FP8 token exponents are flops, and INT4 sub-scales land in slot
 words that an INT4 page leaves free.
 
 smax writes a P row into its RAM in one piece when the row's accumulator control comes
@@ -142,7 +150,8 @@ out of the row stage, seven cycles after the row's last weights. Rows issue at m
 every four cycles, so a stage of three rows holds the weights until then.
 
 bmb_smax is wiring only. Its command stage, row issuer, P staging, P buffers and
-row stream to norm are in bmb_smax_ctrl, so smax can be laid out as its sub-modules.
+row stream to norm are in bmb_smax_ctrl, and the candidate keys of summary pages are
+made in bmb_smax_cand, so smax can be laid out as its sub-modules.
 No input of bmb_smax_ctrl reaches one of its outputs through logic. Some outputs do
 pass through logic after their flops (o_kscale, for example, is an 8:1 mux of the
 scale registers, and o_p_rd_data is the P buffer RAM gated to zero past the page's last
@@ -182,12 +191,15 @@ Everything the engine does for a descriptor is laid out by bmb_sched as one sequ
 items, and the sequence of all descriptors is the program order. bmb_sched_plan checks
 the descriptor (the rules are in Interface, section Descriptor) and writes records into
 a two-deep FIFO: a descriptor record, the append chunks, one record per tile with its
-page range, and an end record. It also sends bmb_bwalk one walk job for the append range
-and one for each tile with pages, so translations are fetched while earlier records are
+page range, and an end record. A sparse descriptor adds summary chunks after its append
+chunks and turns each tile with candidates into a scoring record and an attention record
+(Sparse page selection). It also sends bmb_bwalk one walk job for the append range and
+one for each tile with pages, so translations are fetched while earlier records are
 still issuing. The planner takes each descriptor from cmdq into a register, when it is
-idle or in the cycle its end record goes. cmdq then reads the next descriptor from its
-store while the current one is planned, and none of the planner's adders starts at
-cmdq's port.
+idle or in the cycle its end record goes, or earlier while the last attention phase of
+the descriptor before waits for its selection (Sparse page selection, Phase order). cmdq
+then reads the next descriptor from its store while the current one is planned, and none
+of the planner's adders starts at cmdq's port.
 
 bmb_sched_seq turns records into steps. A step waits until everything it needs is there
 at once (a free slot, its translation, room in the segment path and in every command
@@ -242,18 +254,20 @@ Run-ahead reads
 
 A page read must wait until every append write to that page by its own descriptor or an
 earlier one has its B response. When a K step fires, bmb_sched_seq looks its page up in
-the pending-append table. Steps fire in program order, so every live entry at that
-moment belongs to the reader's own descriptor or an earlier one, and the lookup needs no
-age compare. A page with no live entry sends its segment to the burst stage at once.
-Otherwise the segment goes into a 4-entry park queue together with a 16-bit mask of the
-live entries that hold its page, and the step fires all the same: the slot is allocated
-and the mac and smax commands are pushed. An entry leaves every mask in the cycle it is
-seen empty, so an entry that is reused later by another descriptor never blocks an old
-read. A parked segment moves to the burst stage when its mask is empty, and the burst
-stage takes parked segments first. A step whose segment would park waits only while the
-park queue is full. A clear segment also parks when the segment FIFO is full, which keeps
-the step's slot request steady while it waits. At D = 128 the V step reuses the mask of
-its K half.
+the pending-append table. Steps fire in program order, so a live entry at that moment
+almost always belongs to the reader's own descriptor or an earlier one. The exception is
+an attention phase held over the next descriptor, whose page steps fire after that
+descriptor's append chunks, so the table also compares queue age (Sparse page selection,
+Pending appends and queue age). A page with no live entry sends its segment to the burst
+stage at once. Otherwise the segment goes into a 4-entry park queue together with a
+16-bit mask of the entries that block it, and the step fires all the same: the slot is
+allocated and the mac and smax commands are pushed. An entry leaves every mask in the
+cycle it is seen empty, so an entry that is reused later by another descriptor never
+blocks an old read. A parked segment moves to the burst stage when its mask is empty,
+and the burst stage takes parked segments first. A step whose segment would park waits
+only while the park queue is full. A clear segment also parks when the segment FIFO is
+full, which keeps the step's slot request steady while it waits. At D = 128 the V step
+reuses the mask of its K half.
 
 So while a decode step waits a whole write round trip for its own append, the port keeps
 reading pages of later descriptors, of other sequences or of the same one. Their data
@@ -470,15 +484,26 @@ quantizer.
      - 1
      - 1: the quantizer, for kvapp, after the chunk's last row
      - up to 5
+   * - Summary page
+     - 1
+     - 2: mac after the last QK load, smax after reading the K scales
+     - D = 64: 2 + 1 scale, D = 128: 4 + 1 scale
+   * - Summary chunk
+     - 1
+     - 1: the quantizer, for kvapp, after the chunk's last row
+     - up to 3
 
 Inside a slot a D = 64 page keeps K token j slice c at word 2j + c and V at words 32 to
 63. A D = 128 half keeps token j slice c at word 4j + c. Q row r is at word 4r (D = 64)
 or 8r (D = 128, rows 8 to 15 at 8(r - 8) in the second slot). Append token j has its K
-row at word 8j and V row at 8j + 4 (D = 64), or 16j and 16j + 8 (D = 128). A page's scale
-line goes to words 32 + 2s (K scales) and 33 + 2s (V scales) of the descriptor and
-scale macro, where s is the page slot or K slot, by a 2-beat burst that counts toward that slot.
-An INT4 page uses half the data words and puts its sub-scales after them (INT4 KV format,
-Slot layout).
+row at word 8j and V row at 8j + 4 (D = 64), or 16j and 16j + 8 (D = 128). A summary
+page keeps its 16 INT8 rows where a K page keeps its K rows (word 2t + c at D = 64, 4t + c
+at D = 128), and a summary chunk keeps the BF16 row of entry j at word 4j (D = 64) or 8j
+(D = 128). A page's scale line goes to words 32 + 2s (K scales) and 33 + 2s (V scales)
+of the descriptor and scale macro, where s is the page slot or K slot, by a 2-beat burst
+that counts toward that slot. A summary page reads only the K scales, as a 1-beat burst
+into word 32 + 2s. An INT4 page uses half the data words and puts its sub-scales after
+them (INT4 KV format, Slot layout).
 
 Slots are allocated in program order only, and each consumer (mac, smax, the quantizer
 for qload and for kvapp) takes its commands in program order and waits only on its own
@@ -585,17 +610,25 @@ consumer keeps its own parity.
      - Selects
      - Carried in
    * - page_bit_r
-     - Every K step (every page)
+     - Every K step (every page) and every summary step
      - Score bank and P buffer
      - mac_cmd.bank, smax_cmd.bank
    * - tile_bit_r
-     - Every tile, with or without pages
+     - Every tile, with or without pages, at its Q step
      - Q buffer and its row scales
      - qload_cmd.qbuf, mac_cmd.qbuf, smax_cmd.qbuf
    * - half_bit_r
-     - Every tile with R x D of at most 1,024
+     - Every tile with R x D of at most 1,024, at its Q step
      - Accumulator half
      - mac_cmd.acc_half, norm_cmd.acc_half
+
+A sparse tile with candidates has its Q step in its scoring phase, so tile_bit_r and
+half_bit_r flip there, and the attention phase has no Q step of its own. It takes the Q
+buffer and accumulator half that the scoring phase chose from the tile-info FIFO (Sparse
+page selection), because the next tile's scoring phase may have flipped both counters in
+between. A scoring phase skipped by an abort before its Q step flips neither. A summary
+page takes a score bank like a K page but no P buffer, so page_bit_r flips on summary steps
+as well and the banks still alternate over every QK.
 
 The page counter is the fix for DR-2. A one-page tile on bank 0 is followed by the next
 tile's first page on bank 1, although both are page 0 of their tile, so the next QK never
@@ -720,15 +753,16 @@ holds either page data or BF16 rows.
 Block-table walker
 ------------------
 
-bmb_bwalk turns each walk job (queue entry, first and last logical page, bt_ptr,
-pool_pages) into one translation per page, in order. A job is first taken into a
-register, and the lookup works from there, so the job ready that sched sees is a flop. A
-new job is taken once the register is empty, which costs one cycle per job. Its cache is
-4 lines of 16 page numbers, 64 entries in all. A line is 64 bytes of block table, two
-beats, tagged with the queue entry, the table (KV or summary) and the line number
-(logical page / 16). The page
-numbers sit in a 1R1W RAM with one block-table beat per word, and the tags, beat flags
-and fill counts are flops.
+bmb_bwalk turns each walk job (queue entry, table, first and last logical page, table
+pointer, pool_pages) into one translation per page, in order. The table is the KV block
+table at bt_ptr or the summary table at sum_bt_ptr, and both hold 32-bit page numbers. A
+job is first taken into a register, and the lookup works from there, so the job ready
+that sched sees is a flop. A new job is taken once the register is empty, which costs one
+cycle per job. Its cache is 4 lines of 16 page numbers, 64 entries in all. A line is 64
+bytes of a table, two beats, tagged with the queue entry, the table and the line number
+(logical page / 16). A summary-table line and the KV line of the same number are
+therefore two lines. The page numbers sit in a 1R1W RAM with one table beat per word, and
+the tags, beat flags and fill counts are flops.
 
 The lookup side walks the job's lines. It hits a line with the same tag or claims a
 victim, and it requests only the beats that hold pages of the job and that the line
@@ -748,9 +782,12 @@ needs one every 130 cycles at D = 128. Each translation carries its logical page
 the sequencer uses for the key positions of an attention phase.
 
 Lines stay with their queue entry until it retires, so a later job of the same
-descriptor hits the lines an earlier one fetched. Walk jobs arrive in program order (the
-append-range job, one job per tile, then the next descriptor), so the jobs of one
-descriptor are consecutive. We choose the victim in this order:
+descriptor hits the lines an earlier one fetched. Walk jobs arrive in program order: the
+append-range job, a summary-table job for the summaries the appends complete, then per
+tile either its range job or a summary-table job for its scoring phase, and the jobs of
+each attention phase, then the next descriptor. The jobs of one descriptor are
+consecutive, except around an attention phase held over the next descriptor (Sparse page
+selection, Phase order). We choose the victim in this order:
 
 1. Any line that is not a good line of the job's own queue entry, which means a free
    line, a line of another entry or a line whose read failed. If every such line is
@@ -758,22 +795,37 @@ descriptor are consecutive. We choose the victim in this order:
 2. When all four lines belong to the job's entry, the least recently looked-up one.
 
 A line that is filling or waiting to be emitted is never claimed. A descriptor whose
-jobs touch at most four lines therefore never loses a line it has fetched. For example,
+jobs touch at most four lines therefore never loses a line it has fetched, unless jobs of
+another descriptor come between its own. For example,
 a 48-token prefill chunk with 16-row tiles over a 1,024-token context (64 pages) sends an
 append job and three tile jobs, and it reads the 8 beats of its block table once, not
 once per tile. The rule that verification checks is:
 
    Over one descriptor that is not aborted and whose walk jobs touch at most four
-   lines (a line is 16 logical pages, aligned), every 32-byte block-table beat that
-   holds a page of one of its jobs is read exactly once. A descriptor whose jobs touch
-   more lines reads each such beat at least once and at most once per job that needs
-   it. No beat outside the jobs' pages is ever read.
+   lines (a line is 16 aligned entries of the KV table or of the summary table, and
+   lines of both tables count), every 32-byte table beat that holds a page of one of
+   its jobs is read exactly once. A descriptor whose jobs touch more lines reads each
+   such beat at least once and at most once per job that needs it. No beat outside the
+   jobs' pages is ever read.
+
+A descriptor whose last attention phase is held over the next descriptor shares the four
+lines with that descriptor. The two walk in turn (the held descriptor's scoring job, the
+next descriptor's append and scoring jobs, then the held attention jobs), and each may
+claim lines that the other has fetched and still needs, because a line of another queue
+entry is the first choice of victim. The exact count therefore holds only for
+descriptors that are not paired this way. Each descriptor of such a pair is held to the
+bound of a descriptor with more than four lines, every beat at least once and at most
+once per job that needs it. The reference model cannot tell from the ring whether the
+planner took the next descriptor early, so it gives both descriptors this bound whenever
+the last tile of a descriptor has a scoring phase and the next descriptor in the ring is
+well formed and of another sequence.
 
 Descriptors of one sequence usually share a block table, and at the ports their reads
 cannot be told apart. The testbench therefore checks the sum over the descriptors on one
-table, exactly when every one of them completed OK within four lines, and only the lower
-bound once one of them was aborted, because an aborted descriptor may stop after any
-number of its beats.
+table, exactly when every one of them completed OK within four lines and none of them is
+paired with a held attention phase, and only the lower bound once one of them was
+aborted, because an aborted descriptor may stop after any number of its beats. A summary
+table is checked in the same way, with a sum of its own.
 
 Each translation carries out_of_range when the page number is at or above pool_pages,
 or when the line's read returned an error. Lines of a queue entry are dropped when that
@@ -794,12 +846,15 @@ one off the entry named by its tag. The scale writes are single beats with a 2-b
 strobe. A well-formed append adds at most 16 tokens of one descriptor to one page, so a
 count stays at or below 64 (PEND_COUNT_MAX). The sequencer enforces this for any block
 table, as described under Count limit below. An INT4 token makes six writes, so INT4
-chunks add 6 per token up to a limit of 96 (INT4 KV format).
+chunks add 6 per token up to a limit of 96 (INT4 KV format). A summary chunk adds 2 per
+summary row, its row write and its scale write (Sparse page selection, Summary appends).
 
 A read of a page by queue entry q is blocked by every entry with the same page whose
 queue entry is q or older than q in queue order, and by no other. Entries of later
 descriptors never block it, although with run-ahead reads they can be made while the
-read is still parked (DR-1, R2-1). The mask of Run-ahead reads gives exactly this rule.
+read is still parked (DR-1, R2-1). The mask of Run-ahead reads, made from the page
+match, the live count and the queue age of every entry, gives exactly this rule (Sparse
+page selection, Pending appends and queue age).
 Lookups see the registered counts only, so an entry that empties in a cycle still blocks
 for that cycle. The table keys a page by its low 29 bits at D = 64 and its low 28 bits
 at D = 128 (``pend_key`` in bmb_sched_pkg), which are the page bits that reach a 40-bit
@@ -955,7 +1010,7 @@ Error events reach cmdq as pulses with the queue entry:
      - A B response with an error for a norm or kvapp burst
      - WRITE_ERROR
    * - sched
-     - A translation at or above pool_pages
+     - A translation at or above pool_pages, from the KV table or the summary table
      - PAGE_RANGE
    * - sched
      - An append page that repeats the page before it, or an add past the count limit
@@ -1023,6 +1078,19 @@ The units act on the flag of the queue entry they are working for:
   not issue, and finishes its withdraws before it reports the descriptor's desc_end.
 - norm still reads the accumulators of an aborted tile and releases them, but issues no
   further output or log-sum-exp burst. It reports desc_end as usual.
+
+Sparse descriptors add no event and no status. An error response on a summary page, on
+its K-scale beat or on a summary-table beat reaches cmdq from rdma like one on any slot,
+scale or walker burst, and gives READ_ERROR. One on a summary row or scale write gives
+WRITE_ERROR through wdma. A summary-table entry at or above pool_pages gives PAGE_RANGE at
+the summary step or summary chunk step that takes its translation, and that step then acts
+as a K step or chunk step with a bad page does. The planner never sees an abort, so it
+still takes one selection per scoring phase and writes every attention record, and the
+sequencer and smax turn them into the markers of Sparse page selection, Markers and
+aborts. An abort that comes while an attention phase is held reaches that phase through
+its resume record, which loads the abort flag of its queue entry again. kvapp withdraws 2
+for every summary row it does not write, and 1 when the abort falls between a row's write
+and its scale write (Sparse page selection, Summary appends).
 
 sched sends its PAGE_RANGE, PAGE_ALIAS and MALFORMED pulses from a register, a cycle
 after the step that found them, so cmdq sees a page fault a cycle later than sched
@@ -1705,14 +1773,18 @@ engine runs the next tile's scoring phase while it waits for this one's selectio
        single-page jobs, summary append records
    * - bmb_sched_seq
      - Summary steps, attention steps from a page count, the tile-info FIFO that pairs
-       phases, phase markers, summary append chunks
+       phases, phase markers, resume records, summary append chunks
+   * - bmb_sched_pend, bmb_sched_burst
+     - The queue-age compare of the pending-append table, summary adds of 2 per row, and
+       the 1-beat K-scale burst of a summary page, parked or not
    * - bmb_bwalk
-     - Lines of the summary table tagged apart, the logical page in every translation
+     - Lines of the summary table tagged apart, the logical page in every translation,
+       and a deeper lookahead for single-page jobs
    * - bmb_mac
      - Summary pages as QK-only INT8 pages that never spend the Q buffer
    * - bmb_smax
      - The scoring mode: summary scores, their maximum over the tile's rows, the key,
-       and the candidate stream
+       and the candidate stream (bmb_smax_cand)
    * - bmb_topk
      - Up to 32 ranked entries, one selection per scoring phase
    * - bmb_kvapp
@@ -1730,45 +1802,353 @@ attention phase the planner takes the tile's selection from bmb_topk into its li
 sends bwalk one single-page job per selected page in rank order and one range job for
 the window, and writes a REC_APHASE record with the number of selected pages. At most
 one attention phase is held, so at most two tiles are live (tile n between S(n) and
-A(n), and tile n + 1 from S(n + 1)), which the two Q buffers cover.
+A(n), and tile n + 1 from S(n + 1)), which the two Q buffers cover. The planner waits for
+a selection only when it writes an attention phase, and selections come from bmb_topk in
+the order of the scoring records, which is also the order of the attention records.
 
 The held phase may wait across a descriptor boundary. When the held tile is the last of
 descriptor D and cmdq already offers the next descriptor D', the planner takes D' on
 if D' is well formed and of another sequence, keeping what D's attention phase and end
 record need in registers. The records then go out as D', its append chunks and its first
 scoring phase, then a repeated descriptor record of D (resume), A(D), the end record of
-D, a repeated record of D' and the rest of D'. The sequencer takes a resume record like
-a descriptor record but reports no status. A later descriptor of the same sequence is
-never taken on, because its appends wait for D's reads under the write-after-read rule,
-and its scoring phase reads the summary pages those appends write. With it ahead of
-A(D) the array would wait for its scoring phase while A(D)'s pages waited for slots,
-which is the hang of TOPK-1.
+D, a repeated record of D' and the rest of D'. If D' reaches a dense tile or its end
+first, the same four records go out before it. The choice is made while the planner
+waits at D's end record, so if the selection of A(D) comes before D' does, A(D) simply
+goes out first. A later descriptor of the same sequence is never taken on, because its
+appends wait for D's reads under the write-after-read rule, and its scoring phase reads
+the summary pages those appends write. With it ahead of A(D) the array would wait for
+its scoring phase while A(D)'s pages waited for slots, which is the hang of TOPK-1. The
+planner tells the sequences apart by cmdq's older mask. D' is of D's sequence exactly
+when the mask marks D as an older entry of D', and D is still queued at that point.
 
 In the target case every descriptor is one decode tile of its own sequence, so the
 scoring phase of the next descriptor always runs ahead, and the port reads summary pages
 of one sequence while the attention pages of the one before are still being chosen.
 
+Scoring and attention steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+bmb_sched_seq takes a scoring record as a tile whose pages are summary pages. Its Q step
+is that of a dense tile (one slot, or two at D = 128 with more than 8 rows), flips
+tile_bit_r and half_bit_r and pushes the tile's entry into the tile-info FIFO, but pushes
+no norm command. One summary step per summary page j = 0 to ceil(c / 16) - 1 follows,
+each with the translation of summary-table entry j. The attention record then pops the
+tile's entry and runs page steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 44
+
+   * - Step
+     - Needs
+     - Does
+   * - Summary page j
+     - Translation of summary-table entry j, a slot, room in the park queue if the page
+       has appends owed
+     - Reads the page's 16 x D bytes of summary rows and its K-scale beat, or parks that
+       segment, pushes a QK to mac and a scoring command to smax
+   * - Attention record
+     - An entry in the tile-info FIFO
+     - Pops it, and takes the tile's Q buffer and accumulator half from it, or skips or
+       closes the phase (Markers and aborts)
+   * - Attention page n
+     - As a K step, and the V step behind it
+     - As a K step and a V step of a dense tile, and the first page also pushes the
+       tile's norm command
+   * - Resume
+     - Nothing
+     - Loads the descriptor register and the abort flag of its queue entry, reports no
+       status
+
+A summary step is a K step with another segment and other commands. A summary page is a
+physical page of the descriptor's pool, so its data and side entry are addressed as a KV
+page of the pool's format is (kv_base + page_bytes x P, scale_base + side_bytes x P), and
+its key in the pending-append table is that of a KV page with the same number, so a read
+parks behind summary writes as behind any append. The segment is 32 beats at D = 64 and
+64 at D = 128, followed by a 1-beat burst of the K scales (scale_one) into scale word
+32 + 2s, so the slot expects 3 or 5 bursts. A parked segment keeps scale_one. The mac
+command has qk, summary and release_slot set and fp8 and int4 clear. The smax command has
+score set and fp8 clear, carries c and top_k, and has key_pos = 256 j, so that its key
+page is 16 j, the logical page of entry 0. Both commands take the bank page_bit_r, which
+the step flips, and carry tile_first on summary page 0 and tile_last on the phase's last
+summary page.
+
+The attention record's first step only takes the tile info, ahead of the pages. The page
+steps then run as the K and V steps of a dense tile over sel_count + (last_page -
+first_page + 1) translations, the selected pages in rank order followed by the window.
+The sequencer counts the pages in lpage_r upward from first_page - sel_count, so it finds
+the last page as for a dense tile, and it takes each key_pos from the logical page that
+the translation carries, 16 x lpage. The norm command goes with the first page step and
+not with the Q step, because norm takes its commands in program order and the next
+tile's scoring phase can lie between the two.
+
+The tile-info FIFO has two entries of four bits, {started, qbuf, acc_half, acc_full}. Two
+are enough, because at most two tiles are live. At D = 128 with more than 8 rows the entry
+is pushed by the second Q step. Assertions at the end of bmb_sched_seq check one push per
+scoring record, one pop per attention record, a waiting entry for every attention record
+and one norm command per attention phase that started.
+
+A resume record is a descriptor record with resume set. The sequencer loads desc_r from
+it, and with it the abort flag of its queue entry, so the attention phase that follows
+carries the held descriptor's formats and addresses and sees an abort that came while it
+was held. It reports no MALFORMED status, because the descriptor was checked when it
+first came.
+
+For example, four one-tile decodes D1 to D4 of four sequences at c = 254, each at cmdq
+before the selection of the one before it, give these records. Each scoring record is a
+Q step and 16 summary steps, and each attention record a step for its tile info and 34
+page steps.
+
+.. code-block:: text
+
+   DESC D1, CHUNK D1, CHUNK D1 (summary), SPHASE D1,
+   DESC D2, CHUNK D2, CHUNK D2 (summary), SPHASE D2,
+   DESC D1 (resume), APHASE D1, END D1, DESC D2 (resume),
+   DESC D3, CHUNK D3, CHUNK D3 (summary), SPHASE D3,
+   DESC D2 (resume), APHASE D2, END D2, DESC D3 (resume), ...
+
+Scoring in smax
+~~~~~~~~~~~~~~~
+
+A smax command with score set is a scoring page. Its command stage reads only the K scale
+word of the slot, releases its slot user and hands the page to the row issuer. It reads
+no V scale word and no token exponents, because a summary page is INT8 and its exponent
+adds are 0, and it pops no V slot. The scores come out of bmb_smax_score as those of a K
+page would, no mask is applied to them, and they go to bmb_smax_cand instead of the row
+stage.
+
+The row issuer works on a scoring page group by group. It reads the scores of entries 4g
+to 4g + 3 for rows 0 to R - 1, one row a cycle, and then goes on to group g + 1, so a
+summary page takes 4R issue cycles. Each of the four lanes of bmb_smax_cand turns its
+score into a key (score >>> 4, clamped to 16 bits, which is monotonic in the score) and
+keeps the maximum over the rows in a register. At the group's last row the four keys go
+into one of two candidate slots, which the issuer claimed when it issued that row, and
+the issuer holds a group's last row while both slots are full. After the last row of
+group 3 smax releases the score bank. A scoring page touches no row state, so it does
+not wait for the row stream of the tile before, and the floor of 39 cycles of a softmax
+page does not apply.
+
+The slots go to bmb_topk one candidate a cycle through an output register, with valid and
+ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - key
+     - The entry's key, 16 bits signed
+   * - page
+     - 16 j + 4g + e, the logical page of entry e of group g
+   * - keep
+     - Set when the page is below c. The command stage works out once per page how many
+       of its entries lie below c, 0 to 16
+   * - last
+     - Set on entry 15 of the phase's last page
+   * - aborted
+     - The score_abort of the page's command, on all 16 candidates
+   * - top_k
+     - The descriptor's top_k
+
+A summary page therefore sends 16 candidates in 16 cycles, takes 4R cycles in the issuer,
+and D / 2 cycles of QK in mac (D with more than 8 rows). At R = 8 and D = 128 that is 64
+array cycles, 32 issue cycles and 16 candidate cycles against 65 beats on the read port,
+so the port sets the pace of a scoring phase as it does for attention pages.
+tb_bmb_smax checks that smax starts eight-row summary pages at D = 64 no more than 32
+cycles apart, the rate of the array.
+
+A scoring marker (score and no_pages set) waits until the issuer is empty and both
+candidate slots are free, so that its candidate follows every group before it. It then
+claims a slot, which is full at once, and sends one candidate with keep clear and last
+and aborted set. It reads nothing.
+
+A scoring page never touches the row state, the exp lanes, P quantization, the P buffers,
+accumulator control, the row stream to norm, the V scale words, the token exponents or
+the V slot FIFO, and it never hands back the Q buffer, which the tile's attention phase
+does. The assertions at the end of bmb_smax and bmb_smax_ctrl check each of these.
+
+Top-k list
+~~~~~~~~~~
+
+bmb_topk keeps up to 32 entries {key, page} in flops, sorted by key with the largest first.
+A candidate is first taken into a register and ranked in the next cycle, because the
+candidate port has half a period of the unit's budget and the compare fans out to every
+entry. Each entry compares its key with the candidate's. The list is sorted, so the
+entries whose key is at least the candidate's form a run from the top. A kept candidate
+goes where that run ends, every entry below it takes the one above, and no entry at or
+past top_k is loaded, so a full list drops its last entry and a candidate that ranks
+below a full list is lost. Equal keys end up in arrival order, and smax sends pages in
+increasing order, so ties keep page order without a compare of page numbers.
+
+For example, with top_k = 2 and keys 40, 75, 40 and 75 for pages 0 to 3, page 0 goes to
+entry 0 and page 1 goes above it. Page 2 finds both entries at or above 40 and would land
+at entry 2, which is not loaded. Page 3 finds only entry 0 at or above 75, lands at entry
+1 and pushes page 0 out. The list is 1, 3, as Numerics, Page selection gives.
+
+The last candidate of a phase finishes the selection, and ``o_sel_valid`` rises in the
+next cycle. The planner takes the count and the 32 pages in rank order straight from the
+entry registers, with pages past the count reading 0. While a finished selection waits,
+``o_cand_ready`` is low, so the candidates of the next scoring phase wait in smax. Taking
+the selection clears the list, and the candidate port opens again a cycle later. An
+aborted last candidate clears the list at once and leaves a selection with count 0.
+Within a phase the list takes one candidate every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Register
+     - Flops
+     - Contents
+   * - ``key_r``, ``page_r``
+     - 864
+     - 32 entries of a 16-bit key and an 11-bit logical page
+   * - ``valid_r``, ``count_r``
+     - 38
+     - Entry valid bits and the entry count
+   * - ``cand_r``, ``cand_valid_r``
+     - 37
+     - The candidate being ranked
+   * - ``ready_r``, ``sel_valid_r``
+     - 2
+     - Candidate ready and selection valid
+
+That is 941 flops, beside 32 compares of 16 bits and a 27-bit select per entry. The
+planner's list of selected pages adds 364 flops (32 pages of 11 bits, and a count and an
+index of 6 bits), and the tile-info FIFO two entries of 4 bits. The area of all of it is
+measured by make synth.
+
+Summary QKs in mac
+~~~~~~~~~~~~~~~~~~
+
+A mac command with summary set is a QK of INT8 rows. mac loads the summary rows as K rows
+(word 2t + c at D = 64, 4t + c at D = 128), with no FP8 exponents and no sub-scale read
+because fp8 and int4 are clear, and adds the partial scores into its score bank like any
+QK. There is no PV, so it releases the slot after its last QK load.
+
+The scoring and attention phases of a tile share one fill of the Q buffer. mac sets a
+buffer's spent flag only on the tile's last attention QK or its marker, never on a
+summary QK. The first summary QK of a phase carries tile_first, so it starts only on a
+buffer that is ready and not spent, which is its own tile's fill.
+
+Without sparse selection a no_pages marker follows only a tile's last PV or another
+marker. Now it can also follow summary QKs, those of its own scoring phase when the
+attention phase is aborted, or those of the next tile's scoring phase. If mac took the
+marker while the first summary QK of its own tile still waited in the load stage, the
+marker would spend the buffer and the QK would then wait for a fill that never comes.
+mac therefore takes a marker only while its load stage holds no QK. A PV there does not
+hold the marker back, as before. The wait cannot close a loop, because a QK in the load
+stage needs only its score bank and its Q buffer, which depend on earlier items.
+
+Walker
+~~~~~~
+
+The planner sends bwalk one summary-table job per scoring phase (summary pages 0 to
+ceil(c / 16) - 1) and one for the summaries that a descriptor's appends complete, and the
+attention phase's single-page and window jobs on the KV table. The jobs of a held
+attention phase carry the queue entry, bt_ptr and pool_pages of the held descriptor from
+the planner's registers. The walker tags summary-table lines apart from KV lines, hands
+every translation over with its logical page, and runs up to four lines ahead for
+single-page jobs (Block-table walker). The pool range check is the same on both tables.
+
+Summary appends
+~~~~~~~~~~~~~~~
+
+A descriptor with SUMMARY set whose appends complete logical pages L_first = app_pos >> 4
+to L_last = (ctx_len >> 4) - 1 gets, after its KV chunks, one summary-table walk job for
+summary pages L_first / 16 to L_last / 16 and then summary chunks. A summary chunk is a
+REC_CHUNK record with summary set that counts summary rows where a KV chunk counts
+tokens. Its pos is the logical page of its first row, it holds up to 8 rows at D = 64 and
+4 at D = 128, which is 1 KB of BF16 source rows from app_ptr + 4 D app_count + 2 D i, and
+it crosses into a second summary page at most once, at an entry index that is a multiple
+of 16. It adds 2 per row to the pending-append entry of each summary page.
+
+The sequencer runs a summary chunk as a KV chunk, with a source segment of 2D bytes per
+row (4 beats at D = 64, 8 at D = 128). Its kvapp command has summary set and fp8 clear and
+keeps the descriptor's int4 bit, kv_base and scale_base, because kvapp needs the pool's
+page and side-entry sizes to place the rows. For row j of the chunk kvapp asks the
+quantizer for one INT8 K row from slot word j x D / 16 and writes two bursts with the
+write tag of its summary page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Write
+     - Address, with t = (pos + j) mod 16
+     - Beats
+   * - Summary row
+     - kv_base + page_bytes x P + D x t
+     - D / 32, every strobe set
+   * - Its scale
+     - scale_base + side_bytes x P + 2t
+     - 1, a 2-byte strobe
+
+P is the chunk's first summary page, or its second once t has wrapped to 0. page_bytes is
+32 D (16 D in an INT4 pool) and side_bytes 64 (128 in an INT4 pool), and the row is INT8
+in any pool. An all-zero source row gives zero data and the scale 0, as for any INT8 K
+row.
+
+kvapp gives back 2 for every summary row it does not write, the row and its scale, when
+the abort is seen before the row's burst is requested. An abort seen after the row's
+request and before the scale's withdraws 1 for the scale. That is the only odd withdraw of
+a summary chunk, and it still leaves the entry with exactly the writes that went out. A
+chunk whose command already carries the aborted bit withdraws 2 per row. The assertions
+of bmb_kvapp check that every summary row ends with 2 writes or withdraws between them.
+
+For example, a decode at D = 128 with ctx_len = 4,096 appends position 4,095 and so
+completes logical page 255. Its payload carries the BF16 summary row at app_ptr + 512,
+after the appended K and V rows. The planner sends a walk job for summary page 15 and a
+summary chunk of one row at pos = 255, and kvapp writes the row at byte 1,920 of summary
+page sum_bt[15] (t = 15) and its scale at bytes 30 and 31 of the page's side entry.
+The descriptor's own scoring phase reads summary page 15 only after both writes have
+their B responses, because that read parks on the page's entry.
+
+Pending appends and queue age
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before sparse selection every live entry of the pending-append table at a step's lookup
+belonged to the reader or to an earlier descriptor, because steps fire in program order.
+A held attention phase breaks that. The next descriptor's append chunks fire before the
+held phase's page steps, so their entries can be live when those steps look their pages
+up. The next descriptor is of another sequence, so it never shares a page with the held
+one, but the table keys pages by number (Appends and hazards), and a page of the same
+number in another pool meets it. So bmb_sched_pend also compares queue age. With the page
+compare it registers, for each entry, whether the entry's queue entry is the reader's own
+or an older one, measured from cmdq's queue head modulo 16,
+
+.. code-block:: text
+
+   older_or_same = (entry - head) mod 16 <= (reader - head) mod 16
+
+and an entry blocks a read only with a page match, a live count and that bit set. Both
+sides stay fixed while a lookup is fresh, and the head moves only past retired queue
+entries, which have no live table entry left (checked by the assertions of
+bmb_sched_pend). An assertion there also checks that no entry of a later descriptor
+ever blocks a read, so the rule of Appends and hazards stays exact.
+
 Markers and aborts
 ~~~~~~~~~~~~~~~~~~
 
 Every phase that the planner writes reaches every consumer that pairs with it, also when
-it has no work. The sequencer keeps a 2-entry tile-info FIFO of {started, qbuf,
-acc_half, acc_full}, pushed by each scoring phase and popped by its attention phase.
+it has no work. The tile-info FIFO pairs each attention phase with its scoring phase.
 
 - A scoring phase whose descriptor is aborted before its Q step sends smax one marker
   command, pushes a tile-info entry with started clear and does nothing else. smax turns
   the marker into one candidate beat with the last and aborted flags, so bmb_topk still
   hands over one selection, an empty one.
 - An abort after the Q step closes the scoring phase at its next summary step, whose slot
-  has no bursts, as a K step closes a dense tile. Its smax command carries the abort.
+  has no bursts, as a K step closes a dense tile. Its smax command carries the abort. A
+  summary-table entry out of range, or one whose table beat returned an error, closes
+  the phase at that step in the same way.
 - An attention phase whose tile never started is skipped. One whose descriptor is
   aborted sends mac the no_pages marker, smax a no_pages command and norm its command,
   which is exactly the empty tile of Tiling, so the Q buffer goes back and the tile and
   accumulator-half counters move on.
 
-mac sets a Q buffer's spent flag only on the tile's last attention QK or its marker,
-never on a summary page, so the scoring and attention phases of a tile consume one fill
-of the buffer between them.
+The spent flag of mac and the marker's wait for a load stage without a QK keep these
+markers on the right fill of the Q buffer (Summary QKs in mac).
 
 Deadlock freedom
 ~~~~~~~~~~~~~~~~
@@ -1794,6 +2174,29 @@ array needs before A(n) can wait on appends that wait for A(n)'s reads. Summary-
 reads are counted as reads of their descriptor, so the write-after-read rule covers them.
 An abort in any phase leaves the pairing intact (Markers and aborts), and a reset clears
 the planner, the sequencer, bmb_topk, smax and bwalk together.
+
+Throughput on the target case
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the target case (decode, D = 128, G = 8, 4,096 tokens or 256 pages) with top_k = 32
+and L = 2, a tile has c = 254 candidates. It reads 16 summary pages of 65 beats (1,040
+beats) and 34 attention pages of 130 beats (the 32 selected pages and pages 254 and 255,
+4,420 beats), where the dense tile reads all 256 pages (33,280 beats). The Q rows, the
+appended token with its summary row, the block-table beats and the descriptor add about
+120 beats to either. A sparse decode step therefore moves about a sixth of the beats of
+a dense one.
+
+throughput_decode_sparse runs four such decodes of four sequences, the case of
+throughput_decode with top_k = 32 and L = 2, and ``make test`` runs both. On the suite's
+seed at commit f36f3bf it read 22,314 beats in a read-port window of 24,351 cycles (from
+the first AR of a KV-pool read to the last KV-pool beat), which is 91.6 % use against the
+90 % target. throughput_decode read 133,569 beats in 136,611 cycles (97.8 %), so the
+sparse decodes keep the port busy for 5.6 times fewer cycles. From the first AR to the B
+of the last completion record they take 25,424 cycles against 137,530, 5.4 times fewer,
+which is the token rate of 540.9 % of throughput_decode that the test holds to at least
+400 %. While an attention phase waits for its selection, the hoisted scoring phase of
+the next descriptor keeps the port busy. Nothing covers that wait for the last
+descriptor of a run.
 
 Throughput
 ----------
@@ -1859,7 +2262,9 @@ D = 64, so decode at G = 16 uses the port about 68 % of the time. We accept this
 the residual costs no array width, and the target case (G = 8) keeps its margin. 24 IDs of 16 beats keep 12 KB in
 flight, against the 9.6 KB that 300 cycles of read latency needs at 32 bytes per cycle.
 The read-port target of the specification (decode, D = 128, G = 8) is measured by the
-top-level tests, and the README gives the figure.
+top-level tests, and the README gives the figure. Sparse selection cuts the beats of a
+decode step on that case to about a sixth (Sparse page selection, Throughput on the target
+case).
 
 INT4 pages turn this round. Their 68 beats at D = 128 take about 130 array cycles, so the
 array sets the pace and the port can be busy at most about 52 % of the time on the target
