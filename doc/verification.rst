@@ -13,6 +13,14 @@ group encode of Numerics, INT4 encode, on every appended row, writes each token'
 scales and sub-scales at the addresses of Interface, INT4 pages, and decodes a page into
 the products g x q that the array loads.
 
+For a sparse descriptor the model cuts the tiles as Interface gives, finds c for each
+tile, reads the summary table and summary pages as memory holds them when the
+descriptor runs, scores every candidate from the tile's quantized query rows, ranks the
+keys and attends over the selected pages in rank order and then the window pages. It
+applies the summary appends of every earlier descriptor and of the descriptor itself
+before it scores, so appended summaries are seen exactly as the ordering rules make
+them visible. The model also gives every read a sparse tile must make, as below.
+
 When a case injects errors or the host aborts a sequence, the model also decides every
 completion status from the rules of Errors and abort. Where the rules leave the outcome to
 timing, it gives the set of allowed statuses. A host abort written while a descriptor of the
@@ -97,6 +105,39 @@ RING_SIZE, because the descriptor lies at ring base + 64 x index. One entry hold
 descriptors, so ERR_INDEX passes when it is the entry of any error the model allows with
 that code and seq_id, and the record of one of those descriptors must not contradict it.
 
+A descriptor with ``top_k`` and ``local`` is sparse. Every sequence with a sparse
+descriptor, or with one that sets ``summary``, gets a summary table and one summary page
+per 16 of its pages, drawn from its own pool apart from its KV pages. The host writes the
+summary row of every page it filled itself, the mean of the page's K rows, quantized as
+the engine quantizes an INT8 K row, unless the sequence's first descriptor sets
+``sum_host`` false. Every SUMMARY append carries the mean rows of the pages it completes in
+its payload. Four options reshape the summaries of a descriptor against its own queries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Option
+     - Summaries
+   * - ``plant``
+     - The listed candidates, or a number of random ones, get a row along a direction
+       that every query row of the descriptor scores positively, 24 log2 units above
+       every other candidate, so they must be selected
+   * - ``saturate``
+     - A quarter of the candidates, at least two, score 600 or 9,000 log2 units, high
+       and low in turn, so that their keys clamp
+   * - ``tie``
+     - The entries ranked around the selection boundary of the first tile with
+       candidates take the boundary entry's row, so their keys are equal and page order
+       decides
+   * - ``zero_summary``
+     - The listed pages get an all-zero row
+
+``bad_summary_entries`` writes summary-table entries out of range, and a fault can name a
+beat of a summary page, its scale beat, a summary-table beat, or the write of a summary
+row or of its scale. A random case turns a share of its sequences sparse with ``sparse``,
+which draws top_k and L per descriptor.
+
 A case can insert ``fill`` malformed descriptors (G = 0, on 256 sequences of their own) at
 one place in its list. They take ring entries and records and nothing else, which makes
 rings of 65,536 entries cheap to wrap.
@@ -162,8 +203,9 @@ descriptor that cannot complete OK may take any value, so they conflict with not
    * - Monitors
      - At most 24 reads outstanding, no descriptor fetch of an entry at or past RING_TAIL,
        every R beat for an open ID, every KV-pool beat read exactly as often as the tiles
-       of the descriptors that complete OK need and at most once per tile for an aborted
-       one, none other, no read or write of a page whose
+       of the descriptors that complete OK need (summary pages included) and at most once
+       per tile for an aborted one, none other, the scoring and attention phases of
+       sparse tiles in program order (below), no read or write of a page whose
        block-table entry is out of range, no block-table beat past the last page, the
        block-table beats of each table as the walker rule allows (below), no read of a beat
        with an append write still waiting for its B (DR-1), no write to a beat with a read
@@ -200,18 +242,50 @@ descriptor that cannot complete OK may take any value, so they conflict with not
 The monitor also counts the block-table beats read from each table (ARLEN + 1 per AR
 inside it) and compares the count at the end with the sum the model gives for the
 descriptors on that table. A descriptor's walk jobs are its append range and the page
-range of each tile that has pages. When its jobs touch at most four lines of 16 logical
-pages, the model expects every beat that holds a page of a job exactly once. With more
-lines it expects each such beat at least once and at most once per job that needs it. A
-malformed descriptor adds nothing. For an aborted descriptor, or one whose record write
-failed, only the context bound applies, so it adds nothing to the lower limit and lifts
-the upper one. A table is therefore checked exactly when every descriptor on it completes
-OK within four lines. Each result line shows the count and the expectation beside
-``util=``, as ``bt_beats=12/12`` for an exact check, ``bt_beats=30/24-31`` for bounds and
+range of each tile that has pages. A sparse tile with candidates has instead a job over
+its summary pages on the summary table, one single-page job per selected page and the
+range of its window, and summary appends add a job over the summary pages they write.
+Summary tables are counted as tables of their own. When its jobs touch at most four
+lines of 16 entries, of either table, the model expects every beat that holds a page of
+a job exactly once. With more lines it expects each such beat at least once and at most
+once per job that needs it. A descriptor whose last tile has a scoring phase, and the
+next descriptor in the ring when it is well formed and of another sequence, get the
+bound of more lines, because the planner may run the second one's jobs between the first
+one's (Design, Block-table walker). A malformed descriptor adds nothing. For an aborted
+descriptor, or one whose record write failed, only the context bound applies, so it adds
+nothing to the lower limit and lifts the upper one. A table is therefore checked exactly
+when every descriptor on it completes OK within four lines and no pair of this kind is
+on it. Each result line shows the count and the expectation beside ``util=``, as
+``bt_beats=12/12`` for an exact check, ``bt_beats=30/24-31`` for bounds and
 ``bt_beats=14/12+`` when an aborted descriptor left only the lower one. For example a
 decode at ctx_len = 3000 appends on line 11 and reads lines 0 to 11, which is more than
-four lines, so it may read the beat of its appended page twice and is checked against
-24 to 25 beats.
+four lines, so it may read the beat of its appended page twice and is checked against 24
+to 25 beats.
+
+Sparse tiles are checked at the ports in the form of TOPK-4. For each tile with
+candidates the model lists every summary page it scores (its 16 x D bytes and the 32-byte
+beat of its K scales) and every selected and window page, once each, among the page reads
+that the monitor's read count takes (``KV`` lines of ``reads.txt``). So the monitor fails a
+run in which a sparse tile reads a page or a summary page twice, misses one, or reads a
+page outside its list. A tile with c = 0 is listed as a dense tile. ``SUMPAGE`` lines name
+every summary page with its data and scale addresses, and the monitor counts their beats as
+INT8 for the FP8 and INT4 cover points whatever the descriptor's format. ``SELECT`` lines
+give c, the last page and the selection of each tile, and when the case loads, the
+testbench checks c, the last page and the number of selected pages, min(top_k, c), against
+its own reading of the descriptor fields. ``KEYS`` lines mark the tiles with a tie at the
+selection boundary or a clamped key, for the cover points.
+
+The monitor also follows the phase order of each sequence. A read of summary page 0
+starts the scoring phase of the sequence's next tile with candidates, and the first read
+of the tile's first selected page marks its attention phase. Program order puts S(n)
+after A(n - 2), and after the last attention phase of an earlier descriptor of the same
+sequence (TOPK-1). A run fails when S(n) starts before the first page read of A(n - 2),
+or before that of A(n - 1) when tile n - 1 belongs to an earlier descriptor of the
+sequence. A scoring phase that starts before A(n - 1) of its own descriptor is the hoist,
+which the cover point ``sparse_s_hoisted`` counts. The check is made only where the order
+shows at the ports. It leaves out a tile whose first selected page an append of the case
+writes, because that read may park, sequences with a descriptor that may not complete
+OK, and a sequence from its first abort or error on.
 
 A host ABORT aborts every descriptor of its sequence that is in flight, so every request
 of the sequence counts. An error aborts the descriptor that issued the failing burst and
@@ -613,6 +687,91 @@ settings. Each runs one case.
    * - mixed_formats_random, mixed_formats_random_fast, mixed_formats_random_reset
      - A random ring of INT8, FP8 and INT4 sequences with appends, read and write faults,
        two host aborts and, in the third run, a reset (below)
+   * - sparse_decode_d64, sparse_decode_d64_bp
+     - Five decode steps of four sparse sequences at D = 64 with G of 1, 4, 8 and 16,
+       top_k of 1, 8 and 32 and L of 1, 2 and 200, over contexts of 302 to 704 tokens. L =
+       200 leaves the last sequence without candidates. The _bp run has read latency of 1
+       to 8 cycles, RVALID gaps, AR and W backpressure and B delays of up to 50 cycles
+   * - sparse_decode_d128, sparse_decode_d128_bp
+     - The same at D = 128 with top_k of 32, 1, 8 and 32, L of 1, 2, 1 and 100 and
+       contexts of 130 to 1,704 tokens. The _bp run has RVALID gaps, AR and W backpressure
+       and B delays of up to 60 cycles
+   * - sparse_fp8_decode, sparse_fp8_decode_fast
+     - Four steps of four FP8 sequences at D = 64 and D = 128 over contexts of 40 to 903
+       tokens, one with random token exponents. Their summary pages are INT8. The second
+       run has read latency of 1 to 8 cycles, backpressure and B delays of up to 20 cycles
+   * - sparse_int4_decode, sparse_int4_decode_bp
+     - Four steps of four INT4 sequences at D = 64 and D = 128 over contexts of 130 to 903
+       tokens, so INT8 summary pages sit in pools of INT4 page and side-entry sizes. The
+       _bp run has backpressure and B delays of up to 100 cycles
+   * - sparse_c_edges, sparse_c_edges_fast
+     - Two steps of seven sequences whose contexts put c at 0, at 1, below top_k, at
+       top_k, at 16 (one full summary page) and at 17 and 18 (entries on a second one).
+       The second run has read latency of 1 to 4 cycles, W backpressure and B delays of up
+       to 300 cycles
+   * - sparse_ties
+     - Three steps of four sequences, three of them with ``tie`` at top_k of 4, 8 and 32
+       and one whose host writes no summaries (``sum_host`` false)
+   * - sparse_saturate
+     - Three steps of four sequences with ``saturate``, one of them FP8, so clamped keys
+       of both signs compete for the selection
+   * - sparse_planted
+     - Three steps of four sequences with ``plant`` (four random, the listed pages 0, 5 and
+       17, six random and three random planted pages), one of them INT4
+   * - sparse_prefill_chunks, sparse_prefill_chunks_fast, sparse_prefill_chunks_slow_b
+     - Causal sparse prefill chunks of 48 tokens (D = 64, G = 2) and 40 tokens (D = 128,
+       G = 4) over three steps each, and a dense SUMMARY prefill of 64 tokens, then
+       decodes, so the summaries that each chunk appends are read by its own later tiles
+       and by the later steps. The second run has read latency of 1 to 4 cycles, heavy W
+       backpressure and B delays of up to 5 cycles, the third W backpressure and B delays
+       of up to 1,500 cycles
+   * - sparse_multi_tile, sparse_multi_tile_fast
+     - Sparse descriptors of several tiles (6 tokens at G = 8, 3 at G = 16, 12 causal
+       tokens at G = 3 and 7 at G = 5), so scoring phases are hoisted over attention
+       phases of their own descriptor. The second run has read latency of 1 to 8 cycles,
+       W backpressure, long WREADY holds and B delays of up to 200 cycles
+   * - sparse_mixed, sparse_mixed_bp, sparse_mixed_fast
+     - Seven sequences in INT8, FP8 and INT4 at D = 64 and D = 128, three dense and four
+       sparse (one a causal prefill of 8 tokens), interleaved for three steps. The
+       second run has backpressure and B delays of up to 100 cycles, the third read
+       latency of 1 to 8 cycles
+   * - sparse_malformed
+     - top_k of 33 and 255, top_k without SUMMARY, with W above 0 and with L = 0, a
+       misaligned sum_bt_ptr on a SUMMARY descriptor and on a sparse one, and flag bit
+       5, among good sparse descriptors and a dense SUMMARY descriptor that appends 17
+       tokens, whose summaries a later sparse step reads. The malformed ones complete
+       MALFORMED and abort nothing
+   * - topk1_same_seq_prefill, topk1_same_seq_prefill_fast, topk1_same_seq_mixed
+     - The case of TOPK-1: two causal sparse prefill chunks of one sequence at D = 64,
+       the second appending into the KV page and the summary page that the first one's
+       last tile reads, with B delays of up to 400 cycles (300 with read latency of 1 to 8
+       cycles in the _fast run). The _mixed run puts dense and sparse descriptors of three
+       other sequences between and after them. All complete OK and bit-exact, without a
+       hang
+   * - topk2_c0
+     - Sparse tiles with c = 0 (the early tiles of a 64-token causal prefill at L = 2,
+       a context of 20 tokens at L = 2 and one of 500 at L = 40) beside sparse tiles with
+       candidates. They run as dense tiles (TOPK-2)
+   * - topk3_g1_20, topk3_g3_9
+     - Causal sparse prefills of 20 tokens at G = 1 (tiles of 16 and 4 tokens) and of 9
+       tokens at G = 3 (5 and 4), at D = 64 and D = 128, then decodes (TOPK-3)
+   * - sparse_err_sum_page, sparse_err_sum_page_bp, sparse_err_sum_scale,
+       sparse_err_sum_table, sparse_err_sum_write, sparse_err_sum_range,
+       topk2_err_first_sumtable
+     - Read errors on summary pages, their scale beats and summary-table beats, write
+       errors on appended summaries and out-of-range summary-table entries (below)
+   * - sparse_abort_in_s, sparse_abort_between, sparse_abort_in_a, sparse_abort_in_a_fast,
+       topk2_abort_between, sparse_abort_sweep
+     - Host aborts at each phase of a sparse tile, and swept across the life of sparse
+       victims (below)
+   * - throughput_decode_sparse
+     - The read-port target case with top_k = 32 and L = 2. Its read-port figure is
+       reported against 90 %, and its token rate must reach 400 % of that of
+       throughput_decode in the same run
+   * - accuracy_ci_sparse, accuracy_full_sparse
+     - 200 random sparse heads against float64 attention over the pages the selection
+       rule picks, with the recall of the selection (below). accuracy_full_sparse takes
+       2,000 and runs only under ``make accuracy``
    * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
      - Read errors on a page beat, a scale line, a Q row, an append source row and a
        block-table beat (below)
@@ -682,6 +841,12 @@ so the array's load rate holds the port near 52 % (Design, INT4 KV format, Read 
 token rate). The test reports that figure as a known miss, and it passes or fails on its
 bytes and its token rate.
 
+throughput_decode_sparse runs the same four decodes with top_k = 32 and L = 2, with
+``+util_target=90`` and ``rate_vs=throughput_decode:400``, so it must also run together
+with throughput_decode. At commit f36f3bf it reached 91.6 % of the read port and 540.9 %
+of the token rate of throughput_decode (Design, Sparse page selection, Throughput on the
+target case).
+
 The accuracy tests also run ``dv/model/accuracy.py`` on the written output, which decodes
 the BF16 queries, scales and outputs with the ml_dtypes package (an exponent field of 0
 read as zero, as in the engine) and computes the reference attention in NumPy float64.
@@ -697,6 +862,42 @@ the sub-scales take values below 15. As in the other sets, the reference attenti
 computed from the values stored in the pages, so the sets measure the engine's arithmetic
 and not the loss of the format itself. The bit-exact model keeps its own integer decode
 and does not import ml_dtypes.
+
+accuracy_ci_sparse (200 heads, in CI) and accuracy_full_sparse (2,000 heads, under ``make
+accuracy``) draw sparse heads over contexts of up to 2,048 tokens, with top_k from 1 to
+32, L from 1 to 8, about 30 % of the sequences FP8 and 30 % INT4, and host summaries on
+90 % of the sequences. For a sparse head the float64 reference attends over the pages that
+the selection rule picks for the row's tile, as the model gives them, so the sets measure
+the arithmetic over the chosen pages. ``accuracy.py`` also scores the tile's BF16 query
+rows against the dequantized summary rows in float64, takes the top-k of the candidates
+(the largest score over the rows, the lower page first on ties) and reports the share of
+it that the engine's selection holds, the recall. The recall is reported and held to no
+target, and only tiles with candidates count for it. At commit f36f3bf the two sets gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 12 12 12 20
+
+   * - Set
+     - Heads
+     - Worst
+     - Mean
+     - Worst LSE error
+     - Recall
+   * - accuracy_ci_sparse
+     - 200 (32 FP8, 88 INT4)
+     - 0.360 %
+     - 0.0139 %
+     - 0.0105 nats
+     - 97.76 %, 262 of 268 pages in 17 tiles
+   * - accuracy_full_sparse
+     - 2,000 (821 FP8, 549 INT4)
+     - 0.539 %
+     - 0.0154 %
+     - 0.0225 nats
+     - 98.59 %, 2,592 of 2,629 pages in 162 tiles
+
+Both are within the targets of 1.5 % and 0.25 %, with no empty row wrong.
 ``dv/model/selfcheck.py`` checks the model's E4M3 values, quantizer, FP8 scales and decode
 against ml_dtypes over every absmax and element mantissa and binade distance. They agree
 except where x x 448 / a is an exact tie of the E4M3 grid and RF[fa] is not exact. The
@@ -742,6 +943,44 @@ against the worked examples of Numerics:
      - A host nibble of -8 under g = 15 reads -120, and a group with g = 0 reads zero
        whatever its nibbles
 
+For sparse selection it holds the model against plain implementations written apart
+from it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - What must hold
+   * - Descriptor fields
+     - Over 3,000 descriptors with random flags, top_k, L, W and sum_bt_ptr, the model
+       packs and reads back bytes 16 to 19 and 59 to 63 and finds exactly the descriptors
+       malformed that the rules of Interface, read from the raw bytes, make malformed
+   * - Summary keys
+     - On 150 random tiles at D = 64 and 128 with summary scales over a wide range, zero
+       rows and zero scales, every key equals floor(Mx / 16), clamped, with each score
+       worked out in exact fractions. Against float64 scores of the BF16 queries the key
+       is within 1 % of the score span where it does not saturate, and it saturates high
+       and low where the float64 score is beyond 513 log2 units
+   * - Selection order
+     - On 3,000 random key sets with many equal and saturated keys, the model's selection
+       equals that of a list built as bmb_topk builds it, by insertion below every entry
+       whose key is at least the new one's
+   * - Tile span
+     - c and the window of every tile over a sweep of positions, contexts, causal flags
+       and L agree with the visibility rule applied page by page
+   * - Summary appends
+     - The pages an append completes, the addresses of their rows and scales in INT8,
+       FP8 and INT4 pools, and the INT8 K-row quantizer
+   * - Sparse case
+     - A small sparse case through the case generator and the model, with selections
+       checked against the insertion list over plainly computed keys, the reads of every
+       tile against what the tile must read, and planted, tied and saturated summaries
+       where the options put them
+
+The last run of the self-check, at commit f36f3bf, passed every check, with 2,360 of the
+3,000 key sets tied across the selection boundary and 313 high and 13 low saturated keys.
+
 The tests of RV-17 that came before the fix (empty_tiles_qbuf, empty_tiles_window,
 empty_tiles_run_ahead, empty_tiles_random_1 and empty_tiles_random_2) pass without it. The
 RTL before the fix fails empty_tiles_first_fast, empty_tiles_long_run, reset_empty_tiles,
@@ -779,7 +1018,18 @@ Unit testbenches cover the hardest units in more detail. They are listed in
        malformed and the same scale_base of an INT8 descriptor well-formed. 30 random
        steps follow with INT4, INT8 and FP8 descriptors in flight together. The run fails
        when one of the INT4 cases was not reached. Its throughput case (four D = 128
-       decodes at G = 8), run by hand with ``+perf``, takes INT4 pages with ``+int4``
+       decodes at G = 8), run by hand with ``+perf``, takes INT4 pages with ``+int4``.
+       Beside it, ``tb_bmb_sched_steps`` drives bmb_sched_seq, bmb_sched_pend and
+       bmb_sched_burst with records and translations and checks every slot, burst
+       address and command against a model of the steps. Its directed cases are two
+       scoring phases ahead of the first attention phase (a full tile-info FIFO), a D =
+       128 tile on two Q slots, summary chunks over two summary pages in an INT4 pool and
+       on one page in an FP8 pool that the scoring phase then reads behind their B
+       responses, a held attention phase with the resume records around it, aborts before
+       a scoring phase, after its first summary step, between the phases and in an
+       attention phase at D = 128, a summary-table entry out of range (PAGE_RANGE), a
+       full selection of 32 pages, and an abort of the held descriptor while the next one
+       scores
    * - tb_bmb_mac
      - The MAC: back-to-back single-page tiles, a half-size tile followed by a full-size
        one, and tiles without pages whose Q buffer is handed back late. INT4 tiles at
@@ -790,11 +1040,28 @@ Unit testbenches cover the hardest units in more detail. They are listed in
        the largest products. Four tiles that run alone must take exactly the cycles per
        page of Design, Load and decode. The run also fails unless every INT4 page has
        exactly two sub-scale reads, no load goes past its sub-scale words, and sub-scale
-       reads come right behind an INT4 block and right behind an INT8 or FP8 block
+       reads come right behind an INT4 block and right behind an INT8 or FP8 block.
+       Sparse tiles put summary QKs of INT8 rows at D = 64 and D = 128 ahead of their
+       attention pages, with the next tile's scoring phase ahead of the attention phase
+       before it or not, and one-page scoring phases whose attention phase is a marker,
+       where the summary QK loads while the last PV of the tile before computes. The run
+       checks the load words of every summary QK, that its slot is released after the
+       last QK load and that its scores are handed back with nothing else, and every
+       attention phase must still find its buffer unspent
    * - tb_bmb_smax
      - The softmax with normalization: rescale at growth 8 and 9, the plateau over 32,768
        tokens, zero scales, masks, saturation, and tiles without pages whose markers come
-       early or late, bit-exact against the reference model
+       early or late, bit-exact against the reference model. Four cases drive the scoring
+       mode, and every candidate is checked against keys from the summary key function of
+       ``gen_vectors.py``, itself checked against the reference model's scores: sparse
+       tiles of 1 to 16 rows at both head sizes among dense tiles, with and without the
+       next scoring phase hoisted, keys at the clamps, at the floor of negative values,
+       tied between rows and entries and from saturated scores, scoring markers alone,
+       back to back and between the phases of a tile, and phases closed early by a
+       zeroed page. topk takes the candidates with random stalls and holds of up to 150
+       cycles. The run fails on a V scale or token exponent read of a scoring slot, and
+       the rate case (forty eight-row summary pages at D = 64) when two summary pages
+       start more than 32 cycles apart
    * - tb_bmb_quant
      - The quantizer with the append unit, Q rows through qload and K and V rows through
        kvapp. INT4 K and V rows at D = 64 and 128 are checked against an encode written
@@ -821,6 +1088,27 @@ Unit testbenches cover the hardest units in more detail. They are listed in
    * - tb_bmb_wdma
      - The write master with three random sources against a random write slave that also
        answers SLVERR and DECERR
+   * - tb_bmb_topk
+     - bmb_topk alone, 3,000 scoring phases a seed over four seeds, against a stable sort
+       of the kept candidates. Phases have 1 to 2,047 candidates, top_k of 1 to 32 (1 and
+       32 often), keys from a few shared values, the two clamps or any value, random keep
+       patterns, aborted phases that stop at any summary page, and scoring markers. sched
+       takes selections with random backpressure, at times below 10 %, and smax sends with
+       random gaps. The run resets in mid-phase once, checks that the candidate port is
+       never ready while a selection waits, and fails unless it saw at least 20 full
+       selections, ties at the boundary, selected clamped keys, aborted phases, held
+       offers, and phases at top_k = 1 and 32
+   * - tb_bmb_bwalk
+     - bmb_bwalk alone against a table memory with random latency, read errors (3 beats
+       in 1,000) and aborts (8 % of the descriptors). Descriptors send random range and
+       single-page jobs on the KV and the summary table, and every translation is checked
+       for its page, its logical page, out_of_range and skip. Within four lines every
+       needed beat must be read exactly once, otherwise at least once and at most once per
+       job. A first phase times 20 trials of 32 random single-page jobs at 150 to 300
+       cycles of latency and fails above 100 cycles per translation (63 to 64 cycles at
+       commit f36f3bf). Later phases add
+       backpressure and reuse every queue entry. Three seeds run with the default latency
+       and a fourth with 1 to 12 cycles
    * - tb_bmb_ram
      - The RAM wrappers against a model array in every shape the project uses, in the
        behavioral and the macro build
@@ -884,17 +1172,62 @@ last load, so the last release never falls in a cycle with a load of the same sl
 the top level a slot is allocated again two cycles after its last load at the earliest.
 The FP8 tests reach that often: a cover property of that sequence, added to a copy of
 bmb_kvbuf, counted 188 such reallocations in fp8_decode_d64_bp, 287 in fp8_slot_reuse
-and 851 in mixed_formats_random_fast.
+and 851 in mixed_formats_random_fast. bmb_kvbuf now carries that property as
+c_realloc_after_release, and the report requires it.
 
 int4_subscale_reload of bmb_kvdec must be among the RTL's cover properties as well. It
 marks the tightest reload of the sub-scale register, a block's sub-scale word written
 while the last beat of the block before is still in the decoder's output register
 (Design, INT4 KV format, Decoder).
 
+For sparse selection the testbench counts six points on descriptors that complete OK, and
+the report holds them to the same rule:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``sparse_c0_tile``
+     - A tile of a sparse descriptor with c = 0, which runs as a dense tile
+   * - ``sparse_c_below_top_k``
+     - A tile with fewer candidates than top_k, so every candidate is selected
+   * - ``sparse_tie_at_boundary``
+     - A tile whose last selected key equals the best key left out (``KEYS`` line)
+   * - ``sparse_saturated_key``
+     - A tile with a clamped key (``KEYS`` line)
+   * - ``sparse_s_hoisted``
+     - A scoring phase that starts before the attention phase of the tile before it in
+       the same descriptor (the phase-order check above)
+   * - ``sparse_a_aborted``
+     - An abort or error of a sequence with a scoring phase done or running whose
+       attention phase has made no page read
+
+The report also requires four cover properties of the RTL for bmb_topk, beside
+fp8_fold_waits_v_slot, int4_subscale_reload and c_realloc_after_release:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``topk_hold_selection``
+     - bmb_topk holds a finished selection that the planner has not taken while smax
+       offers a candidate of the next phase
+   * - ``topk_tie_boundary``
+     - A kept candidate arrives at a full list whose last entry has the same key, so it
+       is dropped on page order
+   * - ``topk_saturated_key``
+     - A candidate with a clamped key (32,767 or -32,768) is inserted into the list
+   * - ``topk_backpressure``
+     - bmb_smax holds a candidate, not the last of its phase, that bmb_topk does not take
+
 Formal and mutants
 ------------------
 
-``make formal`` runs five SymbiYosys proofs and four cover runs, two at a time, under the
+``make formal`` runs six SymbiYosys proofs and five cover runs, two at a time, under the
 names below. A run that ends undecided or with an error counts as a failure.
 
 .. list-table::
@@ -929,9 +1262,29 @@ names below. A run that ends undecided or with an error counts as a failure.
      - Bounded, depth 16
      - The append hazard over the sequencer, the pending-append table, the park queue and
        the burst stage
+   * - topk
+     - bmb_topk, prove
+     - Unbounded, k-induction
+     - bmb_topk at four entries: the list is the best min(top_k, kept) candidates of the
+       phase in rank order with ties in arrival order, and each last candidate gives
+       exactly one selection, held unchanged until taken
 
-The four cover runs (rob_cover, kvbuf_cover, kvbuf_shared_cover and pend_cover) take the
-cover task of the same four harnesses and pass when every cover is reached.
+The five cover runs (rob_cover, kvbuf_cover, kvbuf_shared_cover, pend_cover and
+topk_cover) take the cover task of the same five harnesses and pass when every cover is
+reached.
+
+The top-k harness instantiates bmb_topk with four entries and feeds it phases of up to
+eight candidates, whose pages are their arrival numbers, with keys of four bits or the two
+clamped values, any keep, top_k and abort pattern, and a planner that takes selections at
+any time. It keeps every candidate ranked so far and one watched kept candidate, and
+proves that the list is sorted, that every entry is a candidate of the phase, that the
+count is min(top_k, kept), that the watched candidate is in the list unless the list was
+cleared or top_k better ones outrank it, that the selection's pages and count are the
+list's, that a last candidate is owed exactly one selection and no candidate is taken
+while one is owed, and that a waiting selection holds still, by k-induction at depth 4.
+Its covers reach a held selection with a candidate waiting, a tie at the boundary, a
+selection of the two clamped keys, a watched candidate that was dropped, and an abort of
+a full list. At commit f36f3bf the proof passed in 1 s and the cover run in 2 s.
 
 bmb_kvbuf takes a burst done a cycle after rdma reports it, so both slot harnesses count
 the done that kvbuf holds. A slot is READY exactly when its credited bursts equal the
@@ -949,8 +1302,10 @@ by its own or an older descriptor lacks its B, that every table count is account
 and that no entry is left when its descriptor retires. Its walker keeps each translation
 up and unchanged until the sequencer takes it, as bwalk does.
 
-The same script also runs the properties of the bmb_rob, bmb_kvbuf and bmb_pend harnesses
-as concurrent assertions in Verilator under random stimulus (sva_sim). The shared-macro
+The same script also runs the properties of the bmb_rob, bmb_kvbuf, bmb_pend and bmb_topk
+harnesses as concurrent assertions in Verilator under random stimulus (sva_sim). At commit
+f36f3bf that run passed with 20,061 selections, 4,587 of them with the watched candidate
+dropped. The shared-macro
 harness has no Verilator run.
 
 Fifty-one one-line faults drawn across the units are kept in ``dv/mutants/mutants.tsv``,
@@ -976,7 +1331,10 @@ Reset tests
 A host ``reset`` action of a JSON case can wait for a point of the traffic, named by ``on``
 with a ``param``. It is armed when its trigger comes, the host carries on, and reset is
 asserted at the first clock edge where the event holds. A reset that never fires fails the
-run.
+run. A host ABORT can wait for a point of the traffic in the same way. Once every posted
+record is in, that point can no longer come, so the ABORT then goes out at once and the log
+says so. The case generator refuses a ``summary``, ``between`` or ``attend`` event of a
+sequence without enough tiles with candidates (one, or two for ``attend``).
 
 .. list-table::
    :header-rows: 1
@@ -997,6 +1355,15 @@ run.
    * - ``apb``
      - an access to register offset param (FFF for any) is in its setup phase, so reset
        covers its access phase
+   * - ``summary``
+     - a read of a summary page of sequence param is outstanding
+   * - ``between``
+     - a tile of sequence param has requested all its summary pages, none is outstanding
+       and its attention phase has made no page read yet, or a later scoring phase of the
+       sequence has begun before that read
+   * - ``attend``
+     - a page read of sequence param is outstanding while the attention phase of one tile
+       has begun and that of the next tile, whose scoring phase has begun, has not
 
 With ``reset_check`` the host reads the registers back after every reset. The first access
 lands in the first cycle out of reset and is a write of RING_BASE_LO on every second pass
@@ -1077,6 +1444,14 @@ every cycle out of reset, the first one included.
      - Three resets while appended INT4 rows wait for their B, two of them part way through
        their W beats, with the engine state read back after each. The second run has read
        latency of 1 to 8 cycles, W backpressure and B delays of up to 400 cycles
+   * - sparse_reset_phases
+     - Four resets in the sparse phases of four sequences (a step of 4 tokens at G = 8, a
+       D = 128 decode, an INT4 decode and a causal D = 128 prefill of 8 tokens): at
+       ``summary`` of sequence 2, ``between`` of sequences 1 and 4 and ``attend`` of
+       sequence 1, held for 2 to 5 cycles, with the engine state read back after each
+   * - sparse_reset_decode, sparse_reset_prefill
+     - One reset in sparse traffic: sparse_decode_d128 at cycle 3,000, and
+       sparse_prefill_chunks at cycle 6,000 with RVALID gaps and W backpressure
 
 Error tests
 -----------
@@ -1362,6 +1737,49 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
        four INT4 sequences, CLEAR once twelve records are in, then four more descriptors,
        two of them steps of the aborted sequence, which must run OK and bit-exact. The
        second run has read latency of 1 to 8 cycles and backpressure
+   * - sparse_err_sum_page, sparse_err_sum_page_bp
+     - SLVERR on beat 37 of summary page 1 as the second descriptor reads it (D = 128,
+       c = 131), among three steps of four sparse sequences. The first descriptor that
+       reads the page completes READ_ERROR, the later ones of its sequence READ_ERROR or
+       ABORTED, the rest OK. The _bp run adds backpressure and B delays of up to 60 cycles
+   * - sparse_err_sum_scale
+     - The same with SLVERR on the K-scale beat of the first descriptor's summary page 0,
+       with read latency of 1 to 8 cycles
+   * - sparse_err_sum_table
+     - The same with SLVERR on the summary-table beat that holds entry 8 of the second
+       descriptor
+   * - topk2_err_first_sumtable
+     - The case of TOPK-2: SLVERR on the first read of the first summary-table beat of the
+       first descriptor, so its scoring phase closes at its first summary step. Statuses
+       as in sparse_err_sum_page, every other descriptor bit-exact
+   * - sparse_err_sum_write
+     - An error B on the second beat of the summary row that a decode appends for logical
+       page 12, and on the scale write of the summary appended for page 20 by a decode of
+       another sequence, with W backpressure and B delays of up to 300 cycles. Each
+       completes WRITE_ERROR, the later steps of its sequence WRITE_ERROR or ABORTED
+   * - sparse_err_sum_range
+     - Summary-table entries equal to pool_pages: entry 1 of a sequence whose scoring
+       phases read summary page 1, and entry 0 of a sequence without candidates (L = 40)
+       whose third step completes page 15 and appends its summary. The first failing
+       descriptor of each completes PAGE_RANGE, the later ones of its sequence PAGE_RANGE
+       or ABORTED
+   * - sparse_abort_in_s, sparse_abort_between, sparse_abort_in_a, sparse_abort_in_a_fast
+     - Four steps of four sequences, three of them sparse, with a host ABORT of the
+       second (D = 128, two tiles of 16 rows) that waits for a point of its sparse phases:
+       a summary read outstanding (``summary``), a tile between its summary reads and its
+       first page read (``between``), or a page read of an attention phase outstanding after
+       the next scoring phase began (``attend``). After 12 records the host checks the
+       aborted set, clears it and posts the last four descriptors, which must complete OK.
+       The _fast run has read latency of 1 to 8 cycles and backpressure
+   * - topk2_abort_between
+     - The case of TOPK-2: two rounds of the target-case decodes (four sequences of 4,096
+       tokens, top_k = 32, L = 2) with a host ABORT of the second sequence between the
+       phases of a tile, then CLEAR and one more step of it that must run OK and
+       bit-exact
+   * - sparse_abort_sweep
+     - Host aborts swept from 0 to 1,500 cycles in steps of 2 over two sparse victims (D =
+       64 with two tiles of 16 rows, and D = 128), with sparse and dense background
+       descriptors, read latency of 1 to 8 cycles and backpressure (abort sweeps, below)
 
 A sweep case (``abort_sweep`` in its JSON file) gives the delays, the victim and
 background descriptors, and how often a victim has a second descriptor behind it. The
