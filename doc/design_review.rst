@@ -1,17 +1,17 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements
-and the plan. A second reading of the plan added the cases R2-1 to R2-6. The later
-changes to the architecture (sequence abort, run-ahead reads with per-descriptor
-pending-append entries, tile overlap and the residual query row) were reviewed the same
-way before their RTL, by a reviewer who had only the requirements and the changed
-specification, which added RV-1 to RV-16. A code review of the RTL found RV-18 to RV-20,
-and a design review of the changes that answer them found RV-17 and RV-21 to RV-28. The
-plan of the FP8 KV format was reviewed in the same way before its RTL, which added FP8-1 to
-FP8-3. The 4-bit format and sparse page selection have sections of their own below. Each row gives the failing case
-as it held for the reviewed text, how the design answers it, and the test or run that
-covers it.
+The plan was reviewed before design work by reviewers who had only the requirements and
+the plan. A second reading of the plan added the cases R2-1 to R2-6. The later changes
+to the architecture (sequence abort, run-ahead reads with per-descriptor pending-append
+entries, tile overlap and the residual query row) were reviewed the same way before
+their RTL, by a reviewer who had only the requirements and the changed specification,
+which added RV-1 to RV-16. A code review of the RTL found RV-18 to RV-20, and a design
+review of the changes that answer them found RV-17 and RV-21 to RV-28. The plan of the
+FP8 KV format was reviewed in the same way before its RTL, which added FP8-1 to FP8-3.
+The 4-bit format and sparse page selection have sections of their own below. Each row
+gives the failing case as it held for the reviewed text, how the design answers it, and
+the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -484,9 +484,11 @@ the attention phase (about 97 %) and found it sound.
        later descriptor of the same sequence keeps its appends and its scoring phase
        behind, and summary-page reads count as page reads for the write-after-read rule
        (Design, Sparse page selection, Phase order).
-     - topk1_same_seq_prefill and topk1_same_seq_mixed, bit-exact, OK and without a
-       hang, and the planner's assertion that nothing is hoisted over a descriptor of
-       the same sequence
+     - topk1_same_seq_prefill, topk1_same_seq_prefill_fast and topk1_same_seq_mixed,
+       bit-exact, OK and without a hang, the monitor's phase-order check that no
+       scoring phase of a later descriptor starts before the attention phase of an
+       earlier one of its sequence, and the planner's assertions that nothing is hoisted
+       over a descriptor of the same sequence
    * - TOPK-2
      - Tiles with no scoring or attention items. A sparse tile with c = 0 has no scoring
        phase, so the sequencer waits for a selection that never comes or pairs the next
@@ -502,8 +504,10 @@ the attention phase (about 97 %) and found it sound.
        which hands the Q buffer back and moves the tile and accumulator-half counters on
        (Design, Sparse page selection, Markers and aborts).
      - topk2_c0, topk2_abort_between and topk2_err_first_sumtable, with the right
-       status and the other sequences bit-exact, and the assertions of bmb_sched_seq
-       and bmb_topk that pair scoring phases with selections
+       status and the other sequences bit-exact, the sparse_abort and sparse_err tests,
+       the assertions of bmb_sched_seq, bmb_sched_plan and bmb_topk that pair scoring
+       phases with tile info and selections, and the cover points sparse_c0_tile and
+       sparse_a_aborted
    * - TOPK-3
      - With selection, c and the row maximum of each summary score depend on which rows
        share a tile, so 20 query tokens at G = 1 cut as 16 + 4 or as 10 + 10 select
@@ -519,4 +523,5 @@ the attention phase (about 97 %) and found it sound.
      - For a sparse tile, each selected page and each window page exactly once, each
        summary page 0 to ceil(c / 16) - 1 exactly once, and nothing else (Interface,
        Sparse page selection).
-     - The testbench monitor's per-tile read check in that form, on every sparse test
+     - The testbench monitor's read check in that form, with the reads of every sparse
+       tile from the reference model, on every sparse test
