@@ -1082,15 +1082,17 @@ The units act on the flag of the queue entry they are working for:
 Sparse descriptors add no event and no status. An error response on a summary page, on
 its K-scale beat or on a summary-table beat reaches cmdq from rdma like one on any slot,
 scale or walker burst, and gives READ_ERROR. One on a summary row or scale write gives
-WRITE_ERROR through wdma. A summary-table entry at or above pool_pages gives PAGE_RANGE at
-the summary step or summary chunk step that takes its translation, and that step then acts
-as a K step or chunk step with a bad page does. The planner never sees an abort, so it
-still takes one selection per scoring phase and writes every attention record, and the
-sequencer and smax turn them into the markers of Sparse page selection, Markers and
-aborts. An abort that comes while an attention phase is held reaches that phase through
-its resume record, which loads the abort flag of its queue entry again. kvapp withdraws 2
-for every summary row it does not write, and 1 when the abort falls between a row's write
-and its scale write (Sparse page selection, Summary appends).
+WRITE_ERROR through wdma. A summary-table entry at or above pool_pages gives PAGE_RANGE
+at the summary step or summary chunk step that takes its translation, and that step then
+acts as a K step or chunk step with a bad page does. A summary chunk step also makes the
+checks of Count limit, so a summary page whose entry repeats that of the summary page
+before it gives PAGE_ALIAS. The planner never sees an abort, so it still takes one
+selection per scoring phase and writes every attention record, and the sequencer and
+smax turn them into the markers of Sparse page selection, Markers and aborts. An abort
+that comes while an attention phase is held reaches that phase through its resume
+record, which loads the abort flag of its queue entry again. kvapp withdraws 2 for every
+summary row it does not write, and 1 when the abort falls between a row's write and its
+scale write (Sparse page selection, Summary appends).
 
 sched sends its PAGE_RANGE, PAGE_ALIAS and MALFORMED pulses from a register, a cycle
 after the step that found them, so cmdq sees a page fault a cycle later than sched

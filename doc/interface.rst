@@ -637,8 +637,10 @@ look for.
 
 An error response on a summary page, on its scale beat or on a summary-table beat is a
 READ_ERROR of the descriptor, one on a summary write is a WRITE_ERROR, and a summary-table
-entry that the descriptor uses at or above pool_pages is PAGE_RANGE. Abort works as for
-any page.
+entry that the descriptor uses at or above pool_pages is PAGE_RANGE. The summary pages that
+one descriptor's appends write are checked like the pages of its append range (Repeated
+append pages), so a summary page whose entry equals that of the summary page before it
+gives PAGE_ALIAS. Abort works as for any page.
 
 Ordering
 --------
