@@ -263,17 +263,18 @@ four lines, so it may read the beat of its appended page twice and is checked ag
 to 25 beats.
 
 Sparse tiles are checked at the ports in the form of TOPK-4. For each tile with
-candidates the model lists every summary page it scores (its 16 x D bytes and the 32-byte
-beat of its K scales) and every selected and window page, once each, among the page reads
-that the monitor's read count takes (``KV`` lines of ``reads.txt``). So the monitor fails a
-run in which a sparse tile reads a page or a summary page twice, misses one, or reads a
-page outside its list. A tile with c = 0 is listed as a dense tile. ``SUMPAGE`` lines name
-every summary page with its data and scale addresses, and the monitor counts their beats as
-INT8 for the FP8 and INT4 cover points whatever the descriptor's format. ``SELECT`` lines
-give c, the last page and the selection of each tile, and when the case loads, the
-testbench checks c, the last page and the number of selected pages, min(top_k, c), against
-its own reading of the descriptor fields. ``KEYS`` lines mark the tiles with a tie at the
-selection boundary or a clamped key, for the cover points.
+candidates the model lists every summary page it scores (its 16 x D bytes and the
+32-byte beat of its K scales) and every selected and window page, once each, among the
+page reads that the monitor's read count takes (``KV`` lines of ``reads.txt``). So the
+monitor fails a run in which a beat of a page or summary page is read more or less often
+than the tiles that list it need, or a page that no tile lists is read. A tile without
+candidates is listed as a dense tile. ``SUMPAGE`` lines name every summary page with its
+data and scale addresses, and the monitor counts their beats as INT8 for the FP8 and
+INT4 cover points whatever the descriptor's format. ``SELECT`` lines give c, the last
+page and the selection of each tile, and when the case loads, the testbench checks c,
+the last page and the number of selected pages, min(top_k, c), against its own reading
+of the descriptor fields. ``KEYS`` lines mark the tiles with a tie at the selection
+boundary or a clamped key, for the cover points.
 
 The monitor also follows the phase order of each sequence. A read of summary page 0
 starts the scoring phase of the sequence's next tile with candidates, and the first read
