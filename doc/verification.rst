@@ -690,8 +690,8 @@ settings. Each runs one case.
        two host aborts and, in the third run, a reset (below)
    * - sparse_decode_d64, sparse_decode_d64_bp
      - Five decode steps of four sparse sequences at D = 64 with G of 1, 4, 8 and 16,
-       top_k of 1, 8 and 32 and L of 1, 2 and 200, over contexts of 302 to 704 tokens. L =
-       200 leaves the last sequence without candidates. The _bp run has read latency of 1
+       top_k of 1, 8 and 32 and L of 1, 2 and 200, over contexts of 302 to 704 tokens.
+       L = 200 leaves the last sequence without candidates. The _bp run has read latency of 1
        to 8 cycles, RVALID gaps, AR and W backpressure and B delays of up to 50 cycles
    * - sparse_decode_d128, sparse_decode_d128_bp
      - The same at D = 128 with top_k of 32, 1, 8 and 32, L of 1, 2, 1 and 100 and
@@ -1023,8 +1023,8 @@ Unit testbenches cover the hardest units in more detail. They are listed in
        Beside it, ``tb_bmb_sched_steps`` drives bmb_sched_seq, bmb_sched_pend and
        bmb_sched_burst with records and translations and checks every slot, burst
        address and command against a model of the steps. Its directed cases are two
-       scoring phases ahead of the first attention phase (a full tile-info FIFO), a D =
-       128 tile on two Q slots, summary chunks over two summary pages in an INT4 pool and
+       scoring phases ahead of the first attention phase (a full tile-info FIFO), a
+       D = 128 tile on two Q slots, summary chunks over two summary pages in an INT4 pool and
        on one page in an FP8 pool that the scoring phase then reads behind their B
        responses, a held attention phase with the resume records around it, aborts before
        a scoring phase, after its first summary step, between the phases and in an
@@ -1778,8 +1778,8 @@ the other sequences bit for bit. The tests run on fixed seeds, some with backpre
        phases of a tile, then CLEAR and one more step of it that must run OK and
        bit-exact
    * - sparse_abort_sweep
-     - Host aborts swept from 0 to 1,500 cycles in steps of 2 over two sparse victims (D =
-       64 with two tiles of 16 rows, and D = 128), with sparse and dense background
+     - Host aborts swept from 0 to 1,500 cycles in steps of 2 over two sparse victims
+       (D = 64 with two tiles of 16 rows, and D = 128), with sparse and dense background
        descriptors, read latency of 1 to 8 cycles and backpressure (abort sweeps, below)
 
 A sweep case (``abort_sweep`` in its JSON file) gives the delays, the victim and
