@@ -1811,7 +1811,10 @@ the order of the scoring records, which is also the order of the attention recor
 The held phase may wait across a descriptor boundary. When the held tile is the last of
 descriptor D and cmdq already offers the next descriptor D', the planner takes D' on
 if D' is well formed and of another sequence, keeping what D's attention phase and end
-record need in registers. The records then go out as D', its append chunks and its first
+record need in registers. The take looks at bmb_topk's selection valid of the cycle
+before and notes the older mask of D' in a register, so neither reaches cmdq's ready or
+the record valid in the same cycle. A selection that arrives in the cycle of the take
+still sends A(D) and its end record first, and D' then waits in the register. The records then go out as D', its append chunks and its first
 scoring phase, then a repeated descriptor record of D (resume), A(D), the end record of
 D, a repeated record of D' and the rest of D'. If D' reaches a dense tile or its end
 first, the same four records go out before it. The choice is made while the planner
