@@ -1809,19 +1809,26 @@ a selection only when it writes an attention phase, and selections come from bmb
 the order of the scoring records, which is also the order of the attention records.
 
 The held phase may wait across a descriptor boundary. When the held tile is the last of
-descriptor D and cmdq already offers the next descriptor D', the planner takes D' on
-if D' is well formed and of another sequence, keeping what D's attention phase and end
-record need in registers. The records then go out as D', its append chunks and its first
-scoring phase, then a repeated descriptor record of D (resume), A(D), the end record of
-D, a repeated record of D' and the rest of D'. If D' reaches a dense tile or its end
-first, the same four records go out before it. The choice is made while the planner
-waits at D's end record, so if the selection of A(D) comes before D' does, A(D) simply
-goes out first. A later descriptor of the same sequence is never taken on, because its
-appends wait for D's reads under the write-after-read rule, and its scoring phase reads
-the summary pages those appends write. With it ahead of A(D) the array would wait for
-its scoring phase while A(D)'s pages waited for slots, which is the hang of TOPK-1. The
-planner tells the sequences apart by cmdq's older mask. D' is of D's sequence exactly
-when the mask marks D as an older entry of D', and D is still queued at that point.
+descriptor D and cmdq already offers the next descriptor D', the planner takes D' into
+its descriptor register and, if D' is well formed and of another sequence, lets it go
+ahead, keeping what D's attention phase and end record need in registers. Otherwise the
+held phase goes out first. The records then go out as D', its append chunks and its
+first scoring phase, then a repeated descriptor record of D (resume), A(D), the end
+record of D, a repeated record of D' and the rest of D'. If D' reaches a dense tile or
+its end first, the same four records go out before it. The choice is made while the
+planner waits at D's end record, so if the selection of A(D) comes before D' does, A(D)
+simply goes out first. The planner takes D' early only when bmb_topk's valid was low in
+the cycle before, so that topk's valid never reaches cmdq's ready. A selection that
+arrives in the cycle of that take still sends A(D) and D's end record first, and D' then
+waits in the descriptor register as an ordinary next descriptor. A later descriptor of
+the same sequence never goes ahead, because its appends wait for D's reads under the
+write-after-read rule, and its scoring phase reads the summary pages those appends
+write. With it ahead of A(D) the array would wait for its scoring phase while A(D)'s
+pages waited for slots, which is the hang of TOPK-1. The planner tells the sequences
+apart by cmdq's older mask, which marks D as an older entry of D' exactly when both are
+of one sequence, because D is still queued. It notes that bit when it takes D' early, so
+the mask never reaches the record valid, and the bit cannot change while both stay
+queued.
 
 In the target case every descriptor is one decode tile of its own sequence, so the
 scoring phase of the next descriptor always runs ahead, and the port reads summary pages
@@ -2190,7 +2197,7 @@ a dense one.
 
 throughput_decode_sparse runs four such decodes of four sequences, the case of
 throughput_decode with top_k = 32 and L = 2, and ``make test`` runs both. On the suite's
-seed at commit f36f3bf it read 22,314 beats in a read-port window of 24,351 cycles (from
+seed at commit fcaf2fe it read 22,314 beats in a read-port window of 24,351 cycles (from
 the first AR of a KV-pool read to the last KV-pool beat), which is 91.6 % use against the
 90 % target. throughput_decode read 133,569 beats in 136,611 cycles (97.8 %), so the
 sparse decodes keep the port busy for 5.6 times fewer cycles. From the first AR to the B

@@ -770,8 +770,8 @@ settings. Each runs one case.
        reported against 90 %, and its token rate must reach 400 % of that of
        throughput_decode in the same run
    * - accuracy_ci_sparse, accuracy_full_sparse
-     - 200 random sparse heads against float64 attention over the pages the selection
-       rule picks, with the recall of the selection (below). accuracy_full_sparse takes
+     - 200 random sparse heads, every tile with candidates, against float64 attention
+       over the pages the selection rule picks, with the recall of the selection (below). accuracy_full_sparse takes
        2,000 and runs only under ``make accuracy``
    * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
      - Read errors on a page beat, a scale line, a Q row, an append source row and a
@@ -844,7 +844,7 @@ bytes and its token rate.
 
 throughput_decode_sparse runs the same four decodes with top_k = 32 and L = 2, with
 ``+util_target=90`` and ``rate_vs=throughput_decode:400``, so it must also run together
-with throughput_decode. At commit f36f3bf it reached 91.6 % of the read port and 540.9 %
+with throughput_decode. At commit fcaf2fe it reached 91.6 % of the read port and 540.9 %
 of the token rate of throughput_decode (Design, Sparse page selection, Throughput on the
 target case).
 
@@ -864,16 +864,18 @@ computed from the values stored in the pages, so the sets measure the engine's a
 and not the loss of the format itself. The bit-exact model keeps its own integer decode
 and does not import ml_dtypes.
 
-accuracy_ci_sparse (200 heads, in CI) and accuracy_full_sparse (2,000 heads, under ``make
-accuracy``) draw sparse heads over contexts of up to 2,048 tokens, with top_k from 1 to
-32, L from 1 to 8, about 30 % of the sequences FP8 and 30 % INT4, and host summaries on
-90 % of the sequences. For a sparse head the float64 reference attends over the pages that
-the selection rule picks for the row's tile, as the model gives them, so the sets measure
-the arithmetic over the chosen pages. ``accuracy.py`` also scores the tile's BF16 query
-rows against the dequantized summary rows in float64, takes the top-k of the candidates
-(the largest score over the rows, the lower page first on ties) and reports the share of
-it that the engine's selection holds, the recall. The recall is reported and held to no
-target, and only tiles with candidates count for it. At commit f36f3bf the two sets gave:
+accuracy_ci_sparse (200 heads, in CI) and accuracy_full_sparse (2,000 heads, under
+``make accuracy``) draw sparse heads over contexts of 20 to 768 tokens, with top_k from
+1 to 32, about 30 % of the sequences FP8 and 30 % INT4, and host summaries on every
+sequence. L is drawn from 1 to 4 but no larger than the last page of the descriptor's
+first tile, so that every tile has candidates (``candidates`` of ``sparse``). For a
+sparse head the float64 reference attends over the pages that the selection rule picks
+for the row's tile, as the model gives them, so the sets measure the arithmetic over the
+chosen pages. ``accuracy.py`` also scores the tile's BF16 query rows against the
+dequantized summary rows in float64, takes the top-k of the candidates (the largest
+score over the rows, the lower page first on ties) and reports the share of it that the
+engine's selection holds, the recall. The recall is reported and held to no target. At
+commit fcaf2fe the two sets gave:
 
 .. list-table::
    :header-rows: 1
@@ -887,16 +889,16 @@ target, and only tiles with candidates count for it. At commit f36f3bf the two s
      - Recall
    * - accuracy_ci_sparse
      - 200 (32 FP8, 88 INT4)
-     - 0.360 %
-     - 0.0139 %
-     - 0.0105 nats
-     - 97.76 %, 262 of 268 pages in 17 tiles
+     - 0.294 %
+     - 0.0144 %
+     - 0.0118 nats
+     - 99.57 %, 231 of 232 pages in 17 tiles
    * - accuracy_full_sparse
      - 2,000 (821 FP8, 549 INT4)
-     - 0.539 %
-     - 0.0154 %
-     - 0.0225 nats
-     - 98.59 %, 2,592 of 2,629 pages in 162 tiles
+     - 0.478 %
+     - 0.0166 %
+     - 0.0176 nats
+     - 99.14 %, 2,203 of 2,222 pages in 172 tiles
 
 Both are within the targets of 1.5 % and 0.25 %, with no empty row wrong.
 ``dv/model/selfcheck.py`` checks the model's E4M3 values, quantizer, FP8 scales and decode
@@ -979,7 +981,7 @@ from it:
        tile against what the tile must read, and planted, tied and saturated summaries
        where the options put them
 
-The last run of the self-check, at commit f36f3bf, passed every check, with 2,360 of the
+The last run of the self-check, at commit fcaf2fe, passed every check, with 2,360 of the
 3,000 key sets tied across the selection boundary and 313 high and 13 low saturated keys.
 
 The tests of RV-17 that came before the fix (empty_tiles_qbuf, empty_tiles_window,
@@ -1107,9 +1109,8 @@ Unit testbenches cover the hardest units in more detail. They are listed in
        needed beat must be read exactly once, otherwise at least once and at most once per
        job. A first phase times 20 trials of 32 random single-page jobs at 150 to 300
        cycles of latency and fails above 100 cycles per translation (63 to 64 cycles at
-       commit f36f3bf). Later phases add
-       backpressure and reuse every queue entry. Three seeds run with the default latency
-       and a fourth with 1 to 12 cycles
+       commit f36f3bf). Later phases add backpressure and reuse every queue entry. Three
+       seeds run with the default latency and a fourth with 1 to 12 cycles
    * - tb_bmb_ram
      - The RAM wrappers against a model array in every shape the project uses, in the
        behavioral and the macro build
@@ -1814,8 +1815,8 @@ in CI, and both take the netlist from the ``BUILD`` folder of a finished ``make 
      - Verilator
      - The top-level testbench, scoreboard and reference model run against the netlist
        in place of the RTL, with random initial state as in the RTL tests. It runs
-       four_sequences, fp8_one_page_b2b and int4_app_boundary unless ``GLS_TESTS`` names
-       other tests (a comma list)
+       four_sequences, fp8_one_page_b2b, int4_app_boundary and topk3_g1_20 unless
+       ``GLS_TESTS`` names other tests (a comma list)
    * - ``make gls-x``
      - Icarus
      - ``dv/gls/tb_bmb_gls_x.sv`` starts the netlist with every flop and macro output at
