@@ -771,8 +771,8 @@ settings. Each runs one case.
        throughput_decode in the same run
    * - accuracy_ci_sparse, accuracy_full_sparse
      - 200 random sparse heads, every tile with candidates, against float64 attention
-       over the pages the selection rule picks, with the recall of the selection (below). accuracy_full_sparse takes
-       2,000 and runs only under ``make accuracy``
+       over the pages the selection rule picks, with the recall of the selection
+       (below). accuracy_full_sparse takes 2,000 and runs only under ``make accuracy``
    * - err_page_beat, err_scale_line, err_q_row, err_app_source, err_bt_beat
      - Read errors on a page beat, a scale line, a Q row, an append source row and a
        block-table beat (below)
