@@ -46,10 +46,12 @@ module bmb_sched_pend
     input logic [  WR_TAG_W-1:0] i_withdraw_tag,
     input logic [WITHDRAW_W-1:0] i_withdraw_count,
 
+    // Queue head, for the age of an entry against the reader
+    input qid_t i_queue_head,
+
     // Checks only
     input logic i_add_summary = 1'b0,
     input logic i_lookup_used,
-    input qid_t i_queue_head,
     input logic i_retire_valid,
     input qid_t i_retire_qid
 );
