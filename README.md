@@ -158,7 +158,7 @@ measured results below each name the commit they were measured on.
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
 | Formal proofs | all proved | 5 proofs pass (4 unbounded, the append hazard, now with INT4 descriptors, bounded at depth 16), 4 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit 4428f76 | `make formal` |
 | Protocol models | no error | all three passed (2,185,208, 41,258 and 5,528 states) with INT8 tokens of four writes and INT4 tokens of six, PAGE_ALIAS and the no_pages marker modelled, and the fourteen rule-removal variants, three of them for INT4, failed as they must, at commit c1ab3a3, in 5 min 16 s with every run under 100 s. FP8 is modelled as INT8, whose writes it shares (Design, Protocol models) | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 19 of the 24 layout tops pass on the RTL of main: the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_sched, bmb_smax_ctrl, bmb_smax_score and bmb_mac_ctrl changed for sparse selection and were not laid out again, and bmb_smax_row changed in one assertion (Place and route and Known issues) | `make pnr`, `make pnr-report` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 22 of the 24 layout tops pass on the RTL of main: bmb_sched, bmb_smax_ctrl and bmb_mac_ctrl at fcaf2fe, the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_smax_score changed for sparse selection and was not laid out again, and bmb_smax_row changed in one assertion only (Place and route and Known issues) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 1fa3b49 with sparse selection, and before it on those of bcb10ec and 24b3b0b | `make gls-x` |
 | Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles), fp8_one_page_b2b (3,482 cycles), int4_app_boundary (7,450 cycles) and the sparse topk3_g1_20 (9,684 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 1fa3b49, with the cell models that Yosys makes from the Liberty functions, in under 30 min (Verification, Gate-level checks). The first three passed before on the netlist of bcb10ec | `make gls` |
 | Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 18 tests of `NETLIST_TESTS`, three of them FP8, three INT4 and four sparse, pass at commit 1cd2e79 | `make netlist-sim` |
@@ -203,7 +203,7 @@ its own, so a column can differ from its total by up to 3 um2.
 | bmb_smax (ctrl, score, row, exp, pquant, cand) | 3,642 | 6,314 | 9,955 | 9,696 | 9,045 | 330 |
 | bmb_norm (ctrl, lanes, recip) | 2,301 | 5,845 | 8,145 | 8,144 | 8,187 | 0 |
 | bmb_mac without the array and the decoder (accumulators, scores, control) | 811 | 4,123 | 4,934 | 4,948 | 4,693 | 5,317 |
-| bmb_sched | 2,330 | 3,219 | 5,549 | 4,584 | 4,456 | 0 |
+| bmb_sched | whole | 39,309 | 5,553.0 | 0 | 41.4 | 165.3 | 54.9 | 725.5 | 30.7 | 0 | 0 | fcaf2fe59c9c |
 | bmb_qload with bmb_quant | 1,250 | 4,057 | 5,307 | 5,320 | 3,875 | 3,952 |
 | bmb_kvbuf | 586 | 1,549 | 2,135 | 2,169 | 672 | 13,657 |
 | bmb_cmdq with bmb_cmdq_abort | 699 | 1,227 | 1,926 | 1,907 | 1,794 | 0 |
@@ -284,7 +284,7 @@ unit that the folder does not hold.
 | bmb_kvbuf | whole | 19,698 | 2,366.7 | 9 | 45.7 | 284.5 | 56.7 | 740.6 | 8.8 | 0 | 0 | 24b3b0b17b54 |
 | bmb_sched | whole | 32,386 | 4,634.0 | 0 | 41.3 | 285.3 | 66.2 | 783.2 | 29.6 | 0 | 0 | 5f310b726e27 |
 | bmb_qload | whole | 44,926 | 5,509.2 | 6 | 41.0 | 320.5 | 37.3 | 864.1 | 29.8 | 0 | 0 | 5f310b726e27 |
-| bmb_smax_ctrl | part of bmb_smax | 15,812 | 2,098.6 | 4 | 44.4 | 451.2 | 54.9 | 877.5 | 24.3 | 0 | 0 | 5036020df092 |
+| bmb_smax_ctrl | part of bmb_smax | 15,675 | 2,122.3 | 4 | 44.2 | 444.4 | 61.8 | 863.8 | 16.9 | 0 | 0 | fcaf2fe59c9c |
 | bmb_smax_cand | part of bmb_smax | 2,084 | 289.7 | 0 | 41.1 | 355.9 | 35.5 | 850.3 | 34.1 | 0 | 0 | 1cd2e795fdfd |
 | bmb_smax_row | part of bmb_smax | 17,446 | 2,443.7 | 0 | 40.9 | 31.5 | 13.8 | 668.4 | 20.3 | 0 | 0 | c0983b3610f0 |
 | bmb_smax_score | part of bmb_smax | 24,255 | 3,087.2 | 0 | 40.5 | 73.2 | 23.8 | 659.0 | 25.5 | 0 | 0 | 43be405ca76d |
@@ -296,15 +296,17 @@ unit that the folder does not hold.
 | bmb_mac_array | part of bmb_mac, 1 of 16 lanes | 24,569 | 3,102.1 | 0 | 40.7 | 606.5 | 54.3 | 940.0 | 29.6 | 0 | 0 | 21911094458c |
 | bmb_mac_score | part of bmb_mac | 8,773 | 806.8 | 20 | 21.2 | 351.8 | 43.8 | 816.0 | 19.3 | 0 | 0 | 9d82e8f86352 |
 | bmb_mac_acc | part of bmb_mac | 35,863 | 4,167.5 | 16 | 30.8 | 584.6 | 45.1 | 896.7 | 31.6 | 0 | 0 | 617a9a72ced1 |
-| bmb_mac_ctrl | part of bmb_mac | 1,002 | 155.9 | 0 | 43.5 | 843.3 | 39.3 | 1065.3 | 31.8 | 0 | 0 | 5f310b726e27 |
+| bmb_mac_ctrl | part of bmb_mac | 980 | 152.7 | 0 | 43.7 | 802.3 | 24.8 | 1046.7 | 33.0 | 0 | 0 | fcaf2fe59c9c |
 | bmb_kvdec | part of bmb_mac | 10,923 | 1,351.6 | 0 | 40.7 | 287.5 | 69.5 | 749.7 | 35.8 | 0 | 0 | bcb10eca20ab |
 
 Sparse selection added two layout tops, bmb_topk and bmb_smax_cand, which pass at
 1cd2e79, and changed bmb_kvapp and bmb_bwalk, which pass at the same commit, whose RTL of
-those four units is that of main. bmb_bwalk's hold slack at BC is 13.2 ps, under the 20 ps
-margin of the estimated wires but not negative. It also changed bmb_sched, bmb_smax_ctrl,
-bmb_smax_score and bmb_mac_ctrl, whose rows are still those of their last layouts before
-the feature (Known issues), and bmb_smax_row in one assertion only. bmb_mac_acc and
+those four units is that of main. It also changed bmb_sched, bmb_smax_ctrl and
+bmb_mac_ctrl, which pass at fcaf2fe. bmb_sched at fcaf2fe differs from main only in the
+order and comment of one port of bmb_sched_pend, and is now 39,309 cells with +165.3 ps at
+WC. bmb_bwalk's hold slack at BC is 13.2 ps and bmb_smax_ctrl's 16.9 ps, under the 20 ps
+margin of the estimated wires but not negative. bmb_smax_score also changed and was not
+laid out again (Known issues), and bmb_smax_row changed in one assertion only. bmb_mac_acc and
 bmb_norm_lanes now pass on the RTL of 617a9a7, which is theirs on main. bmb_qload at
 5f310b7 and bmb_kvdec at bcb10ec are on the RTL of main. Eight rows come from layouts of
 the FP8 format and the error-record fix (bmb_cmdq, bmb_rdma, bmb_smax_ctrl,
@@ -357,11 +359,8 @@ Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
-- bmb_sched, bmb_smax_ctrl, bmb_smax_score and bmb_mac_ctrl changed for sparse selection
-  and were not laid out on that RTL in this landing, so their rows in Place and route are
-  of the RTL before it. bmb_sched now holds the selection list, the held attention phase
-  and the phase steps, and a path from bmb_topk's selection valid to bmb_cmdq's
-  descriptor ready was taken out of its planner (commit 5ba58e5) for that layout.
+- bmb_smax_score changed for sparse selection (the scoring pages' key path) and was not
+  laid out on that RTL, so its row in Place and route is of the RTL before it.
 - The synthesis, `make gls` and `make gls-x` ran on the netlist of 1fa3b49. The planner
   change of 5ba58e5 (the selection valid and the older mask registered before use) came
   after it, so those netlist checks do not cover it. The RTL tests, lint and elaboration
