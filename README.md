@@ -405,6 +405,10 @@ Place and route.
 - INT4 pages and INT8 or FP8 pages of one pool overlap in memory, and the engine orders
   appends and reads by page number, not by address, so it keeps no order between
   overlapping pages of different formats. Interface makes this a host rule.
+- No mutant rows have been drawn over the lines that sparse selection added or changed.
+  The rows whose lines moved were renumbered, with their text unchanged (and one row
+  re-indented). A draw over those lines, with a killing test for each row, is the next
+  step of the feature's sign-off.
 - Two mutants drawn over the INT4 lines are waived as equivalent (`dv/mutants/waivers.txt`):
   m050 widens the load enable of data registers that are read only in the cycle after an
   INT4 load, and m058 changes a field of the query beat that bmb_qload never reads. No
