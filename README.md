@@ -156,7 +156,7 @@ measured results below each name the commit they were measured on.
 | Unit and top-level tests | all pass | 247 passed (238 top-level, 9 unit), 0 failed, at commit 4428f76. The four top-level tests added since (int4_reads_fp8_pages, mixed_formats_random and its _fast and _reset runs) and the changed fp8_malformed passed on their own at commit 2540b70 | `make test` (`make coverage` in CI) |
 | Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues): 48 on the RTL of bcb10ec and m023 at 4428f76, whose RTL differs only in how one package constant is written. The ten rows drawn over the INT4 lines are included | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
-| Formal proofs | all proved | 6 proofs pass (5 unbounded, among them the new bmb_topk proof, and the append hazard, with INT4 descriptors but without summary chunks or the pending table's age compare in its records, bounded at depth 16), 5 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit cd020d8 in `.ci/run` on a clean clone with an empty HOME, in about 50 min beside two layouts | `make formal` |
+| Formal proofs | all proved | 6 proofs pass (5 unbounded, among them the new bmb_topk proof, and the append hazard, with INT4 descriptors but without summary chunks or held attention phases in its records, bounded at depth 16), 5 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit cd020d8 in `.ci/run` on a clean clone with an empty HOME, in about 50 min beside two layouts | `make formal` |
 | Protocol models | no error | all three passed (2,185,208, 41,258 and 5,528 states) with INT8 tokens of four writes and INT4 tokens of six, PAGE_ALIAS and the no_pages marker modelled, and the fourteen rule-removal variants, three of them for INT4, failed as they must, at commit c1ab3a3, in 5 min 16 s with every run under 100 s. FP8 is modelled as INT8, whose writes it shares (Design, Protocol models) | `make model` |
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 22 of the 24 layout tops pass on the RTL of main: bmb_sched, bmb_smax_ctrl and bmb_mac_ctrl at fcaf2fe, the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_smax_score changed for sparse selection and was not laid out again, and bmb_smax_row changed in one assertion only (Place and route and Known issues) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 1fa3b49 with sparse selection, and before it on those of bcb10ec and 24b3b0b | `make gls-x` |
