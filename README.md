@@ -154,11 +154,11 @@ measured results below each name the commit they were measured on.
 | Logic area outside macros over MAC array area | at most 2.0 | 1.99 (1.995): 87,574 um2 of logic, 43,900 um2 of it in the array, at commit 1fa3b49 with sparse selection, 226 um2 under the limit (1.93 at bcb10ec with the INT4 format, 1.98 at the release, see Area by unit and Known issues) | `make synth` |
 | Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +884.5 ps, no failing endpoint, at commit 1fa3b49 (+835.9 ps at bcb10ec) | `make synth` (`make sta`) |
 | Unit and top-level tests | all pass | 247 passed (238 top-level, 9 unit), 0 failed, at commit 4428f76. The four top-level tests added since (int4_reads_fp8_pages, mixed_formats_random and its _fast and _reset runs) and the changed fp8_malformed passed on their own at commit 2540b70 | `make test` (`make coverage` in CI) |
-| Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues): 48 on the RTL of bcb10ec and m023 at 4428f76, whose RTL differs only in how one package constant is written. The ten rows drawn over the INT4 lines are included | `make mutants` |
+| Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues), at commit cd020d8 in `.ci/run`, with the rows whose lines moved renumbered. No rows are drawn over the sparse lines yet (Known issues) | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
 | Formal proofs | all proved | 6 proofs pass (5 unbounded, among them the new bmb_topk proof, and the append hazard, with INT4 descriptors but without summary chunks or held attention phases in its records, bounded at depth 16), 5 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit cd020d8 in `.ci/run` on a clean clone with an empty HOME, in about 50 min beside two layouts | `make formal` |
 | Protocol models | no error | all three passed (2,185,208, 41,258 and 5,528 states) with INT8 tokens of four writes and INT4 tokens of six, PAGE_ALIAS and the no_pages marker modelled, and the fourteen rule-removal variants, three of them for INT4, failed as they must, at commit c1ab3a3, in 5 min 16 s with every run under 100 s. FP8 is modelled as INT8, whose writes it shares (Design, Protocol models) | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 22 of the 24 layout tops pass on the RTL of main: bmb_sched, bmb_smax_ctrl and bmb_mac_ctrl at fcaf2fe, the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_smax_score changed for sparse selection and was not laid out again, and bmb_smax_row changed in one assertion only (Place and route and Known issues) | `make pnr`, `make pnr-report` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 23 of the 24 layout tops pass on the RTL of main: bmb_smax_score at cd020d8, bmb_sched, bmb_smax_ctrl and bmb_mac_ctrl at fcaf2fe, the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_smax_row changed in one assertion only since its layout (Place and route) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 1fa3b49 with sparse selection, and before it on those of bcb10ec and 24b3b0b | `make gls-x` |
 | Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles), fp8_one_page_b2b (3,482 cycles), int4_app_boundary (7,450 cycles) and the sparse topk3_g1_20 (9,684 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 1fa3b49, with the cell models that Yosys makes from the Liberty functions, in under 30 min (Verification, Gate-level checks). The first three passed before on the netlist of bcb10ec | `make gls` |
 | Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 18 tests of `NETLIST_TESTS`, three of them FP8, three INT4 and four sparse, pass at commit 1cd2e79 | `make netlist-sim` |
@@ -287,7 +287,7 @@ unit that the folder does not hold.
 | bmb_smax_ctrl | part of bmb_smax | 15,675 | 2,122.3 | 4 | 44.2 | 444.4 | 61.8 | 863.8 | 16.9 | 0 | 0 | fcaf2fe59c9c |
 | bmb_smax_cand | part of bmb_smax | 2,084 | 289.7 | 0 | 41.1 | 355.9 | 35.5 | 850.3 | 34.1 | 0 | 0 | 1cd2e795fdfd |
 | bmb_smax_row | part of bmb_smax | 17,446 | 2,443.7 | 0 | 40.9 | 31.5 | 13.8 | 668.4 | 20.3 | 0 | 0 | c0983b3610f0 |
-| bmb_smax_score | part of bmb_smax | 24,255 | 3,087.2 | 0 | 40.5 | 73.2 | 23.8 | 659.0 | 25.5 | 0 | 0 | 43be405ca76d |
+| bmb_smax_score | part of bmb_smax | 23,855 | 3,055.1 | 0 | 40.6 | 66.8 | 23.6 | 662.8 | 25.3 | 0 | 0 | cd020d846682 |
 | bmb_smax_exp | part of bmb_smax | 13,139 | 2,087.7 | 0 | 42.6 | 358.8 | 20.4 | 837.8 | 24.5 | 0 | 0 | 9d82e8f86352 |
 | bmb_smax_pquant | part of bmb_smax | 2,492 | 432.1 | 0 | 43.1 | 373.1 | 19.0 | 855.1 | 24.9 | 0 | 0 | ae4fb5725b7e |
 | bmb_norm_ctrl | part of bmb_norm | 16,631 | 2,380.3 | 0 | 43.4 | 395.8 | 58.5 | 818.5 | 33.7 | 0 | 0 | 6f3e6efaddd7 |
@@ -305,8 +305,8 @@ those four units is that of main. It also changed bmb_sched, bmb_smax_ctrl and
 bmb_mac_ctrl, which pass at fcaf2fe. bmb_sched at fcaf2fe differs from main only in the
 order and comment of one port of bmb_sched_pend, and is now 39,309 cells with +165.3 ps at
 WC. bmb_bwalk's hold slack at BC is 13.2 ps and bmb_smax_ctrl's 16.9 ps, under the 20 ps
-margin of the estimated wires but not negative. bmb_smax_score also changed and was not
-laid out again (Known issues), and bmb_smax_row changed in one assertion only. bmb_mac_acc and
+margin of the estimated wires but not negative. bmb_smax_score passes at cd020d8, the RTL of main, with +66.8 ps at WC, and bmb_smax_row
+changed in one assertion only. bmb_mac_acc and
 bmb_norm_lanes now pass on the RTL of 617a9a7, which is theirs on main. bmb_qload at
 5f310b7 and bmb_kvdec at bcb10ec are on the RTL of main. Eight rows come from layouts of
 the FP8 format and the error-record fix (bmb_cmdq, bmb_rdma, bmb_smax_ctrl,
@@ -359,8 +359,6 @@ Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
-- bmb_smax_score changed for sparse selection (the scoring pages' key path) and was not
-  laid out on that RTL, so its row in Place and route is of the RTL before it.
 - The synthesis, `make gls` and `make gls-x` ran on the netlist of 1fa3b49. The planner
   change of 5ba58e5 (the selection valid and the older mask registered before use) came
   after it, so those netlist checks do not cover it. The RTL tests, lint and elaboration
