@@ -30,8 +30,8 @@ err_order_sweep passes. Every feature listed below is in bmb_top and runs bit-ex
 reference model in the top-level tests, errors and abort included. Both formats have
 their synthesis, `make netlist-sim`, `make gls`, `make gls-x` and the layouts of every
 unit they changed. Sparse selection has its synthesis, `make netlist-sim`, `make gls` and
-`make gls-x` on the RTL before one last planner change, and the layouts of part of the
-units it changed (Place and route). Known issues lists the things main does not do or
+`make gls-x` on the RTL before one last planner change, and the layouts of every unit it
+changed except bmb_smax_row, whose change is one assertion (Place and route). Known issues lists the things main does not do or
 has not been shown to do. None of the known issues is a data corruption or a hang. The
 measured results below each name the commit they were measured on.
 
