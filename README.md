@@ -153,9 +153,9 @@ measured results below each name the commit they were measured on.
 | SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 1fa3b49 with sparse selection, the same as at the release | `make synth` |
 | Logic area outside macros over MAC array area | at most 2.0 | 1.99 (1.995): 87,574 um2 of logic, 43,900 um2 of it in the array, at commit 1fa3b49 with sparse selection, 226 um2 under the limit (1.93 at bcb10ec with the INT4 format, 1.98 at the release, see Area by unit and Known issues) | `make synth` |
 | Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +884.5 ps, no failing endpoint, at commit 1fa3b49 (+835.9 ps at bcb10ec) | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 247 passed (238 top-level, 9 unit), 0 failed, at commit 4428f76. The four top-level tests added since (int4_reads_fp8_pages, mixed_formats_random and its _fast and _reset runs) and the changed fp8_malformed passed on their own at commit 2540b70 | `make test` (`make coverage` in CI) |
+| Unit and top-level tests | all pass | 299 passed (288 top-level, 11 unit), 0 failed, at commit cd020d8 in `.ci/run` on a clean clone with an empty HOME, 52 min in all beside two layouts | `make test` (`make coverage` in CI) |
 | Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues), at commit cd020d8 in `.ci/run`, with the rows whose lines moved renumbered. No rows are drawn over the sparse lines yet (Known issues) | `make mutants` |
-| Line and branch coverage of the RTL | at least 90 % | 99.9 % of line points, 99.9 % of branch points, every cover point hit, at commit 4428f76 | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % | 99.8 % of line points, 99.7 % of branch points, every cover point hit, the sparse ones included, at commit cd020d8 | `make coverage` |
 | Formal proofs | all proved | 6 proofs pass (5 unbounded, among them the new bmb_topk proof, and the append hazard, with INT4 descriptors but without summary chunks or held attention phases in its records, bounded at depth 16), 5 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit cd020d8 in `.ci/run` on a clean clone with an empty HOME, in about 50 min beside two layouts | `make formal` |
 | Protocol models | no error | all three passed (2,185,208, 41,258 and 5,528 states) with INT8 tokens of four writes and INT4 tokens of six, PAGE_ALIAS and the no_pages marker modelled, and the fourteen rule-removal variants, three of them for INT4, failed as they must, at commit c1ab3a3, in 5 min 16 s with every run under 100 s. FP8 is modelled as INT8, whose writes it shares (Design, Protocol models) | `make model` |
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 23 of the 24 layout tops pass on the RTL of main: bmb_smax_score at cd020d8, bmb_sched, bmb_smax_ctrl and bmb_mac_ctrl at fcaf2fe, the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_smax_row changed in one assertion only since its layout (Place and route) | `make pnr`, `make pnr-report` |
@@ -177,17 +177,15 @@ The read-port use is R-channel beats over cycles, counted from the first read of
 to the last beat of a KV page read. The accuracy is the error of each output element
 against float64 attention over the dequantized K and V and the BF16 queries, as a share of
 the largest dequantized V magnitude of the row's visible keys. The logic area, the SRAM
-total and the setup slack were measured on the synthesized netlists of commit bcb10ec,
-whose RTL is that of main, and of 24b3b0b, which is main without the INT4 format, and
-`make gls-x` on both. `make gls` ran on the netlist of bcb10ec, and `make netlist-sim`
-on the RTL of 4428f76. The slack
-is taken before placement, so wires add no delay. The read-port figures, the token rates,
-the test counts and the coverage come from `make coverage` on a clean clone of commit
-4428f76 with an empty HOME, and the formal results from `.ci/run` on another clean clone of
-that commit, which was stopped after its formal step to free the machine for the coverage
-run. The mutant rows ran in `.ci/run` on a clean clone of bcb10ec, except m023, whose test
-did not build there because of a testbench constant that 4428f76 restores, and which ran
-on its own at 4428f76.
+total and the setup slack were measured on the synthesized netlist of commit 1fa3b49,
+which has sparse selection but not the planner's registered early take of 5ba58e5, and
+`make gls` and `make gls-x` ran on that netlist. `make netlist-sim` ran on the RTL of
+1cd2e79. The slack is taken before placement, so wires add no delay. The test counts, the
+coverage, the formal results and the mutants come from one `.ci/run` on a clean clone of
+commit cd020d8 with an empty HOME, whose RTL is that of main. The read-port figures and
+token rates of sparse selection come from `make test` at fcaf2fe, whose RTL of the units
+they use differs from main only in the port order of bmb_sched_pend, and the same figures
+of the dense, FP8 and INT4 cases were the same in that run as in earlier ones.
 
 ## Area by unit
 
