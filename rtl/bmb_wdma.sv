@@ -1,9 +1,9 @@
 // AXI write master shared by bmb_norm, bmb_kvapp and bmb_cmdq.
 // We take one whole burst at a time from a source, round-robin per burst, into a 64-beat
 // ring buffer. The readys are registers, set a cycle ahead for one source when a burst of
-// the largest size fits. A burst's AW goes out once its last beat is in, and its W beats
-// stream from the buffer without gaps. Every write uses AWID 0, so a FIFO of issued
-// bursts matches the B responses in order.
+// the largest size fits. Once a burst's last beat is in, its AW and its W beats go out
+// independently, the W beats from the buffer without gaps. Every write uses AWID 0, so a
+// FIFO of issued bursts matches the B responses in order.
 module bmb_wdma
   import bmb_pkg::*;
 (
@@ -117,7 +117,7 @@ module bmb_wdma
   logic       [  BUF_COUNT_W-1:0] used_r;
   logic       [  BUF_COUNT_W-1:0] used_nxt;
 
-  // Burst table, entries from w_cnt_r (oldest) through aw_cnt_r to tail_cnt_r
+  // Burst table, AW and W each walk it on their own count up to tail_cnt_r
   addr_t                          table_addr_r    [TABLE_DEPTH];
   logic       [  BURST_LEN_W-1:0] table_len_r     [TABLE_DEPTH];
   resp_info_t                     table_info_r    [TABLE_DEPTH];
@@ -128,7 +128,8 @@ module bmb_wdma
   logic       [  TABLE_PTR_W-1:0] tail_ptr;
   logic       [  TABLE_PTR_W-1:0] aw_ptr;
   logic       [  TABLE_PTR_W-1:0] w_ptr;
-  logic                           table_full;
+  logic       [TABLE_COUNT_W-1:0] aw_left_nxt;
+  logic       [TABLE_COUNT_W-1:0] w_left_nxt;
   logic       [TABLE_COUNT_W-1:0] table_used_nxt;
   logic                           aw_fire;
 
@@ -172,7 +173,6 @@ module bmb_wdma
   assign tail_ptr = tail_cnt_r[TABLE_PTR_W-1:0];
   assign aw_ptr = aw_cnt_r[TABLE_PTR_W-1:0];
   assign w_ptr = w_cnt_r[TABLE_PTR_W-1:0];
-  assign table_full = tail_cnt_r - w_cnt_r == TABLE_COUNT_W'(TABLE_DEPTH);
 
   // Admission
   // A source whose request is up when its ready is set is admitted in that cycle.
@@ -220,9 +220,12 @@ module bmb_wdma
   end
 
   // The length of a request that is not up yet is unknown, so a grant needs room for
-  // the longest burst.
-  assign table_used_nxt = tail_cnt_r + TABLE_COUNT_W'(admit) - w_cnt_r -
-      TABLE_COUNT_W'(w_read && rd_last);
+  // the longest burst. A table entry stays taken until both AW and W have passed it,
+  // because either can run ahead of the other.
+  assign aw_left_nxt = tail_cnt_r - aw_cnt_r - TABLE_COUNT_W'(aw_fire);
+  assign w_left_nxt = tail_cnt_r - w_cnt_r - TABLE_COUNT_W'(w_read && rd_last);
+  assign table_used_nxt = TABLE_COUNT_W'(admit) + (aw_left_nxt > w_left_nxt ? aw_left_nxt :
+      w_left_nxt);
   assign grant_ok = !in_active_nxt && table_used_nxt != TABLE_COUNT_W'(TABLE_DEPTH) &&
       used_nxt <= BUF_COUNT_W'(BUF_DEPTH - MAX_BURST_BEATS);
 
@@ -324,9 +327,10 @@ module bmb_wdma
 
   // Write data
   // The buffer output is the W register. The next beat is read in the cycle that the
-  // current one is taken, which keeps W back to back while WREADY stays high.
+  // current one is taken, which keeps W back to back while WREADY stays high. W does not
+  // wait for AW, because a slave may hold AWREADY until it sees WVALID.
   assign rd_last = rd_beat_r == table_len_r[w_ptr];
-  assign w_read  = w_cnt_r != aw_cnt_r && (!w_valid_r || i_wready);
+  assign w_read  = w_cnt_r != complete_cnt && (!w_valid_r || i_wready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -423,16 +427,17 @@ module bmb_wdma
 
   // Assertions
 `ifndef SYNTHESIS
-  // Lengths of bursts whose AW has gone out and whose W beats have not all gone.
-  // The table frees an entry when its last beat is read, so one more burst can sit
-  // in the W register than the table holds.
+  // Lengths of admitted bursts whose W beats have not all gone, and the beats held in
+  // the buffer. The table can free an entry when its last beat is read, so one more burst
+  // can sit in the W register than the table holds.
   localparam int CHECK_DEPTH = 2 * TABLE_DEPTH;
   localparam int CHECK_PTR_W = $clog2(CHECK_DEPTH);
 
-  logic [BURST_LEN_W-1:0] check_len_r  [CHECK_DEPTH];
+  logic [BURST_LEN_W-1:0] check_len_r     [CHECK_DEPTH];
   logic [  CHECK_PTR_W:0] check_head_r;
   logic [  CHECK_PTR_W:0] check_tail_r;
   logic [BURST_LEN_W-1:0] check_beat_r;
+  logic [BUF_COUNT_W-1:0] check_buffered_r;
   logic                   w_fire;
 
   assign w_fire = o_wvalid && i_wready;
@@ -442,9 +447,11 @@ module bmb_wdma
       check_head_r <= '0;
       check_tail_r <= '0;
       check_beat_r <= '0;
+      check_buffered_r <= '0;
     end else begin
-      if (aw_fire) begin
-        check_len_r[check_tail_r[CHECK_PTR_W-1:0]] <= table_len_r[aw_ptr];
+      check_buffered_r <= check_buffered_r + BUF_COUNT_W'(beat_take) - BUF_COUNT_W'(w_read);
+      if (admit) begin
+        check_len_r[check_tail_r[CHECK_PTR_W-1:0]] <= pick_req.len;
         check_tail_r <= check_tail_r + (CHECK_PTR_W + 1)'(1);
       end
       if (w_fire) begin
@@ -458,9 +465,20 @@ module bmb_wdma
     end
   end
 
-  a_w_after_aw :
+  a_w_admitted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wvalid |-> check_head_r != check_tail_r);
+
+  // A burst starts on W only with all its beats in the buffer, so W has no gaps
+  a_w_burst_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_read && rd_beat_r == '0 |-> check_buffered_r > BUF_COUNT_W'(table_len_r[w_ptr]));
+
+  // AW and W leave the table in admission order, and neither passes the filling entry
+  a_aw_w_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tail_cnt_r - aw_cnt_r >= TABLE_COUNT_W'(in_active_r) &&
+      tail_cnt_r - w_cnt_r >= TABLE_COUNT_W'(in_active_r));
 
   a_check_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -486,7 +504,7 @@ module bmb_wdma
   a_table_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tail_cnt_r - w_cnt_r <= TABLE_COUNT_W'(TABLE_DEPTH) &&
-      aw_cnt_r - w_cnt_r <= tail_cnt_r - w_cnt_r);
+      tail_cnt_r - aw_cnt_r <= TABLE_COUNT_W'(TABLE_DEPTH));
 
   a_source_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -498,7 +516,8 @@ module bmb_wdma
   // The registered grant admits only what the old combinational check would have
   a_admit_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      admit |-> !in_active_r && !table_full &&
+      admit |-> !in_active_r && tail_cnt_r - w_cnt_r != TABLE_COUNT_W'(TABLE_DEPTH) &&
+      tail_cnt_r - aw_cnt_r != TABLE_COUNT_W'(TABLE_DEPTH) &&
       used_r + BUF_COUNT_W'(pick_req.len) < BUF_COUNT_W'(BUF_DEPTH))
   else $error("bmb_wdma: burst of %0d beats admitted with %0d used", pick_req.len + 1, used_r);
 
