@@ -39,7 +39,7 @@ FLOW := $(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDI
 synth:
 	mkdir -p $(BUILD)/synth
 	$(FLOW) synth
-	python3 syn/area.py $(BUILD)/synth
+	python3 syn/area.py --enforce $(BUILD)/synth
 	$(MAKE) sta BUILD=$(BUILD)
 
 # Slow-corner setup check of the netlist that make synth left in BUILD
