@@ -1,5 +1,6 @@
 // bmb_wdma alone: three random sources against a random AXI write slave that also
-// answers with SLVERR and DECERR, in runs
+// answers with SLVERR and DECERR, in runs, and that may hold AWREADY until it sees
+// WVALID or WREADY until it has taken the burst's AW
 module tb_bmb_wdma;
   import bmb_pkg::*;
 
@@ -32,6 +33,13 @@ module tb_bmb_wdma;
     burst_t burst;
     longint due;
   } b_pending_t;
+
+  // Slave styles, one per seed
+  typedef enum int {
+    SLAVE_FREE,
+    SLAVE_AW_WAITS_W,
+    SLAVE_W_WAITS_AW
+  } slave_style_e;
 
   logic                          clk;
   logic                          rst_n;
@@ -75,12 +83,17 @@ module tb_bmb_wdma;
   int                            bursts_made   [    SOURCES];
   burst_t                        expect_aw     [          $];
   burst_t                        expect_w      [          $];
+  burst_t                        expect_b      [          $];
   b_pending_t                    pending_b     [          $];
   resp_t                         expect_resp   [          $];
   int                            busy_model    [QUEUE_DEPTH];
   int                            w_beat;
   bit                            w_in_burst;
   int                            ready_percent;
+  slave_style_e                  slave_style;
+  longint                        aw_done;
+  longint                        w_done;
+  longint                        b_queued;
   longint                        w_beats_total;
   longint                        resps_seen;
   longint                        error_resps;
@@ -180,11 +193,16 @@ module tb_bmb_wdma;
     end
     rng_state = seed * 32'h9e3779b9 + 1;
     ready_percent = 30 + random_below(71);
-    $display("tb_bmb_wdma seed %0d ready %0d%%", seed, ready_percent);
+    slave_style = slave_style_e'(seed % 3);
+    $display("tb_bmb_wdma seed %0d ready %0d%% slave %s", seed, ready_percent,
+             slave_style.name());
     cycle = 0;
     errors = 0;
     w_beat = 0;
     w_in_burst = 1'b0;
+    aw_done = 0;
+    w_done = 0;
+    b_queued = 0;
     w_beats_total = 0;
     resps_seen = 0;
     error_resps = 0;
@@ -207,6 +225,8 @@ module tb_bmb_wdma;
       for (int s = 0; s < SOURCES; s++) begin
         if (req_valid[s] && req_ready[s]) begin
           expect_aw.push_back(current[s]);
+          expect_w.push_back(current[s]);
+          expect_b.push_back(current[s]);
           busy_model[current[s].qid]++;
           request_taken[s] = 1'b1;
           req_valid[s] <= 1'b0;
@@ -272,7 +292,7 @@ module tb_bmb_wdma;
             fail($sformatf(
                  "AW %h len %0d, expected %h len %0d", awaddr, awlen, burst.addr, burst.len));
           end
-          expect_w.push_back(burst);
+          aw_done++;
         end
       end
 
@@ -282,17 +302,15 @@ module tb_bmb_wdma;
       if (wvalid && wready) begin
         w_beats_total++;
         if (expect_w.size() == 0) begin
-          fail("W beat before its AW");
+          fail("W beat with no burst admitted");
         end else begin
           if (wdata != expect_w[0].data[w_beat] || wstrb != expect_w[0].strb[w_beat] ||
               wlast != (w_beat == expect_w[0].len)) begin
             fail($sformatf("W beat %0d of burst at %h wrong", w_beat, expect_w[0].addr));
           end
           if (w_beat == expect_w[0].len) begin
-            b_pending_t entry;
-            entry.burst = expect_w.pop_front();
-            entry.due   = cycle + longint'(random_below(MAX_B_DELAY));
-            pending_b.push_back(entry);
+            void'(expect_w.pop_front());
+            w_done++;
             w_beat = 0;
             w_in_burst = 1'b0;
           end else begin
@@ -300,6 +318,15 @@ module tb_bmb_wdma;
             w_in_burst = 1'b1;
           end
         end
+      end
+
+      // B only once both the AW and the last W beat of a burst are taken
+      while (b_queued < aw_done && b_queued < w_done) begin
+        b_pending_t entry;
+        entry.burst = expect_b.pop_front();
+        entry.due   = cycle + longint'(random_below(MAX_B_DELAY));
+        pending_b.push_back(entry);
+        b_queued++;
       end
 
       if (bvalid && bready) begin
@@ -331,8 +358,21 @@ module tb_bmb_wdma;
         end
       end
 
-      awready <= chance(ready_percent);
-      wready  <= chance(ready_percent);
+      // A waiting slave sees WVALID, or takes AW, before it raises the other ready
+      case (slave_style)
+        SLAVE_AW_WAITS_W: begin
+          awready <= chance(ready_percent) && aw_done < w_done + longint'(wvalid);
+          wready  <= chance(ready_percent);
+        end
+        SLAVE_W_WAITS_AW: begin
+          awready <= chance(ready_percent);
+          wready  <= chance(ready_percent) && w_done < aw_done;
+        end
+        default: begin
+          awready <= chance(ready_percent);
+          wready  <= chance(ready_percent);
+        end
+      endcase
     end
   endtask
 
@@ -393,7 +433,8 @@ module tb_bmb_wdma;
     while (!finished && cycle < longint'(WATCHDOG_CYCLES)) begin
       @(negedge clk);
       finished = rst_n && resps_seen == longint'(SOURCES * BURSTS_PER_SOURCE) &&
-          expect_aw.size() == 0 && expect_w.size() == 0 && pending_b.size() == 0 &&
+          expect_aw.size() == 0 && expect_w.size() == 0 && expect_b.size() == 0 &&
+          pending_b.size() == 0 &&
           expect_resp.size() == 0;
     end
     if (!finished) begin
