@@ -913,6 +913,12 @@ admitted, and its first beat is also ready with the request when that request wa
 already waiting. For example, norm asks for its next burst in the cycle after its last
 beat, and that request is taken at once, because the ready stayed with norm.
 
+Once a burst's last beat is in the buffer, its AW and its W beats go out independently,
+each stepping through the burst table on a count of its own. An entry is freed only when
+both counts have passed it. Neither side waits for the other, because an AXI4 slave may
+hold AWREADY until it sees WVALID, and another may hold WREADY until it has taken the AW.
+The response FIFO is filled at AW, so B responses still match their bursts in order.
+
 Count limit
 ~~~~~~~~~~~
 

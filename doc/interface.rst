@@ -121,9 +121,12 @@ crosses a 4 KB boundary. Reads use IDs 0 to 23 and never more than 24 reads are
 outstanding. The read data of different IDs may return in any order and with their
 beats interleaved. ``o_rready`` and ``o_bready`` stay high, because every read has its
 landing place reserved before the address is issued. All writes use ID 0, so their
-responses return in issue order. A write's data is complete inside the engine before
-its address is issued, so the W beats of a burst are sent without gaps while
-``i_wready`` is high.
+responses return in issue order. A burst's data is complete inside the engine before
+its address or its first W beat is issued, so the W beats of a burst are sent without
+gaps while ``i_wready`` is high. W bursts come in the order of their AWs, but neither
+waits for the other, so a burst's first W beat can come before, with or after its AW.
+A slave may hold ``i_awready`` until it sees ``o_wvalid``, or ``i_wready`` until it has
+taken the AW.
 
 Registers
 ---------
