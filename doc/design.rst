@@ -968,8 +968,8 @@ Descriptor queue and retirement
 bmb_cmdq keeps up to 16 descriptors. Fetch runs while ENABLE is set, the ring is not
 empty and an entry is free, and each fetch is a 2-beat read written beat by beat into
 the descriptor store. Entries are allocated, land, are handed to sched and retire in
-ring order, so five counters describe the queue. RING_HEAD follows the oldest entry whose
-fetch has not returned. A fetch error discards that entry and every later one, stops
+ring order, so five counters describe the queue. RING_HEAD follows the oldest entry that
+has not landed. A fetch error discards that entry and every later one, stops
 fetching and sets FETCH_STOPPED. A discarded entry can still have its fetch in flight or
 already returned, so an entry counts as queued only from the cycle it lands, and it is
 allocated again only after its last fetch has returned.

@@ -521,7 +521,7 @@ the attention phase (about 97 %) and found it sound.
        fails on every sparse tile, and the plan did not say what to check instead.
      - Low
      - For a sparse tile, each selected page and each window page exactly once, each
-       summary page 0 to ceil(c / 16) - 1 exactly once, and nothing else (Interface,
+       summary page 0 to ceil(c / 16) - 1 exactly once, and no other page (Interface,
        Sparse page selection).
      - The testbench monitor's read check in that form, with the reads of every sparse
        tile from the reference model, on every sparse test

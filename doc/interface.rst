@@ -129,7 +129,7 @@ Registers
 ---------
 
 Registers are 32 bits wide at the byte offsets below. Fields not listed read as 0 and
-ignore writes.
+ignore writes. Any other offset, an unaligned one included, is unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -152,7 +152,8 @@ ignore writes.
      - STATUS
      - RO
      - Bit 0 IDLE (nothing queued, in flight or outstanding), bit 1 FETCH_STOPPED
-       (a ring error stopped descriptor fetch, see Ring errors)
+       (a ring error stopped descriptor fetch, see Ring errors). Entries posted in the
+       ring and not yet fetched count for IDLE while ENABLE is 1 and FETCH_STOPPED is 0
    * - 0x010
      - RING_BASE_LO
      - RW
@@ -172,8 +173,8 @@ ignore writes.
    * - 0x020
      - RING_HEAD
      - RO
-     - Engine consumer index, the oldest entry whose fetch has not yet returned. The
-       host may rewrite every entry before it
+     - Engine consumer index, the oldest entry that has not landed (see Aborted set).
+       The host may rewrite every entry before it
    * - 0x024
      - CPL_BASE_LO
      - RW
@@ -199,7 +200,9 @@ ignore writes.
      - W1C
      - Bit 0 CPL (a record was written), bit 1 RING_ERR (a descriptor fetch or a
        completion-record write returned an error), bit 2 SEQ_ABORT (a record with
-       status PAGE_RANGE, READ_ERROR, WRITE_ERROR, ABORTED or PAGE_ALIAS was written)
+       status PAGE_RANGE, READ_ERROR, WRITE_ERROR, ABORTED or PAGE_ALIAS was written).
+       An event that reaches the register in the cycle of the clearing write sets its
+       bit
    * - 0x03C
      - INT_ENABLE
      - RW
@@ -233,6 +236,16 @@ fetches in later cycles only. The engine writes a record only while
 (CPL_TAIL + 1) mod CPL_SIZE differs from CPL_HEAD, so a full completion ring stalls
 retirement but loses nothing. Writes to RING_BASE, RING_SIZE, CPL_BASE and CPL_SIZE
 are ignored while ENABLE is 1. The host clears ENABLE only when STATUS.IDLE is 1.
+
+An event at the AXI ports reaches a register a few cycles after the port takes its R beat
+or B response, and reads show it from the next cycle. Counted to the access phase of the
+first read that shows it, the lag is 2 cycles for CPL_TAIL, ERR_STATUS and ERR_INDEX,
+3 for INT_STATUS and STATUS, and one cycle more for ERR_STATUS, ERR_INDEX,
+INT_STATUS.RING_ERR, STATUS.FETCH_STOPPED and STATUS.IDLE when the event is the last beat
+of a descriptor fetch. RING_HEAD and ABORT_CTRL (PRESENT, FULL and COUNT) show a landing
+or an error's entry into the aborted set from the next cycle, which is at the earliest 4
+cycles after the descriptor's last fetch beat or 3 cycles after the error's event (see
+Aborted set).
 
 Descriptor
 ----------
@@ -326,8 +339,8 @@ position may lie beyond the context. A row with no visible key is empty.
 The query tokens are cut into tiles of TQ = floor(16 / G) tokens in position order, and
 the last tile takes the rest, so a tile has at most 16 rows. Row r of a tile is query
 token r / G of the tile and head r mod G. For example G = 3 with q_count = 12 gives tiles
-of 5, 5 and 2 tokens. A dense tile's outputs do not depend on the cut, but a sparse
-tile's selection does (Sparse page selection).
+of 5, 5 and 2 tokens. Each tile reads its Q rows once. A dense tile's outputs do not
+depend on the cut, but a sparse tile's selection does (Sparse page selection).
 
 Memory layouts
 --------------
@@ -603,7 +616,7 @@ and attends to those 32 pages and then to pages 254 and 255.
 
 Each tile of a sparse descriptor reads each of its selected pages and window pages
 exactly once, each of its summary pages exactly once (the 16 x D bytes of summary rows
-and the 32 bytes of their scales), and nothing else. A tile with c = 0 reads as a dense
+and the 32 bytes of their scales), and no other page. A tile with c = 0 reads as a dense
 tile.
 
 A descriptor with SUMMARY set that appends tokens also appends summaries. Every appended
@@ -708,8 +721,9 @@ completion record carries the status of that event:
    * - The host writes ABORT for the sequence
      - ABORTED
      - Every queued descriptor of the sequence whose record has not been written
-   * - The sequence is in the aborted set when the descriptor is fetched, or an
-       earlier descriptor of the sequence is aborted while this one is queued
+   * - The sequence is in the aborted set when the descriptor lands in the queue
+       (see Aborted set), or an earlier descriptor of the sequence is aborted while
+       this one is queued
      - ABORTED
      - This one
 
@@ -719,8 +733,12 @@ same sequence, so those complete as if nothing had happened. A descriptor that i
 already aborted keeps its first status, whatever happens to it afterwards, and its
 status is also fixed once its completion record has been issued. When several events
 reach one descriptor in the same cycle, READ_ERROR wins over WRITE_ERROR, which wins over
-PAGE_RANGE and PAGE_ALIAS, which win over ABORTED. Descriptors
-of other sequences are never affected and stay bit-exact.
+PAGE_RANGE and PAGE_ALIAS, which win over ABORTED. An error reaches its descriptor one
+cycle after its event as Abort latency defines it, and a host ABORT in its access phase.
+For example, when the RLAST of a failing Q-row read is taken in the access phase of the
+host's ABORT of its sequence, the descriptor completes with ABORTED and the error is not
+recorded. With the RLAST one cycle earlier it completes with READ_ERROR and the error is
+recorded. Descriptors of other sequences are never affected and stay bit-exact.
 
 A descriptor that is aborted issues no further read or write of its own once the abort
 has reached the read and write request paths (see Abort latency). Reads and writes that
@@ -832,10 +850,11 @@ the same holds for entries 5 and 2^29 + 5.
 Aborted set
 ~~~~~~~~~~~
 
-The engine keeps a set of up to 16 aborted sequences. A sequence enters the set when an
-error event aborts one of its descriptors or when the host writes ABORT, and leaves it
-only when the host writes CLEAR or on reset. While a sequence is in the set every
-descriptor of it that is fetched completes with ABORTED and reads and writes nothing.
+The engine keeps a set of up to 16 aborted sequences. A sequence enters the set when the
+host writes ABORT for it or after an error event aborts one of its descriptors, and
+leaves it only when the host writes CLEAR or on reset. While a sequence is in the set,
+every well-formed descriptor of it that lands in the queue completes with ABORTED and
+reads and writes nothing.
 
 The host aborts a sequence by writing its seq_id to ABORT_SEQ and then 1 to
 ABORT_CTRL.ABORT. This may happen at any time, also while pages of the sequence are in
@@ -846,40 +865,54 @@ and the sequence is not in it, the write is refused with PSLVERR and nothing cha
 The host clears a sequence by writing its seq_id to ABORT_SEQ and 1 to
 ABORT_CTRL.CLEAR, normally after the records of its aborted descriptors have been
 written and after it has rewritten any page that an aborted append may have touched.
-Descriptors of the sequence that are already aborted stay aborted, and those fetched
+Descriptors of the sequence that are already aborted stay aborted, and those that land
 after the CLEAR run normally. A CLEAR for a sequence not in the set changes nothing. A
 write with both bits set changes nothing.
 
-An ABORT or CLEAR takes effect in the cycle of its APB access. A descriptor counts as
-fetched when it and every descriptor before it in the ring have arrived, so a
-descriptor that arrives in the cycle of an ABORT or later is checked against the set
-with that sequence in it, and every descriptor that arrived earlier is aborted as a
-queued one. At the ports, a descriptor has arrived once the last beat of its fetch and
-the last beats of the fetches of every descriptor before it have been taken on R. For
-example, when the ABORT access phase is in cycle 500 and the last of those beats is
-taken in cycle 500 or later, the descriptor reads and writes nothing. When it was taken
-in cycle 499, the descriptor may be aborted as a queued one, and Abort latency applies
-to it.
+An ABORT or CLEAR takes effect in the access phase of its APB write. A descriptor is
+checked against the set when it lands in the queue. Descriptors land in ring order, at
+most one a cycle, each from the third cycle after the last beat of its fetch is taken on
+R, and none lands in the access phase of an APB access to ABORT_CTRL (a read or a write
+at any offset from 0x048 to 0x04B). A descriptor that lands after an ABORT of its
+sequence reads and writes nothing, and one that landed before it is aborted as a queued
+one, to which Abort latency applies. For example, with the ABORT access phase in cycle
+500, a descriptor whose last fetch beat is taken in cycle 497 or later lands in cycle
+501 or later and reads and writes nothing, and one whose last fetch beat was taken in
+cycle 496 or earlier may land by cycle 499 and be aborted as a queued one. A descriptor
+whose last fetch beat is taken in one of the three cycles before the access phase of a
+CLEAR, or later, lands after the CLEAR and runs normally.
+
+An error event enters the sequence of its descriptor in the first cycle, from the second
+cycle after the event, that has no landing and no ABORT_CTRL access phase. Until then a
+descriptor of that sequence that lands is aborted as though the sequence were in the
+set, and a host ABORT can take the last free entry first. For example, with 15 sequences
+in the set, when a read of a descriptor of sequence Y returns SLVERR with its RLAST
+taken 1 or 2 cycles before the access phase of an ABORT of sequence X, which is not in
+the set, the ABORT is accepted, X takes the sixteenth entry and the descriptor of Y
+waits for a CLEAR.
 
 If an error event must enter a sequence into a full set, the descriptor that had the
-error does not retire until the host has cleared a sequence and this one has entered
-the set. Until then a descriptor of that sequence that is fetched is still aborted.
-Retirement is in ring order, so completions stop until the host clears a sequence.
-ERR_STATUS and ABORT_CTRL.FULL tell the host why.
+error does not retire until the host has cleared a sequence and this one has entered the
+set. Until then a descriptor of that sequence that lands is still aborted. Retirement is
+in ring order, so completions stop until the host clears a sequence. ERR_STATUS and
+ABORT_CTRL.FULL tell the host why.
 
 Error record and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ERR_STATUS and ERR_INDEX keep the first error after ERR_STATUS.VALID was cleared. Later
-errors do not change them until the host writes 1 to ERR_STATUS bit 31. An error that
-comes in the cycle of that write is recorded. An error comes in the cycle of its event as
-Abort latency defines it, and a FETCH_ERROR or CPL_ERROR in the cycle in which its RLAST
-or B response is taken. Of several errors in one cycle the one of the earliest descriptor
-in ring order is recorded, and for one descriptor the status order above decides. For
-example, when the RLAST of a failing read and the failing B response of a write of the
-same descriptor are taken in one cycle, ERR_STATUS records READ_ERROR and the descriptor
-completes with READ_ERROR. An error response on a descriptor that is already aborted is
-not recorded.
+errors do not change them until the host writes 1 to ERR_STATUS bit 31. An error reaches
+the record one cycle after its event as Abort latency defines it, a CPL_ERROR one cycle
+after its B response and a FETCH_ERROR two cycles after its RLAST. An error that reaches
+the record in the cycle of that write is recorded. For example, when the RLAST of a
+failing Q-row read is taken in cycle 1,000 and the access phase of the clear is in cycle
+1,001, ERR_STATUS reads VALID with READ_ERROR after the clear. Of several errors that
+reach the record in one cycle, a FETCH_ERROR is recorded, else a CPL_ERROR, else the
+error of the earliest descriptor in ring order, with the status order above for one
+descriptor. So when the RLAST of a failing read and the failing B response of a write of
+the same descriptor are taken in one cycle, ERR_STATUS records READ_ERROR and the
+descriptor completes with READ_ERROR. An error that reaches a descriptor already aborted
+is not recorded, and a CPL_ERROR is recorded whatever the status of its record.
 
 .. list-table::
    :header-rows: 1
@@ -918,7 +951,10 @@ Ring errors
 
 An error response to a descriptor fetch or to a completion-record write is a ring
 error. The engine stops fetching descriptors, sets STATUS.FETCH_STOPPED and
-INT_STATUS.RING_ERR, and records FETCH_ERROR or CPL_ERROR as above.
+INT_STATUS.RING_ERR, and records FETCH_ERROR or CPL_ERROR as above. It requests no fetch
+after the cycle that follows the failing RLAST or B response, but fetch reads already
+requested may still be issued. After a fetch error their descriptors are discarded, and
+after a completion-write error they run as fetched ones.
 
 - For a fetch error, the descriptor that failed and every descriptor fetched after it
   are discarded. They are never started and get no record. RING_HEAD stays at the

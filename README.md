@@ -325,10 +325,12 @@ Place and route.
   long_random 68.3 % (`make test`).
 - bmb_smax needs about 39 cycles per page whatever the row count, so tiles of fewer than
   about 10 rows do not gain from their smaller size.
-- An error in the cycle of the ERR_STATUS clear is checked to the cycle only in the unit
-  testbench of the error record (tb_bmb_err_record), because the top level cannot see the
-  cycle in which an error reaches the record. err_clear_sweep checks the rule at the ports
-  within that uncertainty.
+- An error that reaches the record in the cycle of the ERR_STATUS clear is checked to the
+  cycle only in the unit testbench of the error record (tb_bmb_err_record). At the ports,
+  err_clear_sweep requires a read error to be recorded when its RLAST is taken in the
+  access phase of the clear or later, and lets the outcome change at any one offset, so it
+  does not check that an RLAST taken one cycle before the access phase is recorded too, as
+  Interface (Error record and interrupts) states.
 - The append-hazard proof over the sequencer, table, park queue and burst stage is
   bounded at depth 16. The reorder-buffer, slot-pool and shared-macro proofs are unbounded.
 - A descriptor whose walk jobs touch more than four lines of block table (more than 64
