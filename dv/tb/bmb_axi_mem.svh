@@ -37,6 +37,7 @@ class bmb_axi_mem;
   int unsigned r_gap_pct = 0;
   int unsigned ar_stall_pct = 0;
   int unsigned w_stall_pct = 0;
+  int unsigned b_delay_min = 0;
   int unsigned b_delay_max = 0;
   int unsigned w_hold_max = 0;
   int unsigned w_hold_pct = 1;
@@ -86,6 +87,7 @@ class bmb_axi_mem;
     void'($value$plusargs("rbp=%d", r_gap_pct));
     void'($value$plusargs("arbp=%d", ar_stall_pct));
     void'($value$plusargs("wbp=%d", w_stall_pct));
+    void'($value$plusargs("bdelay_min=%d", b_delay_min));
     void'($value$plusargs("bdelay=%d", b_delay_max));
     void'($value$plusargs("whold=%d", w_hold_max));
     void'($value$plusargs("whold_pct=%d", w_hold_pct));
@@ -100,6 +102,7 @@ class bmb_axi_mem;
     void'($value$plusargs("wr_err_base=%h", wr_err_base));
     void'($value$plusargs("wr_err_limit=%h", wr_err_limit));
     if (lat_max < lat_min) lat_max = lat_min;
+    if (b_delay_max < b_delay_min) b_delay_max = b_delay_min;
   endfunction
 
   // Called after the case is loaded and on every reset. A count of 0 fires on every access.
@@ -314,7 +317,7 @@ class bmb_axi_mem;
       burst.strb.push_back(w_strb.pop_front());
       if (burst.data.size() == burst.len + 1) begin
         void'(writes.pop_front());
-        burst.due = now + $urandom_range(b_delay_max, 0);
+        burst.due = now + $urandom_range(b_delay_max, b_delay_min);
         if (tc.subscale_beat.exists(burst.addr >> 5))
           burst.due += tc.subscale_beat[burst.addr >> 5] ? v_sub_b_delay : k_sub_b_delay;
         if (fault_hold) burst.held = write_burst_faulty(burst);

@@ -128,7 +128,7 @@ class bmb_env;
       $display("target read-port utilization %.1f%% against the %.0f%% target, %s", mon.utilization_pct(), util_target,
                mon.utilization_pct() >= util_target ? "met" : "missed");
     if (mon.utilization_pct() < min_util)
-      bmb_report::fail($sformatf("read-port utilization %.1f%% below %.1f%%", mon.utilization_pct(), min_util));
+      bmb_report::fail($sformatf("read-port utilization %.2f%% below %.1f%%", mon.utilization_pct(), min_util));
     if (bmb_report::failed) return;
     $display("PASS %s", tc.name);
     $fflush();
