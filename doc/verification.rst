@@ -765,10 +765,12 @@ settings. Each runs one case.
        topk2_abort_between, sparse_abort_sweep
      - Host aborts at each phase of a sparse tile, and swept across the life of sparse
        victims (below)
-   * - throughput_decode_sparse
-     - The read-port target case with top_k = 32 and L = 2. Its read-port figure is
-       reported against 90 %, and its token rate must reach 400 % of that of
-       throughput_decode in the same run
+   * - throughput_decode_sparse, throughput_decode_sparse_s2, throughput_decode_sparse_s3,
+       throughput_decode_sparse_s4
+     - The read-port target case with top_k = 32 and L = 2 and B latency of 20 to 100
+       cycles, on memory seeds 42, 1, 2 and 3. The 90 % target is missed on seeds 1 and 2,
+       so each test fails below the figure measured on its own seed (below), and its token
+       rate must reach 400 % of that of throughput_decode in the same run
    * - accuracy_ci_sparse, accuracy_full_sparse
      - 200 random sparse heads, every tile with candidates, against float64 attention
        over the pages the selection rule picks, with the recall of the selection
@@ -842,11 +844,45 @@ so the array's load rate holds the port near 52 % (Design, INT4 KV format, Read 
 token rate). The test reports that figure as a known miss, and it passes or fails on its
 bytes and its token rate.
 
-throughput_decode_sparse runs the same four decodes with top_k = 32 and L = 2, with
-``+util_target=90`` and ``rate_vs=throughput_decode:400``, so it must also run together
-with throughput_decode. At commit fcaf2fe it reached 91.6 % of the read port and 540.9 %
-of the token rate of throughput_decode (Design, Sparse page selection, Throughput on the
-target case).
+throughput_decode_sparse and its three seed variants run the same four decodes with
+top_k = 32 and L = 2 (Design, Sparse page selection, Throughput on the target case). Read
+latency, return order and the W channel are as in throughput_decode, and every B response
+waits 20 to 100 cycles after its last W beat (``+bdelay_min=20 +bdelay=100``).
+``+bdelay_min`` only raises the low end of the B delay draw, which is 0 by default, so
+lines without it keep their stimulus. Every line has ``+util_target=90`` and
+``rate_vs=throughput_decode:400``, so it must run together with throughput_decode.
+
+The design misses the 90 % target on some seeds, which the README lists as a known issue.
+Each line therefore holds the read-port figure measured on its seed, rounded down to
+0.1 %, as a floor with ``+min_util``, which takes fractions. The floor is that measured
+figure, not the target. At the measured beat counts the floors leave 1 to 24 cycles of
+window, so a change that lengthens the window of one of these seeds by more fails its
+line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Memory seed
+     - ``+min_util``
+     - Target
+   * - throughput_decode_sparse
+     - 42
+     - 90.0
+     - 90, met
+   * - throughput_decode_sparse_s2
+     - 1
+     - 89.3
+     - 90, missed
+   * - throughput_decode_sparse_s3
+     - 2
+     - 89.5
+     - 90, missed
+   * - throughput_decode_sparse_s4
+     - 3
+     - 90.4
+     - 90, met
 
 The accuracy tests also run ``dv/model/accuracy.py`` on the written output, which decodes
 the BF16 queries, scales and outputs with the ml_dtypes package (an exponent field of 0

@@ -139,8 +139,8 @@ measured results below each name the commit they were measured on.
 | The same with FP8 pages | at least 90 % | 96.1 % | `make test` (throughput_decode_fp8) |
 | The same with INT4 pages | at least 90 % | 52.3 %, a known miss that the array's load rate bounds near 52 % (Known issues) | `make test` (throughput_decode_int4) |
 | Tokens per cycle of the same case with INT4 pages, against INT8 pages in the same run | at least 95 % | 101.9 % (0.1214 tokens per cycle) | `make test` (throughput_decode_int4 against throughput_decode) |
-| The same case with sparse selection, top_k = 32 and L = 2, summary and page reads both counted | at least 90 % | 91.6 % at commit fcaf2fe | `make test` (throughput_decode_sparse) |
-| Cycles per decode step of that sparse case against the dense case | none | 24,351 against 136,611 cycles for the four steps, 5.6 times fewer (0.644 tokens per cycle, 540.9 % of throughput_decode, checked against at least 400 %) | `make test` (throughput_decode_sparse against throughput_decode) |
+| The same case with sparse selection, top_k = 32 and L = 2, summary and page reads both counted, B latency 20 to 100 cycles | at least 90 % | A known miss (Known issues). 90.1 % on the suite's seed 42 (22,314 beats in 24,769 cycles), 89.3 % on seed 1 (22,241 in 24,893), 89.6 % on seed 2 (22,306 in 24,900) and 90.4 % on seed 3 (22,298 in 24,665), on wdma-fix at 343aa78. Over seeds 1 to 40 it spreads from 88.8 to 92.3 %, and 13 of the 40 are below 90 % | `make test` (throughput_decode_sparse, throughput_decode_sparse_s2 to _s4) |
+| Cycles per decode step of that sparse case against the dense case | none | On seed 42, 24,769 against 136,036 window cycles for the four steps, 5.5 times fewer. Tokens per cycle 0.6311, 0.6286, 0.6308 and 0.6323 on seeds 42, 1, 2 and 3, which is 527.5, 525.5, 527.3 and 528.6 % of throughput_decode (0.1196), checked against at least 400 %, on wdma-fix at 343aa78 | `make test` (the four sparse lines against throughput_decode) |
 | Read-port use, short-context prefill (32-token causal chunks with appends) | none | 50.0 % on the suite's seed, which spreads by about 10 points between memory seeds | `make test` (short_prefill) |
 | Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 53.0 % on the suite's seed | `make test` (short_decode_mix) |
 | Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 63.6 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
@@ -183,9 +183,10 @@ which has sparse selection but not the planner's registered early take of 5ba58e
 1cd2e79. The slack is taken before placement, so wires add no delay. The test counts, the
 coverage, the formal results and the mutants come from one `.ci/run` on a clean clone of
 commit cd020d8 with an empty HOME, whose RTL is that of main. The read-port figures and
-token rates of sparse selection come from `make test` at fcaf2fe, whose RTL of the units
-they use differs from main only in the port order of bmb_sched_pend, and the same figures
-of the dense, FP8 and INT4 cases were the same in that run as in earlier ones.
+token rates of sparse selection come from the four sparse lines of `make test`, run with
+throughput_decode on wdma-fix at 343aa78, where throughput_decode read 133,569 beats in
+136,036 cycles (98.2 %). The figures of the dense, FP8 and INT4 cases come from `make
+test` at fcaf2fe and were the same there as in earlier runs.
 
 ## Area by unit
 
@@ -397,6 +398,14 @@ Place and route.
   time. Meeting 90 % would need more MACs than the requirements allow. The same case runs
   101.9 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
   (throughput_decode_int4).
+- The read-port use of the target case with sparse selection misses the 90 % target on
+  some memory seeds when B responses take 20 to 100 cycles. On wdma-fix at 343aa78 it is
+  90.1 % on the suite's seed 42, 89.3, 89.6 and 90.4 % on seeds 1, 2 and 3, and 88.8 to
+  92.3 % over seeds 1 to 40, 13 of which are below 90 %. throughput_decode_sparse and
+  throughput_decode_sparse_s2 to _s4 run seeds 42, 1, 2 and 3 and each fails below the
+  figure measured on its seed, rounded down to 0.1 % (90.0, 89.3, 89.5 and 90.4 %). Their
+  token rates, 525.5 to 528.6 % of throughput_decode, stay above the 400 % they must
+  reach.
 - Each INT4 block (the K or the V of a page) costs the array one cycle for its sub-scale
   word, so an INT4 page takes 130 cycles where an INT8 page takes 128 at D = 128, and 97
   where INT8 takes 96 at D = 64 with 16 rows (tb_bmb_mac).
