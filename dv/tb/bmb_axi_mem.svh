@@ -48,6 +48,8 @@ class bmb_axi_mem;
   // AR, AW and W ready stay high through reset, so a valid there or in the first cycle after is taken
   bit ready_in_reset = 0;
   bit fault_hold = 0;
+  // AWREADY stays low, in reset too, until WVALID of the same burst has been seen
+  bit aw_waits_w = 0;
 
   // SLVERR injection, off while limit <= base and beat number 0
   axi_addr_t rd_err_base = '0;
@@ -73,6 +75,10 @@ class bmb_axi_mem;
   longint unsigned r_beats;
   int unsigned w_hold_left;
   bit in_reset;
+  // bursts taken on AW, bursts whose WVALID has been seen and WLAST beats taken, since reset
+  longint unsigned aw_taken;
+  longint unsigned w_seen;
+  longint unsigned w_lasts;
 
   function new(virtual bmb_axi_if vif, bmb_case tc);
     this.vif = vif;
@@ -94,6 +100,7 @@ class bmb_axi_mem;
     void'($value$plusargs("bdelay_vsub=%d", v_sub_b_delay));
     ready_in_reset = $test$plusargs("ready_in_reset");
     fault_hold = $test$plusargs("fault_hold");
+    aw_waits_w = $test$plusargs("aw_waits_w");
     void'($value$plusargs("rd_err_base=%h", rd_err_base));
     void'($value$plusargs("rd_err_limit=%h", rd_err_limit));
     void'($value$plusargs("rd_err_beat=%d", rd_err_beat));
@@ -186,6 +193,9 @@ class bmb_axi_mem;
     b_current = null;
     r_beats = 0;
     w_hold_left = 0;
+    aw_taken = 0;
+    w_seen = 0;
+    w_lasts = 0;
     r_fault = 0;
     b_fault = 0;
     failed_writes.delete();
@@ -200,7 +210,7 @@ class bmb_axi_mem;
       if (!in_reset) restart();
       in_reset = 1;
       vif.arready <= ready_in_reset;
-      vif.awready <= ready_in_reset;
+      vif.awready <= ready_in_reset && !aw_waits_w;
       vif.wready <= ready_in_reset;
       vif.rvalid <= 1'b0;
       vif.bvalid <= 1'b0;
@@ -220,17 +230,20 @@ class bmb_axi_mem;
     if (vif.awvalid && vif.awready) begin
       bmb_axi_burst burst = new(vif.awid, vif.awaddr, int'(vif.awlen));
       writes.push_back(burst);
+      aw_taken++;
     end
+    if (vif.wvalid && w_seen <= w_lasts) w_seen = w_lasts + 1;
     if (vif.wvalid && vif.wready) begin
       w_data.push_back(vif.wdata);
       w_strb.push_back(vif.wstrb);
+      if (vif.wlast) w_lasts++;
     end
     collect_writes(now);
     if (vif.bvalid && vif.bready) finish_b();
 
     // next cycle
     vif.arready <= !chance(ar_stall_pct);
-    vif.awready <= !chance(w_stall_pct);
+    vif.awready <= !chance(w_stall_pct) && (!aw_waits_w || aw_taken < w_seen);
     w_stall = chance(w_stall_pct);
     vif.wready <= !(hold_w() || w_stall);
     if (!(vif.rvalid && !vif.rready)) drive_r(now);
@@ -306,7 +319,8 @@ class bmb_axi_mem;
     r_current = null;
   endfunction
 
-  // W beats follow AW order; a burst is complete after awlen+1 beats
+  // W beats fill the bursts in AW order, and either may come first. A burst is complete once
+  // it has its AW and awlen + 1 beats, and its B delay counts from then.
   function void collect_writes(longint unsigned now);
     while (writes.size() != 0 && w_data.size() != 0) begin
       bmb_axi_burst burst = writes[0];

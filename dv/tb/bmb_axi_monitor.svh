@@ -22,6 +22,7 @@ class bmb_late_request;
   axi_addr_t addr;
   bit write;
   int unsigned beats;
+  int seq;
   int owner;
   int oldest_live;
 endclass
@@ -70,13 +71,20 @@ class bmb_axi_monitor;
   longint unsigned bt_seen[axi_addr_t];
   longint unsigned r_beats;
 
-  // writes, in AW order until their B
+  // writes, in AW order until their B, and W beats taken ahead of their AW
   bmb_axi_burst wr_open[$];
   int unsigned wr_pending[beat_t];
   strb_t acked[beat_t];
   data_t w_early_data[$];
   strb_t w_early_strb[$];
   bit w_early_last[$];
+  longint unsigned w_early_cycle[$];
+  // requests of every sequence while W beats wait for their AW, for a record window that opens
+  // at one of those beats
+  bmb_late_request early_requests[$];
+  // bursts on AW since reset, and those whose first W beat came before the AW
+  longint unsigned aw_bursts;
+  longint unsigned w_first_bursts;
   int unsigned next_cpl;
   // records issued on AW since the last ring restart, which index them once the completion ring wraps
   int unsigned records_issued;
@@ -86,7 +94,6 @@ class bmb_axi_monitor;
   bit fault_ar_seen;
   // judged at the end against the appending descriptor's status
   bmb_early_append early_appends[$];
-  longint unsigned now_cycle;
 
   // attention window
   bit window_open;
@@ -220,6 +227,10 @@ class bmb_axi_monitor;
     w_early_data.delete();
     w_early_strb.delete();
     w_early_last.delete();
+    w_early_cycle.delete();
+    early_requests.delete();
+    aw_bursts = 0;
+    w_first_bursts = 0;
     w_mid_burst = 0;
     next_cpl = 0;
     records_issued = 0;
@@ -255,11 +266,10 @@ class bmb_axi_monitor;
 
   function void tick(longint unsigned now);
     events = '0;
-    now_cycle = now;
     if (!vif.rst_n) begin
       // The first cycle of reset still shows the state from before the reset edge
       if (reset_cycles != 0) check_reset_quiet();
-      if (reset_cycles == 0 && (rd_open.size() != 0 || wr_open.size() != 0)) events.reset_in_traffic = 1;
+      if (reset_cycles == 0 && (rd_open.size() != 0 || wr_open.size() != 0 || w_early_data.size() != 0)) events.reset_in_traffic = 1;
       if (reset_cycles == 0) restart();
       reset_cycles++;
       return;
@@ -281,7 +291,7 @@ class bmb_axi_monitor;
     if (vif.arvalid && vif.arready) take_ar(now);
     if (vif.rvalid && vif.rready) take_r(now);
     if (vif.awvalid && vif.awready) take_aw(now);
-    if (vif.wvalid && vif.wready) take_w();
+    if (vif.wvalid && vif.wready) take_w(now);
     if (vif.bvalid && vif.bready) take_b(now);
     cover_queue();
   endfunction
@@ -311,12 +321,15 @@ class bmb_axi_monitor;
         foreach (rd_open[i]) if (!in_ring(rd_open[i].addr) && rd_open[i].beat != 0) mid = 1;
         return mid && rd_open.size() >= param;
       end
-      // a burst part way through its W beats while an earlier one waits for its B
+      // a burst part way through its W beats while an earlier one waits for its B, where the
+      // bursts still without AW count by their WLAST
       "write": begin
         foreach (wr_open[i]) begin
           if (wr_open[i].data.size() == wr_open[i].len + 1) sent = 1;
           else if (wr_open[i].data.size() != 0) mid = 1;
         end
+        foreach (w_early_last[i]) if (w_early_last[i]) sent = 1;
+        if (w_early_last.size() != 0 && !w_early_last[$]) mid = 1;
         return sent && mid;
       end
       // an appended row on AW without its B, with param 1 part way through its W beats
@@ -344,6 +357,8 @@ class bmb_axi_monitor;
     int unsigned reads_mid = 0;
     int unsigned writes_mid = 0;
     int unsigned writes_sent = 0;
+    string phase = "idle";
+    if (apb.psel) phase = apb.penable ? string'("access") : string'("setup");
     foreach (rd_open[i]) begin
       if (in_ring(rd_open[i].addr)) fetches++;
       if (rd_open[i].beat != 0) reads_mid++;
@@ -352,9 +367,8 @@ class bmb_axi_monitor;
       if (wr_open[i].data.size() == wr_open[i].len + 1) writes_sent++;
       else if (wr_open[i].data.size() != 0) writes_mid++;
     end
-    return $sformatf("%0d reads open (%0d fetches, %0d part way), %0d writes open (%0d part way, %0d waiting for B), APB %s",
-                     rd_open.size(), fetches, reads_mid, wr_open.size(), writes_mid, writes_sent,
-                     !apb.psel ? "idle" : apb.penable ? "access" : "setup");
+    return $sformatf("%0d reads open (%0d fetches, %0d part way), %0d writes open (%0d part way, %0d waiting for B), %0d W beats ahead of their AW, APB %s",
+                     rd_open.size(), fetches, reads_mid, wr_open.size(), writes_mid, writes_sent, w_early_data.size(), phase);
   endfunction
 
   // Descriptor that the host last posted into a ring entry, -1 when the entry is at or past RING_TAIL.
@@ -529,6 +543,8 @@ class bmb_axi_monitor;
     axi_addr_t start = vif.awaddr;
 
     burst.issued = now;
+    aw_bursts++;
+    if (w_early_data.size() != 0) w_first_bursts++;
     check_burst("AW", vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
     if (vif.awid != 0) bmb_report::fail($sformatf("AWID %0d, writes use ID 0", vif.awid));
     for (int unsigned n = 0; n <= burst.len; n++) begin
@@ -554,11 +570,13 @@ class bmb_axi_monitor;
     wr_open.push_back(burst);
 
     // W beats that came ahead of their address
-    while (w_early_data.size() != 0 && place_w(w_early_data[0], w_early_strb[0], w_early_last[0])) begin
+    while (w_early_data.size() != 0 && place_w(w_early_data[0], w_early_strb[0], w_early_last[0], w_early_cycle[0])) begin
       void'(w_early_data.pop_front());
       void'(w_early_strb.pop_front());
       void'(w_early_last.pop_front());
+      void'(w_early_cycle.pop_front());
     end
+    if (w_early_data.size() == 0) early_requests.delete();
   endfunction
 
   // An append write goes out only after every page read of the earlier queued descriptors of its
@@ -581,11 +599,14 @@ class bmb_axi_monitor;
     end
   endfunction
 
-  function void take_w();
-    if (w_early_data.size() != 0 || !place_w(vif.wdata, vif.wstrb, vif.wlast)) begin
+  // AXI4 lets W run ahead of AW. Such a beat waits here until its AW names its address, and
+  // keeps the cycle it was taken in for the checks that time the write by its data.
+  function void take_w(longint unsigned now);
+    if (w_early_data.size() != 0 || !place_w(vif.wdata, vif.wstrb, vif.wlast, now)) begin
       w_early_data.push_back(vif.wdata);
       w_early_strb.push_back(vif.wstrb);
       w_early_last.push_back(vif.wlast);
+      w_early_cycle.push_back(now);
     end
   endfunction
 
@@ -611,8 +632,8 @@ class bmb_axi_monitor;
     return earlier >= last_output ? earlier : later;
   endfunction
 
-  // Gives a W beat to the oldest burst still short of data; 0 when there is none yet
-  function bit place_w(data_t data, strb_t strb, bit last);
+  // Gives a W beat taken in cycle w_cycle to the oldest burst still short of data, 0 when there is none yet
+  function bit place_w(data_t data, strb_t strb, bit last, longint unsigned w_cycle);
     bmb_axi_burst burst = null;
     axi_addr_t a;
     foreach (wr_open[i]) begin
@@ -647,7 +668,7 @@ class bmb_axi_monitor;
       if (record_desc.size() != 0) begin
         int unsigned k = record_desc.pop_front();
         if (data[23:16] == CPL_OK) cover_sparse_record(k);
-        if (data[23:16] inside {CPL_PAGE_RANGE, CPL_PAGE_ALIAS}) open_record_window(k, data[23:16]);
+        if (data[23:16] inside {CPL_PAGE_RANGE, CPL_PAGE_ALIAS}) open_record_window(k, data[23:16], w_cycle);
       end
     end
 
@@ -855,15 +876,11 @@ class bmb_axi_monitor;
 
   // Requests of an aborted sequence from cycle 8 of the abort on
   function void note_late(longint unsigned now, bmb_axi_burst burst, bit write, int seq, int owner);
+    if (w_early_data.size() != 0) early_requests.push_back(late_request(now, burst.addr, write, burst.len + 1, seq, owner));
     foreach (aborts[i]) begin
       bmb_late_request request;
       if (aborts[i].seq != seq || now < aborts[i].cycle + ABORT_REACH_CYCLES) continue;
-      request = new();
-      request.cycle = now;
-      request.addr = burst.addr;
-      request.write = write;
-      request.beats = burst.len + 1;
-      request.owner = owner;
+      request = late_request(now, burst.addr, write, burst.len + 1, seq, owner);
       if (aborts[i].cause == "ABORT") begin
         judge_late(aborts[i], request);
       end else begin
@@ -871,6 +888,17 @@ class bmb_axi_monitor;
         aborts[i].late.push_back(request);
       end
     end
+  endfunction
+
+  function bmb_late_request late_request(longint unsigned cycle, axi_addr_t addr, bit write, int unsigned beats, int seq, int owner);
+    bmb_late_request request = new();
+    request.cycle = cycle;
+    request.addr = addr;
+    request.write = write;
+    request.beats = beats;
+    request.seq = seq;
+    request.owner = owner;
+    return request;
   endfunction
 
   // The second read of a block-table line on two 4 KB pages counts as requested with the first
@@ -928,15 +956,26 @@ class bmb_axi_monitor;
   // PAGE_RANGE and PAGE_ALIAS have their cycle 0 inside the engine, before the record that carries
   // them, so the W beat of that record stands in for it. This bounds what the later descriptors of
   // the sequence still request, not the failing descriptor itself, which has finished by then.
-  function void open_record_window(int unsigned index, int unsigned status);
+  function void open_record_window(int unsigned index, int unsigned status, longint unsigned w_cycle);
     bmb_abort_window window = new();
     window.seq = tc.desc_seq[index];
-    window.cycle = now_cycle;
+    window.cycle = w_cycle;
     window.cause = status == CPL_PAGE_RANGE ? "PAGE_RANGE record" : "PAGE_ALIAS record";
     window.phase = "";
     phase_abort(window.seq);
     window.first = -1;
     window.candidates.push_back(index);
+
+    // A record whose W beat ran ahead of its AW opens the window only now, so the requests
+    // made since cycle 8 of that beat are counted here
+    foreach (early_requests[i]) begin
+      bmb_late_request early = early_requests[i];
+      bmb_late_request request;
+      if (early.seq != int'(window.seq) || early.cycle < window.cycle + ABORT_REACH_CYCLES) continue;
+      request = late_request(early.cycle, early.addr, early.write, early.beats, early.seq, early.owner);
+      request.oldest_live = early.owner >= 0 ? early.owner : oldest_in_flight(early.seq, early.cycle);
+      window.late.push_back(request);
+    end
     aborts.push_back(window);
     error_windows++;
   endfunction
@@ -1381,6 +1420,7 @@ class bmb_axi_monitor;
     check_walks();
     if (fp8_source_rows != 0) bmb_report::note($sformatf("FP8 append rows read: %0d, %0d of them with a rounding tie", fp8_source_rows, fp8_tie_rows));
     bmb_report::note(queue_summary());
+    bmb_report::note($sformatf("write bursts: %0d on AW, %0d of them with W ahead of AW", aw_bursts, w_first_bursts));
     if (queue_check && most_landed < DESC_QUEUE_DEPTH)
       bmb_report::fail($sformatf("the engine never held %0d descriptors, %s", DESC_QUEUE_DEPTH, queue_summary()));
     if (abort_phases.size() != 0 || aborts.size() != 0 || error_windows != 0) bmb_report::note($sformatf("aborts: %s", abort_summary()));

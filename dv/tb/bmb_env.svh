@@ -111,8 +111,10 @@ class bmb_env;
         (axi.wvalid && axi.wready) || (axi.bvalid && axi.bready))
       last_active = bmb_report::cycle;
     else if (watchdog != 0 && bmb_report::cycle - last_active > watchdog)
-      bmb_report::fail($sformatf("watchdog: no AXI handshake for %0d cycles, %0d of %0d records in, host %s", watchdog,
-                                 host.received, tc.ndesc, host.waiting_irq ? "waiting for IRQ" : "busy"));
+      bmb_report::fail($sformatf("watchdog: no AXI handshake for %0d cycles, %0d of %0d records in, host %s, %s, ARVALID %0b AWVALID %0b%s AWREADY %0b WVALID %0b WREADY %0b",
+                                 watchdog, host.received, tc.ndesc, host.waiting_irq ? "waiting for IRQ" : "busy", mon.traffic(),
+                                 axi.arvalid, axi.awvalid, axi.awvalid ? $sformatf(" (%010h LEN %0d)", axi.awaddr, axi.awlen) : "",
+                                 axi.awready, axi.wvalid, axi.wready));
     if (bmb_report::cycle - last_active > longest_quiet) longest_quiet = bmb_report::cycle - last_active;
   endfunction
 
