@@ -105,6 +105,7 @@ case $unit in
   wdma)
     build_tb tb_bmb_wdma "$build/obj" -f "$dir/files.f"
     run_seeds "$build/obj/Vtb_bmb_wdma" "1 2 3 4 5 6 7 8"
+    run_seeds "$build/obj/Vtb_bmb_wdma" "9 10" +aw_waits_w
     ;;
   *)
     echo "FAIL $unit: unknown unit"

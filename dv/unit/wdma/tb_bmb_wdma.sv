@@ -31,6 +31,7 @@ module tb_bmb_wdma;
   typedef struct {
     burst_t burst;
     longint due;
+    longint index;
   } b_pending_t;
 
   logic                          clk;
@@ -81,6 +82,10 @@ module tb_bmb_wdma;
   int                            w_beat;
   bit                            w_in_burst;
   int                            ready_percent;
+  bit                            aw_waits_w;
+  longint                        aw_taken;
+  longint                        w_seen;
+  longint                        w_bursts;
   longint                        w_beats_total;
   longint                        resps_seen;
   longint                        error_resps;
@@ -180,12 +185,20 @@ module tb_bmb_wdma;
     end
     rng_state = seed * 32'h9e3779b9 + 1;
     ready_percent = 30 + random_below(71);
-    $display("tb_bmb_wdma seed %0d ready %0d%%", seed, ready_percent);
+    aw_waits_w = $test$plusargs("aw_waits_w");
+    if (aw_waits_w) begin
+      $display("tb_bmb_wdma seed %0d ready %0d%%, AWREADY waits for WVALID", seed, ready_percent);
+    end else begin
+      $display("tb_bmb_wdma seed %0d ready %0d%%", seed, ready_percent);
+    end
     cycle = 0;
     errors = 0;
     w_beat = 0;
     w_in_burst = 1'b0;
     w_beats_total = 0;
+    aw_taken = 0;
+    w_seen = 0;
+    w_bursts = 0;
     resps_seen = 0;
     error_resps = 0;
     error_run = 0;
@@ -207,6 +220,7 @@ module tb_bmb_wdma;
       for (int s = 0; s < SOURCES; s++) begin
         if (req_valid[s] && req_ready[s]) begin
           expect_aw.push_back(current[s]);
+          expect_w.push_back(current[s]);
           busy_model[current[s].qid]++;
           request_taken[s] = 1'b1;
           req_valid[s] <= 1'b0;
@@ -250,7 +264,9 @@ module tb_bmb_wdma;
     end
   endtask
 
-  // Write slave
+  // Write slave. W may come before or after its AW, both in the order the bursts were admitted,
+  // and a B goes out only once the burst has both. With +aw_waits_w AWREADY stays low until
+  // WVALID of the same burst has been seen.
   task automatic run_slave();
     if (!rst_n) begin
       awready <= 1'b0;
@@ -272,17 +288,20 @@ module tb_bmb_wdma;
             fail($sformatf(
                  "AW %h len %0d, expected %h len %0d", awaddr, awlen, burst.addr, burst.len));
           end
-          expect_w.push_back(burst);
+          aw_taken++;
         end
       end
 
       if (w_in_burst && !wvalid) begin
         fail("W gap inside a burst");
       end
+      if (wvalid && w_seen <= w_bursts) begin
+        w_seen = w_bursts + 1;
+      end
       if (wvalid && wready) begin
         w_beats_total++;
         if (expect_w.size() == 0) begin
-          fail("W beat before its AW");
+          fail("W beat with no burst admitted");
         end else begin
           if (wdata != expect_w[0].data[w_beat] || wstrb != expect_w[0].strb[w_beat] ||
               wlast != (w_beat == expect_w[0].len)) begin
@@ -292,6 +311,7 @@ module tb_bmb_wdma;
             b_pending_t entry;
             entry.burst = expect_w.pop_front();
             entry.due   = cycle + longint'(random_below(MAX_B_DELAY));
+            entry.index = w_bursts++;
             pending_b.push_back(entry);
             w_beat = 0;
             w_in_burst = 1'b0;
@@ -317,7 +337,8 @@ module tb_bmb_wdma;
           error_resps++;
         end
         bvalid <= 1'b0;
-      end else if (!bvalid && pending_b.size() != 0 && pending_b[0].due <= cycle) begin
+      end else if (!bvalid && pending_b.size() != 0 && pending_b[0].due <= cycle &&
+                   aw_taken > pending_b[0].index) begin
         // Errors come alone or in runs, to catch a response paired with the wrong burst
         if (error_run == 0 && chance(8)) begin
           error_run = 1 + random_below(6);
@@ -331,7 +352,7 @@ module tb_bmb_wdma;
         end
       end
 
-      awready <= chance(ready_percent);
+      awready <= chance(ready_percent) && (!aw_waits_w || aw_taken < w_seen);
       wready  <= chance(ready_percent);
     end
   endtask
