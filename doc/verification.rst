@@ -163,7 +163,11 @@ descriptor that cannot complete OK may take any value, so they conflict with not
    * - AXI memory
      - Read latency uniform over a range (150 to 300 cycles by default), return out of
        order across IDs with interleaved beats, random RVALID gaps, backpressure on AR, AW
-       and W, and random B delay. WREADY can also be held low for long stretches
+       and W, and random B delay. W beats are taken before their AW as readily as after
+       it, and a burst gets its B only once it has both its AW and its last W beat. With
+       ``+aw_waits_w`` AWREADY stays low until the memory has seen WVALID of the same
+       burst, which the AXI4 write dependencies allow a slave to do, and the other knobs
+       still apply. WREADY can also be held low for long stretches
        (``+whold`` gives the longest stretch in cycles and ``+whold_pct`` the chance per
        cycle that one starts, 1 % by default). A case can make one beat answer SLVERR
        or DECERR, on every read of it or on the first n. The beat is named by address, so the error
@@ -215,7 +219,11 @@ descriptor that cannot complete OK may take any value, so they conflict with not
        write of their descriptor and the data of every read that only their descriptor or
        an earlier one can have issued, AXI burst rules, no gap between the W beats of a
        burst, no read of the Q rows or append source of a malformed descriptor, RREADY and
-       BREADY high out of reset, nothing accepted or driven during reset
+       BREADY high out of reset, nothing accepted or driven during reset. A W beat that
+       comes before its AW waits in the monitor until the AW gives its address, and is
+       then checked as any other. It keeps its own cycle, so a PAGE_RANGE or PAGE_ALIAS
+       record sent ahead of its AW starts its abort bound (below) at its W beat. The log
+       counts the write bursts whose W came ahead of their AW
    * - Sequence rules
      - Once a record of a sequence carries PAGE_RANGE, PAGE_ALIAS, READ_ERROR, WRITE_ERROR or
        ABORTED, no later descriptor of it completes OK until the host clears it. A
@@ -237,7 +245,8 @@ descriptor that cannot complete OK may take any value, so they conflict with not
        A host reset can wait for a point of the traffic (below)
    * - Watchdog
      - A run fails after a set number of cycles without any AXI handshake (20,000 unless
-       ``+watchdog`` sets it). The log gives the longest stretch without one
+       ``+watchdog`` sets it). The failure gives the transfers still open and the valid
+       and ready levels of AR, AW and W. The log gives the longest stretch without one
 
 The monitor also counts the block-table beats read from each table (ARLEN + 1 per AR
 inside it) and compares the count at the end with the sum the model gives for the
@@ -490,6 +499,26 @@ settings. Each runs one case.
      - Legal stalls just under the watchdog: read latency of 19,000 to 19,600 cycles on
        decode_ctx17, and on one_page_b2b B delays of up to 19,600 cycles or WREADY held
        low for up to 18,000 cycles
+   * - aw_waits_w_decode
+     - One INT8 decode at D = 64 and G = 1 over a context of 21 with one appended token,
+       alone in the ring, against a write slave that holds AWREADY until it sees WVALID
+       of the burst (``+aw_waits_w``) and is otherwise always ready, with B delays of up to
+       4 cycles. It must complete OK and bit-exact. A write master whose W stream waits for
+       its burst's AW hangs here with the appended K row on AW and WVALID low, as the RTL
+       of commit 12cf4b5 does, and the watchdog fails the run
+   * - aw_waits_w_mix_bp
+     - Three steps of four sequences at D = 64 and D = 128, decodes with one to three
+       appended tokens and causal prefill chunks of 4 and 8 tokens, with SLVERR on an
+       appended V row of descriptor 5. ``+aw_waits_w`` with RVALID gaps, W backpressure and
+       B delays of up to 100 cycles. Descriptor 5 completes WRITE_ERROR, the next step of
+       its sequence ABORTED and the other ten OK and bit-exact
+   * - long_random_aw_waits_w, empty_tiles_random_1_aw_waits_w, err_random_1_aw_waits_w,
+       err_random_2_aw_waits_w, empty_tiles_err_random_aw_waits_w,
+       ring_wrap_err_random_2_aw_waits_w, ring_wrap_err_random_reset_aw_waits_w,
+       mixed_formats_random_aw_waits_w, mixed_formats_random_reset_aw_waits_w
+     - The random test named before the suffix, on a seed of its own, with its memory
+       settings and ``+aw_waits_w``. The random cases draw no slave behaviour themselves,
+       so the mode is given on these lines
    * - long_random
      - A long random mix with light backpressure
    * - cpl_ring_small
@@ -1090,7 +1119,10 @@ Unit testbenches cover the hardest units in more detail. They are listed in
        record, and the first at the ports must be recorded in the cycle after it arrives
    * - tb_bmb_wdma
      - The write master with three random sources against a random write slave that also
-       answers SLVERR and DECERR
+       answers SLVERR and DECERR. The slave takes W beats before or after their AW and
+       sends a B only once the burst has both. On two of its ten seeds it holds AWREADY
+       until it sees WVALID of the burst (``+aw_waits_w``), which the write master must
+       not wait on
    * - tb_bmb_topk
      - bmb_topk alone, 3,000 scoring phases a seed over four seeds, against a stable sort
        of the kept candidates. Phases have 1 to 2,047 candidates, top_k of 1 to 32 (1 and
