@@ -64,7 +64,7 @@ pnr-report:
 
 # Netlist checks of the bmb_top netlist that make synth left in BUILD
 GLS_NETLIST = $(BUILD)/synth/results/asap7/bmb/base/1_2_yosys.v
-GLS_TESTS ?= four_sequences,fp8_one_page_b2b,int4_app_boundary,topk3_g1_20
+GLS_TESTS ?= four_sequences,fp8_one_page_b2b,int4_app_boundary,topk3_g1_20,aw_waits_w_decode
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIBS = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 ASAP7_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v

@@ -2202,14 +2202,14 @@ appended token with its summary row, the block-table beats and the descriptor ad
 a dense one.
 
 throughput_decode_sparse runs four such decodes of four sequences, the case of
-throughput_decode with top_k = 32 and L = 2, and ``make test`` runs both. On the suite's
-seed at commit fcaf2fe it read 22,314 beats in a read-port window of 24,351 cycles (from
-the first AR of a KV-pool read to the last KV-pool beat), which is 91.6 % use against the
-90 % target. throughput_decode read 133,569 beats in 136,611 cycles (97.8 %), so the
-sparse decodes keep the port busy for 5.6 times fewer cycles. From the first AR to the B
-of the last completion record they take 25,424 cycles against 137,530, 5.4 times fewer,
-which is the token rate of 540.9 % of throughput_decode that the test holds to at least
-400 %. While an attention phase waits for its selection, the hoisted scoring phase of
+throughput_decode with top_k = 32 and L = 2 and B responses of 20 to 100 cycles, and
+``make test`` runs both. On the suite's seed at commit ba43c56 it read 22,314 beats in a
+read-port window of 24,769 cycles (from the first AR of a KV-pool read to the last
+KV-pool beat), which is 90.1 % use against the 90 % target, and other memory seeds land
+on either side of the target (README, Known issues). throughput_decode read 133,569
+beats in 136,036 cycles (98.2 %), so the sparse decodes keep the port busy for 5.5 times
+fewer cycles. Their token rate is 527.5 % of throughput_decode, which the test holds to at
+least 400 %. While an attention phase waits for its selection, the hoisted scoring phase of
 the next descriptor keeps the port busy. Nothing covers that wait for the last
 descriptor of a run.
 

@@ -1381,7 +1381,9 @@ harness has no Verilator run.
 Fifty-one one-line faults drawn across the units are kept in ``dv/mutants/mutants.tsv``,
 each with the test that should catch it. Rows whose line was rewritten left the table and
 later draws added new rows, and a row whose line moved keeps its text with the new line
-number. Ten rows were drawn only over lines that the FP8 format added or changed, and ten
+number. m025, which drops the WREADY term from the W read condition of bmb_wdma, follows
+that line with the same fault since the condition compares with the complete count in
+place of the AW count. Ten rows were drawn only over lines that the FP8 format added or changed, and ten
 more over the lines of the INT4 format (``draw_mutants.py --since``). Of the FP8 rows,
 m047, which reads a zero K scale as a nonzero one, survived the first run, so tb_bmb_smax
 gained a tile whose K scales are all zero under the largest query exponent a BF16 row can
@@ -1883,7 +1885,8 @@ in CI, and both take the netlist from the ``BUILD`` folder of a finished ``make 
      - Verilator
      - The top-level testbench, scoreboard and reference model run against the netlist
        in place of the RTL, with random initial state as in the RTL tests. It runs
-       four_sequences, fp8_one_page_b2b, int4_app_boundary and topk3_g1_20 unless
+       four_sequences, fp8_one_page_b2b, int4_app_boundary, topk3_g1_20 and
+       aw_waits_w_decode unless
        ``GLS_TESTS`` names other tests (a comma list)
    * - ``make gls-x``
      - Icarus
@@ -1970,7 +1973,10 @@ netlists of fcb5033 and 5c3b3db, before the broadcast select moved into bmb_mac_
 Later netlists were checked with the same targets. On the FP8 netlist of 5b2b565, ``make
 gls`` passed four_sequences and fp8_one_page_b2b in 23 min. On the INT4 netlist of
 bcb10ec it passed four_sequences, fp8_one_page_b2b and int4_app_boundary in 37 min, each
-bit-exact and in the same cycles as on the RTL, and ``make gls-x`` passed there too.
+bit-exact and in the same cycles as on the RTL, and ``make gls-x`` passed there too. On
+the netlist of 343aa78, with sparse selection and the write master whose W beats do not
+wait for their AW, ``make gls`` passed its five default tests in 41 min, each bit-exact and
+in the same cycles as on the RTL, and ``make gls-x`` passed.
 
 Yosys and Verilator need far more memory for this netlist than for the RTL, because every
 gate of a cell function becomes a net of its own. The figures below were measured on the

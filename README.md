@@ -25,14 +25,15 @@ the 21 units and sub-modules it is laid out as, `make gls` and `make gls-x`.
 
 Since the release, main adds the FP8 E4M3 KV format, the 4-bit format with group scales
 (INT4) and top-k page selection for sparse attention, the first three of the later
-features, and makes the error record take errors in the order the ports saw them, so
-err_order_sweep passes. Every feature listed below is in bmb_top and runs bit-exact to the
-reference model in the top-level tests, errors and abort included. Both formats have
-their synthesis, `make netlist-sim`, `make gls`, `make gls-x` and the layouts of every
-unit they changed. Sparse selection has its synthesis, `make netlist-sim`, `make gls` and
-`make gls-x` on the RTL before one last planner change, and the layouts of every unit it
-changed except bmb_smax_row, whose change is one assertion (Place and route). Known issues lists the things main does not do or
-has not been shown to do. None of the known issues is a data corruption or a hang. The
+features. It also makes the error record take errors in the order the ports saw them, so
+err_order_sweep passes, and lets the write master send a burst's W beats without waiting
+for its AW, so a write slave that holds AWREADY until it sees WVALID no longer hangs the
+engine. Every feature listed below is in bmb_top and runs bit-exact to the reference
+model in the top-level tests, errors and abort included. The RTL of main has its
+synthesis, `make sta`, `make netlist-sim`, `make gls` and `make gls-x` at commit 343aa78,
+and every unit is laid out on the RTL it has in main except bmb_smax_row, whose change
+since its layout is one assertion (Place and route). Known issues lists the things main
+does not do or has not been shown to do. None of the known issues is a data corruption or a hang. The
 measured results below each name the commit they were measured on.
 
 ## Block diagram
@@ -121,7 +122,8 @@ measured results below each name the commit they were measured on.
   high, and an 8-slot reorder buffer that hands pages to the array in order
 - Run-ahead reads: a page read that waits for its own append parks, and later reads of any
   sequence go out past it
-- AXI4 write master on one ID with gap-free W bursts
+- AXI4 write master on one ID with gap-free W bursts, whose W beats do not wait for their
+  AW, so a slave may hold AWREADY until it sees WVALID
 - Appends written before any read of their page by the same or a later descriptor, and
   held back while an earlier descriptor of the same sequence still has reads in flight
 - Errors and abort: an error response on any read or write of a descriptor, an
@@ -135,33 +137,33 @@ measured results below each name the commit they were measured on.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 97.8 % | `make test` (throughput_decode) |
-| The same with FP8 pages | at least 90 % | 96.1 % | `make test` (throughput_decode_fp8) |
-| The same with INT4 pages | at least 90 % | 52.3 %, a known miss that the array's load rate bounds near 52 % (Known issues) | `make test` (throughput_decode_int4) |
-| Tokens per cycle of the same case with INT4 pages, against INT8 pages in the same run | at least 95 % | 101.9 % (0.1214 tokens per cycle) | `make test` (throughput_decode_int4 against throughput_decode) |
-| The same case with sparse selection, top_k = 32 and L = 2, summary and page reads both counted, B latency 20 to 100 cycles | at least 90 % | A known miss (Known issues). 90.1 % on the suite's seed 42 (22,314 beats in 24,769 cycles), 89.3 % on seed 1 (22,241 in 24,893), 89.6 % on seed 2 (22,306 in 24,900) and 90.4 % on seed 3 (22,298 in 24,665), on wdma-fix at 343aa78. Over seeds 1 to 40 it spreads from 88.8 to 92.3 %, and 13 of the 40 are below 90 % | `make test` (throughput_decode_sparse, throughput_decode_sparse_s2 to _s4) |
-| Cycles per decode step of that sparse case against the dense case | none | On seed 42, 24,769 against 136,036 window cycles for the four steps, 5.5 times fewer. Tokens per cycle 0.6311, 0.6286, 0.6308 and 0.6323 on seeds 42, 1, 2 and 3, which is 527.5, 525.5, 527.3 and 528.6 % of throughput_decode (0.1196), checked against at least 400 %, on wdma-fix at 343aa78 | `make test` (the four sparse lines against throughput_decode) |
-| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 50.0 % on the suite's seed, which spreads by about 10 points between memory seeds | `make test` (short_prefill) |
-| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 53.0 % on the suite's seed | `make test` (short_decode_mix) |
-| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 63.6 % and 67.8 % | `make test` (decode_g16_d64, decode_g16_d128) |
+| Read-port use, decode, D = 128, G = 8, four 4,096-token sequences, latency 150 to 300 cycles, random pages | at least 90 % | 98.2 % at commit ba43c56 | `make test` (throughput_decode) |
+| The same with FP8 pages | at least 90 % | 95.9 % at commit ba43c56 | `make test` (throughput_decode_fp8) |
+| The same with INT4 pages | at least 90 % | 52.2 % at commit ba43c56, a known miss that the array's load rate bounds near 52 % (Known issues) | `make test` (throughput_decode_int4) |
+| Tokens per cycle of the same case with INT4 pages, against INT8 pages in the same run | at least 95 % | 101.4 % (0.1213 tokens per cycle) at commit ba43c56 | `make test` (throughput_decode_int4 against throughput_decode) |
+| The same case with sparse selection, top_k = 32 and L = 2, summary and page reads both counted, B latency 20 to 100 cycles | at least 90 % | A known miss (Known issues). 90.1 % on the suite's seed 42 (22,314 beats in 24,769 cycles), 89.3 % on seed 1 (22,241 in 24,893), 89.6 % on seed 2 (22,306 in 24,900) and 90.4 % on seed 3 (22,298 in 24,665), at commit ba43c56. Over seeds 1 to 40 it spreads from 88.8 to 92.3 %, and 13 of the 40 are below 90 % | `make test` (throughput_decode_sparse, throughput_decode_sparse_s2 to _s4) |
+| Cycles per decode step of that sparse case against the dense case | none | On seed 42, 24,769 against 136,036 window cycles for the four steps, 5.5 times fewer. Tokens per cycle 0.6311, 0.6286, 0.6308 and 0.6323 on seeds 42, 1, 2 and 3, which is 527.5, 525.5, 527.3 and 528.6 % of throughput_decode (0.1196), checked against at least 400 %, at commit ba43c56 | `make test` (the four sparse lines against throughput_decode) |
+| Read-port use, short-context prefill (32-token causal chunks with appends) | none | 54.2 % on the suite's seed at commit ba43c56, which spreads by about 10 points between memory seeds | `make test` (short_prefill) |
+| Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 51.3 % on the suite's seed at commit ba43c56 | `make test` (short_decode_mix) |
+| Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 63.6 % and 67.8 % at commit ba43c56 | `make test` (decode_g16_d64, decode_g16_d128) |
 | Accuracy, worst element error over 2,000 heads, INT8, FP8 and INT4 | at most 1.5 % | 0.360 % (INT8), 0.460 % (FP8) and 0.370 % (INT4) at commit 5f310b7, with the BF16 and E4M3 decode of ml_dtypes. The three test lines of `make accuracy` ran with two jobs in place of the target's default | `make accuracy` (accuracy_full, accuracy_full_fp8, accuracy_full_int4) |
 | Accuracy, mean error over 2,000 heads, INT8, FP8 and INT4 | at most 0.25 % | 0.0113 % (INT8), 0.0167 % (FP8) and 0.0065 % (INT4) at commit 5f310b7 | `make accuracy` |
 | Accuracy on the 200-head CI subsets, worst and mean | 1.5 % and 0.25 % | INT8 0.234 % and 0.0100 %, FP8 0.245 % and 0.0106 %, INT4 0.237 % and 0.0098 %, sparse 0.294 % and 0.0144 % | `make test` (accuracy_ci, accuracy_ci_fp8, accuracy_ci_int4, accuracy_ci_sparse) |
 | Accuracy over 2,000 sparse heads (random top_k and L, every head in a tile with candidates, INT8, FP8 and INT4 pools) against float64 attention over the pages the specification selects, worst and mean | 1.5 % and 0.25 % | 0.478 % and 0.0166 % at commit fcaf2fe, run on its own with two jobs | `make accuracy` (accuracy_full_sparse) |
 | Recall of the selection against the float64 top-k of float64 summary scores | none | 99.14 % (2,203 of 2,222 pages over 172 tiles) in the same run, 99.57 % on the CI subset | `make accuracy` (accuracy_full_sparse) |
 | Block-table beats read by prefill chunks over 63 and 64 pages, 8 and 3 tiles | none (the walker rule of Design: each beat once) | 16 of 16, and prefill_causal 3 and prefill_chunks_d128 2, whose contexts fit one line | `make test` (prefill_long_context, prefill_causal, prefill_chunks_d128) |
-| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 1fa3b49 with sparse selection, the same as at the release | `make synth` |
-| Logic area outside macros over MAC array area | at most 2.0 | 1.99 (1.995): 87,574 um2 of logic, 43,900 um2 of it in the array, at commit 1fa3b49 with sparse selection, 226 um2 under the limit (1.93 at bcb10ec with the INT4 format, 1.98 at the release, see Area by unit and Known issues) | `make synth` |
-| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +884.5 ps, no failing endpoint, at commit 1fa3b49 (+835.9 ps at bcb10ec) | `make synth` (`make sta`) |
+| SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 343aa78, the same as at the release | `make synth` |
+| Logic area outside macros over MAC array area | at most 2.0 | 2.00 (1.998): 87,708 um2 of logic, 43,900 um2 of it in the array, at commit 343aa78, 92 um2 under the limit (1.995 at 1fa3b49 with sparse selection, 1.93 at bcb10ec with the INT4 format, 1.98 at the release, see Area by unit and Known issues) | `make synth`, which fails when this or the SRAM target is missed |
+| Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +811.8 ps, no failing endpoint, at commit 343aa78 (+884.5 ps at 1fa3b49) | `make synth` (`make sta`) |
 | Unit and top-level tests | all pass | 299 passed (288 top-level, 11 unit), 0 failed, at commit cd020d8 in `.ci/run` on a clean clone with an empty HOME, 52 min in all beside two layouts | `make test` (`make coverage` in CI) |
 | Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues), at commit cd020d8 in `.ci/run`, with the rows whose lines moved renumbered. No rows are drawn over the sparse lines yet (Known issues) | `make mutants` |
 | Line and branch coverage of the RTL | at least 90 % | 99.8 % of line points, 99.7 % of branch points, every cover point hit, the sparse ones included, at commit cd020d8 | `make coverage` |
 | Formal proofs | all proved | 6 proofs pass (5 unbounded, among them the new bmb_topk proof, and the append hazard, with INT4 descriptors but without summary chunks or held attention phases in its records, bounded at depth 16), 5 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit cd020d8 in `.ci/run` on a clean clone with an empty HOME, in about 50 min beside two layouts | `make formal` |
 | Protocol models | no error | all three passed (2,185,208, 41,258 and 5,528 states) with INT8 tokens of four writes and INT4 tokens of six, PAGE_ALIAS and the no_pages marker modelled, and the fourteen rule-removal variants, three of them for INT4, failed as they must, at commit c1ab3a3, in 5 min 16 s with every run under 100 s. FP8 is modelled as INT8, whose writes it shares (Design, Protocol models) | `make model` |
-| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 23 of the 24 layout tops pass on the RTL of main: bmb_smax_score at cd020d8, bmb_sched, bmb_smax_ctrl and bmb_mac_ctrl at fcaf2fe, the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_smax_row changed in one assertion only since its layout (Place and route) | `make pnr`, `make pnr-report` |
-| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 1fa3b49 with sparse selection, and before it on those of bcb10ec and 24b3b0b | `make gls-x` |
-| Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,375 cycles), fp8_one_page_b2b (3,482 cycles), int4_app_boundary (7,450 cycles) and the sparse topk3_g1_20 (9,684 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 1fa3b49, with the cell models that Yosys makes from the Liberty functions, in under 30 min (Verification, Gate-level checks). The first three passed before on the netlist of bcb10ec | `make gls` |
-| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 18 tests of `NETLIST_TESTS`, three of them FP8, three INT4 and four sparse, pass at commit 1cd2e79 | `make netlist-sim` |
+| Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 23 of the 24 layout tops pass on the RTL of main: bmb_wdma at 0ebbc95, bmb_smax_score at cd020d8, bmb_sched, bmb_smax_ctrl and bmb_mac_ctrl at fcaf2fe, the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_smax_row changed in one assertion only since its layout (Place and route) | `make pnr`, `make pnr-report` |
+| Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 343aa78, whose RTL is that of main, and before it on those of 1fa3b49, bcb10ec and 24b3b0b | `make gls-x` |
+| Netlist through top-level tests, bit-exact | pass | pass, four_sequences (19,336 cycles), fp8_one_page_b2b (3,661 cycles), int4_app_boundary (7,327 cycles), the sparse topk3_g1_20 (9,655 cycles) and aw_waits_w_decode (671 cycles) bit-exact and in the same cycles as on the RTL, on the netlist of commit 343aa78, whose RTL is that of main, with the cell models that Yosys makes from the Liberty functions, in 41 min (Verification, Gate-level checks). The first four passed before on the netlist of 1fa3b49 | `make gls` |
+| Generic netlist of the synthesis frontend through the top-level tests, bit-exact | pass | the 18 tests of `NETLIST_TESTS`, three of them FP8, three INT4 and four sparse, pass at commit 343aa78 | `make netlist-sim` |
 
 Verilator's line coverage counts procedural blocks and the arms of `if`, `case` and `?:`
 inside them, so continuous assignments are not measured and the points cover about a
@@ -177,44 +179,51 @@ The read-port use is R-channel beats over cycles, counted from the first read of
 to the last beat of a KV page read. The accuracy is the error of each output element
 against float64 attention over the dequantized K and V and the BF16 queries, as a share of
 the largest dequantized V magnitude of the row's visible keys. The logic area, the SRAM
-total and the setup slack were measured on the synthesized netlist of commit 1fa3b49,
-which has sparse selection but not the planner's registered early take of 5ba58e5, and
-`make gls` and `make gls-x` ran on that netlist. `make netlist-sim` ran on the RTL of
-1cd2e79. The slack is taken before placement, so wires add no delay. The test counts, the
-coverage, the formal results and the mutants come from one `.ci/run` on a clean clone of
-commit cd020d8 with an empty HOME, whose RTL is that of main. The read-port figures and
-token rates of sparse selection come from the four sparse lines of `make test`, run with
-throughput_decode on wdma-fix at 343aa78, where throughput_decode read 133,569 beats in
-136,036 cycles (98.2 %). The figures of the dense, FP8 and INT4 cases come from `make
-test` at fcaf2fe and were the same there as in earlier runs.
+total and the setup slack were measured on the synthesized netlist of commit 343aa78,
+whose RTL is that of main, and `make gls` and `make gls-x` ran on that netlist. `make
+netlist-sim` ran on the RTL of the same commit. The slack is taken before placement, so
+wires add no delay. The test counts, the coverage, the formal results and the mutants
+come from one `.ci/run` on a clean clone of commit cd020d8 with an empty HOME, whose RTL
+is that of main. The read-port figures and token rates come from `make test` at commit
+ba43c56, whose RTL is that of main, where throughput_decode read 133,569 beats in 136,036
+cycles (98.2 %).
 
 ## Area by unit
 
-Cell area in um2 after `make synth` at commit 1fa3b49, which has sparse selection, with
+Cell area in um2 after `make synth` at commit 343aa78, whose RTL is that of main, with
 flops apart from the other cells. Beside it are the logic of `make synth` at commit
-bcb10ec, with the INT4 format and without sparse selection, and the logic of the release.
-Macros are the SRAM macros of the unit and do not count as logic. Each entry is rounded on
-its own, so a column can differ from its total by up to 3 um2.
+1fa3b49, with sparse selection but before the planner's registered early take and the
+write master's change, and the logic of the release. Macros are the SRAM macros of the
+unit and do not count as logic. Each entry is rounded on its own, so a column can differ
+from its total by up to 3 um2.
 
-| Unit | Flops | Other cells | Logic | Logic at bcb10ec | Logic at the release | Macros |
+| Unit | Flops | Other cells | Logic | Logic at 1fa3b49 | Logic at the release | Macros |
 |---|---|---|---|---|---|---|
-| bmb_mac_array | 6,218 | 37,682 | 43,900 | 44,573 | 36,541 | 0 |
-| bmb_smax (ctrl, score, row, exp, pquant, cand) | 3,642 | 6,314 | 9,955 | 9,696 | 9,045 | 330 |
-| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,845 | 8,145 | 8,144 | 8,187 | 0 |
-| bmb_mac without the array and the decoder (accumulators, scores, control) | 811 | 4,123 | 4,934 | 4,948 | 4,693 | 5,317 |
-| bmb_sched | whole | 39,309 | 5,553.0 | 0 | 41.4 | 165.3 | 54.9 | 725.5 | 30.7 | 0 | 0 | fcaf2fe59c9c |
-| bmb_qload with bmb_quant | 1,250 | 4,057 | 5,307 | 5,320 | 3,875 | 3,952 |
-| bmb_kvbuf | 586 | 1,549 | 2,135 | 2,169 | 672 | 13,657 |
-| bmb_cmdq with bmb_cmdq_abort | 699 | 1,227 | 1,926 | 1,907 | 1,794 | 0 |
-| bmb_rdma | 506 | 566 | 1,071 | 1,066 | 1,058 | 0 |
-| bmb_wdma | 355 | 541 | 896 | 896 | 896 | 1,147 |
-| bmb_kvdec | 223 | 1,143 | 1,366 | 1,342 | none | 0 |
-| bmb_topk | whole | 6,916 | 940.4 | 0 | 41.1 | 881.0 | 68.1 | 1069.6 | 36.1 | 0 | 0 | 1cd2e795fdfd |
-| bmb_topk | 343 | 615 | 958 | none | none | 0 |
-| bmb_kvapp | whole | 6,079 | 790.1 | 0 | 43.2 | 584.9 | 48.3 | 953.1 | 35.9 | 0 | 0 | 1cd2e795fdfd |
-| bmb_bwalk | whole | 5,403 | 655.2 | 6 | 27.1 | 423.2 | 61.9 | 870.4 | 13.2 | 0 | 0 | 1cd2e795fdfd |
-| bmb_csr | 59 | 91 | 150 | 158 | 158 | 0 |
-| Total | 19,807 | 67,767 | 87,574 | 85,968 | 72,438 | 24,897 |
+| bmb_mac_array | 6,218 | 37,682 | 43,900 | 43,900 | 36,541 | 0 |
+| bmb_smax (ctrl, score, row, exp, pquant, cand) | 3,642 | 6,331 | 9,972 | 9,955 | 9,045 | 330 |
+| bmb_norm (ctrl, lanes, recip) | 2,301 | 5,867 | 8,168 | 8,145 | 8,187 | 0 |
+| bmb_mac without the array and the decoder (accumulators, scores, control) | 811 | 4,107 | 4,919 | 4,934 | 4,693 | 5,317 |
+| bmb_sched | 2,331 | 3,252 | 5,583 | 5,549 | 4,456 | 0 |
+| bmb_qload with bmb_quant | 1,250 | 4,084 | 5,334 | 5,307 | 3,875 | 3,952 |
+| bmb_kvbuf | 586 | 1,576 | 2,162 | 2,135 | 672 | 13,657 |
+| bmb_cmdq with bmb_cmdq_abort | 699 | 1,240 | 1,939 | 1,926 | 1,794 | 0 |
+| bmb_rdma | 506 | 566 | 1,071 | 1,071 | 1,058 | 0 |
+| bmb_wdma | 355 | 552 | 907 | 896 | 896 | 1,147 |
+| bmb_kvdec | 223 | 1,143 | 1,366 | 1,366 | none | 0 |
+| bmb_topk | 343 | 612 | 955 | 958 | none | 0 |
+| bmb_kvapp | 270 | 463 | 733 | 733 | 622 | 0 |
+| bmb_bwalk | 216 | 333 | 548 | 548 | 442 | 494 |
+| bmb_csr | 59 | 91 | 150 | 150 | 158 | 0 |
+| Total | 19,808 | 67,900 | 87,708 | 87,574 | 72,438 | 24,897 |
+
+The W stream of bmb_wdma, which no longer waits for its burst's AW, and the table entry
+that stays taken until both AW and W have passed it added 11 um2. bmb_sched, whose
+planner registers its selection valid and older mask since 1fa3b49, is 34 um2 larger.
+The other units differ from 1fa3b49 by up to 27 um2 with no change to their logic, as
+between earlier syntheses. In all the logic outside the macros grew by 134 um2, and the
+ratio rose from 1.995 to 1.998, 92 um2 under the limit. The columns of 1fa3b49 for
+bmb_kvapp and bmb_bwalk are those of bcb10ec plus the sparse additions below, because the
+area report of that synthesis was not kept.
 
 Sparse selection added about 2,300 um2 of logic, all outside the array: the selection
 list, the held attention phase, the summary records and the phase steps of bmb_sched
@@ -276,12 +285,13 @@ unit that the folder does not hold.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bmb_csr | whole | 1,409 | 175.2 | 0 | 47.3 | 299.1 | 29.2 | 541.0 | 28.7 | 0 | 0 | 1354c0d0d909 |
 | bmb_cmdq | whole | 14,975 | 2,000.3 | 0 | 42.1 | 86.7 | 20.3 | 696.8 | 21.2 | 0 | 0 | 5036020df092 |
-| bmb_kvapp | whole | 6,041 | 787.4 | 0 | 43.2 | 533.7 | 46.4 | 909.2 | 33.2 | 0 | 0 | 5f310b726e27 |
-| bmb_wdma | whole | 8,860 | 1,052.5 | 5 | 27.1 | 444.0 | 60.3 | 879.6 | 17.2 | 0 | 0 | 29027735cda1 |
+| bmb_kvapp | whole | 6,079 | 790.1 | 0 | 43.2 | 584.9 | 48.3 | 953.1 | 35.9 | 0 | 0 | 1cd2e795fdfd |
+| bmb_wdma | whole | 9,015 | 1,068.8 | 5 | 27.0 | 432.2 | 52.5 | 877.6 | 16.8 | 0 | 0 | 0ebbc95e0252 |
 | bmb_rdma | whole | 9,358 | 1,216.4 | 0 | 46.0 | 528.3 | 37.2 | 935.8 | 31.6 | 0 | 0 | 5b2b5656dd99 |
-| bmb_bwalk | whole | 4,641 | 536.9 | 6 | 27.5 | 433.2 | 64.8 | 881.0 | 16.1 | 0 | 0 | 327ff94e64cb |
+| bmb_bwalk | whole | 5,403 | 655.2 | 6 | 27.1 | 423.2 | 61.9 | 870.4 | 13.2 | 0 | 0 | 1cd2e795fdfd |
+| bmb_topk | whole | 6,916 | 940.4 | 0 | 41.1 | 881.0 | 68.1 | 1069.6 | 36.1 | 0 | 0 | 1cd2e795fdfd |
 | bmb_kvbuf | whole | 19,698 | 2,366.7 | 9 | 45.7 | 284.5 | 56.7 | 740.6 | 8.8 | 0 | 0 | 24b3b0b17b54 |
-| bmb_sched | whole | 32,386 | 4,634.0 | 0 | 41.3 | 285.3 | 66.2 | 783.2 | 29.6 | 0 | 0 | 5f310b726e27 |
+| bmb_sched | whole | 39,309 | 5,553.0 | 0 | 41.4 | 165.3 | 54.9 | 725.5 | 30.7 | 0 | 0 | fcaf2fe59c9c |
 | bmb_qload | whole | 44,926 | 5,509.2 | 6 | 41.0 | 320.5 | 37.3 | 864.1 | 29.8 | 0 | 0 | 5f310b726e27 |
 | bmb_smax_ctrl | part of bmb_smax | 15,675 | 2,122.3 | 4 | 44.2 | 444.4 | 61.8 | 863.8 | 16.9 | 0 | 0 | fcaf2fe59c9c |
 | bmb_smax_cand | part of bmb_smax | 2,084 | 289.7 | 0 | 41.1 | 355.9 | 35.5 | 850.3 | 34.1 | 0 | 0 | 1cd2e795fdfd |
@@ -297,6 +307,10 @@ unit that the folder does not hold.
 | bmb_mac_acc | part of bmb_mac | 35,863 | 4,167.5 | 16 | 30.8 | 584.6 | 45.1 | 896.7 | 31.6 | 0 | 0 | 617a9a72ced1 |
 | bmb_mac_ctrl | part of bmb_mac | 980 | 152.7 | 0 | 43.7 | 802.3 | 24.8 | 1046.7 | 33.0 | 0 | 0 | fcaf2fe59c9c |
 | bmb_kvdec | part of bmb_mac | 10,923 | 1,351.6 | 0 | 40.7 | 287.5 | 69.5 | 749.7 | 35.8 | 0 | 0 | bcb10eca20ab |
+
+bmb_wdma passes at 0ebbc95, the RTL of main, whose W stream no longer waits for its
+burst's AW. It is 9,015 cells with +432.2 ps at WC, and its hold slack at BC is 16.8 ps,
+under the 20 ps margin of the estimated wires but not negative.
 
 Sparse selection added two layout tops, bmb_topk and bmb_smax_cand, which pass at
 1cd2e79, and changed bmb_kvapp and bmb_bwalk, which pass at the same commit, whose RTL of
@@ -341,12 +355,12 @@ Place and route.
   completes OK or PAGE_ALIAS depending on write timing.
 - The SRAM macros hold 40,848 bytes, within the 40 KB budget with the KB of 1,024 bytes
   that the design uses throughout, and above it with a KB of 1,000 bytes.
-- The logic outside the macros is 1.995 times the MAC array with sparse selection (`make
-  synth` at 1fa3b49), 1.93 with the INT4 format at bcb10ec and 1.98 at the release, so only
-  226 um2 of logic is left under the limit of twice the array. The array itself came out
-  673 um2 smaller than at bcb10ec with no change to its RTL, which is more than that
-  margin, so a later synthesis of the same RTL may land just above 2.0. The next feature
-  must recover area before it adds any.
+- The logic outside the macros is 1.998 times the MAC array (`make synth` at 343aa78),
+  1.995 with sparse selection at 1fa3b49, 1.93 with the INT4 format at bcb10ec and 1.98 at
+  the release, so only 92 um2 of logic is left under the limit of twice the array. The
+  array came out 673 um2 smaller at 1fa3b49 than at bcb10ec with no change to its RTL,
+  which is more than that margin, so a later synthesis of the same RTL may land just above
+  2.0, and `make synth` then fails. The next feature must recover area before it adds any.
 - The one-lane layout of bmb_mac_array drives its broadcast and swap nets into one lane,
   so their fanout to 16 lanes is timed only in the synthesis of the whole block.
 - The synthesis frontend reads a select of a signal of a signed typedef as signed.
@@ -360,10 +374,6 @@ Place and route.
   reserves, which is harmless on the suite's seed but not on every seed.
 - `make gls` needs up to about 16 GB free, because Verilator holds about 8.4 GB while the
   C++ of the flattened netlist compiles in two jobs (Verification, Gate-level checks).
-- The synthesis, `make gls` and `make gls-x` ran on the netlist of 1fa3b49. The planner
-  change of 5ba58e5 (the selection valid and the older mask registered before use) came
-  after it, so those netlist checks do not cover it. The RTL tests, lint and elaboration
-  ran on it.
 - Two descriptors whose tiles share the walker's four lines while an attention phase is
   held over the next descriptor (the held one and the next) can evict each other's lines,
   so for such a pair the walker reads a block-table beat at most once per job that needs
@@ -383,7 +393,7 @@ Place and route.
 - An FP8 page at D = 128 whose V slot is not READY when its scores are holds back the
   whole page in bmb_smax, not only its weight fold, because holding the exponentials of a
   page would need a store of up to 256 weights (Design, V slot wait). The read-port figure
-  of the target case with FP8 pages is 96.1 % against 97.8 % with INT8 pages (Measured
+  of the target case with FP8 pages is 95.9 % against 98.2 % with INT8 pages (Measured
   results).
 - The reallocation of a slot in the cycle right after a load of its last word (the case of
   FP8-2 in Design review) is reached only in the unit testbench tb_bmb_rdma_kvbuf. The
@@ -391,15 +401,15 @@ Place and route.
   because bmb_mac releases a slot in the cycle after its last load. At the top level a
   slot comes back two cycles after its last load at the earliest, which the FP8 tests
   reach often (Verification, Cover points).
-- The read-port use of the target case with INT4 pages is 52.3 % on the suite's seed, a
+- The read-port use of the target case with INT4 pages is 52.2 % on the suite's seed, a
   miss of the 90 % target. An INT4 page at D = 128 is 68 beats but still takes 130 array
   cycles, because the array loads one token's slice per cycle whatever the format and QK
   alone takes 64 cycles a page at G = 8, so the port can be busy at most about 52 % of the
   time. Meeting 90 % would need more MACs than the requirements allow. The same case runs
-  101.9 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
+  101.4 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
   (throughput_decode_int4).
 - The read-port use of the target case with sparse selection misses the 90 % target on
-  some memory seeds when B responses take 20 to 100 cycles. On wdma-fix at 343aa78 it is
+  some memory seeds when B responses take 20 to 100 cycles. At commit ba43c56 it is
   90.1 % on the suite's seed 42, 89.3, 89.6 and 90.4 % on seeds 1, 2 and 3, and 88.8 to
   92.3 % over seeds 1 to 40, 13 of which are below 90 %. throughput_decode_sparse and
   throughput_decode_sparse_s2 to _s4 run seeds 42, 1, 2 and 3 and each fails below the
@@ -441,7 +451,7 @@ with the ASAP7 platform, found through `FLOW_HOME`.
 | `make formal` | SymbiYosys proofs of the reorder buffer, the slot pool and its shared macro, and the append hazard |
 | `make coverage` | Builds the testbenches with coverage, runs the whole suite as `make test` does, then the coverage report, and ends with `N passed, N failed` |
 | `make model` | The three rumur models of the read reorder, append hazard and Q buffer hand-over, with their rule-removal variants (not in CI) |
-| `make synth` | OpenROAD synthesis on ASAP7 with the hierarchy kept, then the area report and `make sta` (not in CI) |
+| `make synth` | OpenROAD synthesis on ASAP7 with the hierarchy kept, then the area report, which fails the target when the SRAM or the logic area target is missed, and `make sta` (not in CI) |
 | `make sta` | Setup timing of the synthesized netlist at the slow corner, failing on negative slack (not in CI) |
 | `make pnr UNIT=name` | Place and route of one unit as its own top (default `bmb_top`) with the stock flow, then its sign-off timing at WC and BC and its line of the table (not in CI) |
 | `make pnr-report` | The sign-off table of the 24 layout tops in `BUILD`, failing on a unit not laid out there, any miss, missing report or unparsed line |
