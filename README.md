@@ -33,8 +33,8 @@ model in the top-level tests, errors and abort included. The RTL of main has its
 synthesis, `make sta`, `make netlist-sim`, `make gls` and `make gls-x` at commit 343aa78,
 and every unit is laid out on the RTL it has in main except bmb_smax_row, whose change
 since its layout is one assertion (Place and route). Known issues lists the things main
-does not do or has not been shown to do. None of the known issues is a data corruption or a hang. The
-measured results below each name the commit they were measured on.
+does not do or has not been shown to do. None of the known issues is a data corruption or
+a hang. The measured results below each name the commit they were measured on.
 
 ## Block diagram
 
