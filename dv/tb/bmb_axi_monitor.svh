@@ -884,7 +884,6 @@ class bmb_axi_monitor;
       if (aborts[i].cause == "ABORT") begin
         judge_late(aborts[i], request);
       end else begin
-        request.oldest_live = owner >= 0 ? owner : oldest_in_flight(seq, now);
         aborts[i].late.push_back(request);
       end
     end
@@ -898,6 +897,7 @@ class bmb_axi_monitor;
     request.beats = beats;
     request.seq = seq;
     request.owner = owner;
+    request.oldest_live = owner >= 0 ? owner : oldest_in_flight(seq, cycle);
     return request;
   endfunction
 
@@ -970,11 +970,8 @@ class bmb_axi_monitor;
     // made since cycle 8 of that beat are counted here
     foreach (early_requests[i]) begin
       bmb_late_request early = early_requests[i];
-      bmb_late_request request;
       if (early.seq != int'(window.seq) || early.cycle < window.cycle + ABORT_REACH_CYCLES) continue;
-      request = late_request(early.cycle, early.addr, early.write, early.beats, early.seq, early.owner);
-      request.oldest_live = early.owner >= 0 ? early.owner : oldest_in_flight(early.seq, early.cycle);
-      window.late.push_back(request);
+      window.late.push_back(late_request(early.cycle, early.addr, early.write, early.beats, early.seq, early.owner));
     end
     aborts.push_back(window);
     error_windows++;
