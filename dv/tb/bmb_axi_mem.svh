@@ -51,6 +51,11 @@ class bmb_axi_mem;
   bit fault_hold = 0;
   // AWREADY stays low, in reset too, until WVALID of the same burst has been seen
   bit aw_waits_w = 0;
+  // Chance in percent, after each R beat of an unfinished burst, that the next beat comes from
+  // a ready burst picked at random; otherwise that burst goes on. 100 picks at random for every
+  // beat and 0 returns every burst whole. Draws nothing at 100, so runs without +rswitch keep
+  // their stimulus.
+  int unsigned r_switch_pct = 100;
 
   // SLVERR injection, off while limit <= base and beat number 0
   axi_addr_t rd_err_base = '0;
@@ -68,6 +73,7 @@ class bmb_axi_mem;
 
   bmb_axi_burst reads[$];
   bmb_axi_burst r_current;
+  bmb_axi_burst r_prev;
   bmb_axi_burst writes[$];
   bmb_axi_burst responses[$];
   bmb_axi_burst b_current;
@@ -103,12 +109,14 @@ class bmb_axi_mem;
     ready_in_reset = $test$plusargs("ready_in_reset");
     fault_hold = $test$plusargs("fault_hold");
     aw_waits_w = $test$plusargs("aw_waits_w");
+    void'($value$plusargs("rswitch=%d", r_switch_pct));
     void'($value$plusargs("rd_err_base=%h", rd_err_base));
     void'($value$plusargs("rd_err_limit=%h", rd_err_limit));
     void'($value$plusargs("rd_err_beat=%d", rd_err_beat));
     void'($value$plusargs("wr_err_base=%h", wr_err_base));
     void'($value$plusargs("wr_err_limit=%h", wr_err_limit));
     if (lat_max < lat_min) lat_max = lat_min;
+    if (r_switch_pct > 100) r_switch_pct = 100;
     if (b_delay_max < b_delay_min) b_delay_max = b_delay_min;
   endfunction
 
@@ -193,6 +201,7 @@ class bmb_axi_mem;
     w_data.delete();
     w_strb.delete();
     r_current = null;
+    r_prev = null;
     b_current = null;
     r_beats = 0;
     w_hold_left = 0;
@@ -262,7 +271,7 @@ class bmb_axi_mem;
     return w_hold_left != 0;
   endfunction
 
-  // Any ready burst may go next, one beat at a time, but bursts of one ID stay in order
+  // Any ready burst may go next, with +rswitch deciding how often, but bursts of one ID stay in order
   function void drive_r(longint unsigned now);
     bmb_axi_burst ready[$];
     bit [2**AXI_ID_W-1:0] id_busy = '0;
@@ -292,7 +301,12 @@ class bmb_axi_mem;
       return;
     end
 
-    r_current = ready[$urandom_range(ready.size() - 1, 0)];
+    if (r_switch_pct < 100 && r_prev != null && r_prev.beat != 0 && r_prev.beat <= r_prev.len &&
+        ready.find_first_index(r) with (r == r_prev).size() != 0 && !chance(r_switch_pct))
+      r_current = r_prev;
+    else
+      r_current = ready[$urandom_range(ready.size() - 1, 0)];
+    r_prev = r_current;
     addr = r_current.beat_addr(r_current.beat);
     error = (addr >= rd_err_base && addr < rd_err_limit) || (rd_err_beat != 0 && r_beats + 1 == rd_err_beat);
     r_fault = read_faulty(addr, fault_resp);
