@@ -163,7 +163,10 @@ descriptor that cannot complete OK may take any value, so they conflict with not
    * - AXI memory
      - Read latency uniform over a range (150 to 300 cycles by default), return out of
        order across IDs with interleaved beats, random RVALID gaps, backpressure on AR, AW
-       and W, and random B delay. W beats are taken before their AW as readily as after
+       and W, and random B delay. By default every R beat comes from a ready burst picked
+       at random. ``+rswitch`` gives instead the chance in percent, after each beat of an
+       unfinished burst, that the next beat is picked so, and otherwise that burst goes
+       on, so ``+rswitch=0`` returns every burst whole. W beats are taken before their AW as readily as after
        it, and a burst gets its B only once it has both its AW and its last W beat. With
        ``+aw_waits_w`` AWREADY stays low until the memory has seen WVALID of the same
        burst, which the AXI4 write dependencies allow a slave to do, and the other knobs
@@ -565,6 +568,9 @@ settings. Each runs one case.
        with a window of 4,096, and a short decode of a third sequence behind them
    * - throughput_decode
      - The read-port target case, which must reach 90 %
+   * - throughput_decode_whole
+     - The same case with every read burst returned whole (``+rswitch=0``), which must
+       also reach 90 %
    * - throughput_decode_fp8
      - The same case with FP8 pages, which must also reach 90 %
    * - throughput_decode_int4
@@ -794,12 +800,14 @@ settings. Each runs one case.
        topk2_abort_between, sparse_abort_sweep
      - Host aborts at each phase of a sparse tile, and swept across the life of sparse
        victims (below)
-   * - throughput_decode_sparse, throughput_decode_sparse_s2, throughput_decode_sparse_s3,
-       throughput_decode_sparse_s4
+   * - throughput_decode_sparse, throughput_decode_sparse_s2 to _s4,
+       throughput_decode_sparse_switch30, throughput_decode_sparse_switch30_s2 to _s4,
+       throughput_decode_sparse_whole, throughput_decode_sparse_whole_s2 to _s4
      - The read-port target case with top_k = 32 and L = 2 and B latency of 20 to 100
-       cycles, on memory seeds 42, 1, 2 and 3. The 90 % target is missed on seeds 1 and 2,
-       so each test fails below the figure measured on its own seed (below), and its token
-       rate must reach 400 % of that of throughput_decode in the same run
+       cycles, on memory seeds 42, 1, 2 and 3 and three R return orders. The 90 % target
+       is missed on most of them, so each test fails below the figure measured on its own
+       seed and order (below), and its token rate must reach 400 % of that of
+       throughput_decode in the same run
    * - accuracy_ci_sparse, accuracy_full_sparse
      - 200 random sparse heads, every tile with candidates, against float64 attention
        over the pages the selection rule picks, with the recall of the selection
@@ -873,45 +881,93 @@ so the array's load rate holds the port near 52 % (Design, INT4 KV format, Read 
 token rate). The test reports that figure as a known miss, and it passes or fails on its
 bytes and its token rate.
 
-throughput_decode_sparse and its three seed variants run the same four decodes with
-top_k = 32 and L = 2 (Design, Sparse page selection, Throughput on the target case). Read
-latency, return order and the W channel are as in throughput_decode, and every B response
-waits 20 to 100 cycles after its last W beat (``+bdelay_min=20 +bdelay=100``).
-``+bdelay_min`` only raises the low end of the B delay draw, which is 0 by default, so
-lines without it keep their stimulus. Every line has ``+util_target=90`` and
-``rate_vs=throughput_decode:400``, so it must run together with throughput_decode.
+The twelve throughput_decode_sparse lines run the same four decodes with top_k = 32 and
+L = 2 (Design, Sparse page selection, Throughput on the target case). Read latency and the
+W channel are as in throughput_decode, and every B response waits 20 to 100 cycles after
+its last W beat (``+bdelay_min=20 +bdelay=100``). ``+bdelay_min`` only raises the low end
+of the B delay draw, which is 0 by default, so lines without it keep their stimulus. Each
+of the memory seeds 42, 1, 2 and 3 runs with three R return orders: a burst switch on
+every beat as in throughput_decode, a 30 % chance of a switch after each beat
+(``+rswitch=30``) and every burst whole (``+rswitch=0``). Every line has
+``+util_target=90`` and ``rate_vs=throughput_decode:400``, so it must run together with
+throughput_decode.
 
-The design misses the 90 % target on some seeds, which the README lists as a known issue.
-Each line therefore holds the read-port figure measured on its seed, rounded down to
-0.1 %, as a floor with ``+min_util``, which takes fractions. The floor is that measured
-figure, not the target. At the measured beat counts the floors leave 1 to 24 cycles of
-window, so a change that lengthens the window of one of these seeds by more fails its
-line.
+The design misses the 90 % target on most of these runs, which the README lists as a
+known issue. Each line therefore holds the read-port figure measured on its own seed and
+order, rounded down to 0.1 %, as a floor with ``+min_util``, which takes fractions. The
+floor is that measured figure, not the target. At the measured beat counts a floor leaves
+0 to 24 cycles of window, so a change that lengthens the window of one of these runs by
+more fails its line.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 15 15 15 15
 
    * - Test
      - Memory seed
+     - ``+rswitch``
      - ``+min_util``
      - Target
    * - throughput_decode_sparse
      - 42
+     - 100
      - 90.0
      - 90, met
    * - throughput_decode_sparse_s2
      - 1
+     - 100
      - 89.3
      - 90, missed
    * - throughput_decode_sparse_s3
      - 2
+     - 100
      - 89.5
      - 90, missed
    * - throughput_decode_sparse_s4
      - 3
+     - 100
      - 90.4
      - 90, met
+   * - throughput_decode_sparse_switch30
+     - 42
+     - 30
+     - 87.4
+     - 90, missed
+   * - throughput_decode_sparse_switch30_s2
+     - 1
+     - 30
+     - 89.3
+     - 90, missed
+   * - throughput_decode_sparse_switch30_s3
+     - 2
+     - 30
+     - 89.4
+     - 90, missed
+   * - throughput_decode_sparse_switch30_s4
+     - 3
+     - 30
+     - 88.4
+     - 90, missed
+   * - throughput_decode_sparse_whole
+     - 42
+     - 0
+     - 88.6
+     - 90, missed
+   * - throughput_decode_sparse_whole_s2
+     - 1
+     - 0
+     - 86.7
+     - 90, missed
+   * - throughput_decode_sparse_whole_s3
+     - 2
+     - 0
+     - 88.9
+     - 90, missed
+   * - throughput_decode_sparse_whole_s4
+     - 3
+     - 0
+     - 89.4
+     - 90, missed
 
 The accuracy tests also run ``dv/model/accuracy.py`` on the written output, which decodes
 the BF16 queries, scales and outputs with the ml_dtypes package (an exponent field of 0
