@@ -455,7 +455,7 @@ with the ASAP7 platform, found through `FLOW_HOME`.
 | `make sta` | Setup timing of the synthesized netlist at the slow corner, failing on negative slack (not in CI) |
 | `make pnr UNIT=name` | Place and route of one unit as its own top (default `bmb_top`) with the stock flow, then its sign-off timing at WC and BC and its line of the table (not in CI) |
 | `make pnr-report` | The sign-off table of the 24 layout tops in `BUILD`, failing on a unit not laid out there, any miss, missing report or unparsed line |
-| `make gls` | The netlist of `make synth`, flattened by Yosys into the gates and flops of its Liberty cell functions, run through the top-level testbench on `GLS_TESTS` (default four_sequences, fp8_one_page_b2b and int4_app_boundary) (not in CI) |
+| `make gls` | The netlist of `make synth`, flattened by Yosys into the gates and flops of its Liberty cell functions, run through the top-level testbench on `GLS_TESTS` (default four_sequences, fp8_one_page_b2b, int4_app_boundary, topk3_g1_20 and aw_waits_w_decode) (not in CI) |
 | `make gls-x` | The netlist of `make synth` in Icarus from unknown state, checking that every control output is known from the first cycle after reset (not in CI) |
 | `make netlist-sim` | A generic netlist of bmb_top from the synthesis frontend, run through the top-level testbench on `NETLIST_TESTS` (not in CI) |
 | `make accuracy` | The full 2,000-head accuracy runs of the INT8, FP8, INT4 and sparse sets (not in CI) |
