@@ -802,10 +802,12 @@ settings. Each runs one case.
        victims (below)
    * - throughput_decode_sparse, throughput_decode_sparse_s2 to _s4,
        throughput_decode_sparse_switch30, throughput_decode_sparse_switch30_s2 to _s4,
-       throughput_decode_sparse_whole, throughput_decode_sparse_whole_s2 to _s4
+       throughput_decode_sparse_whole, throughput_decode_sparse_whole_s2 to _s4,
+       throughput_decode_sparse_lowest
      - The read-port target case with top_k = 32 and L = 2 and B latency of 20 to 100
-       cycles, on memory seeds 42, 1, 2 and 3 and three R return orders. The 90 % target
-       is missed on most of them, so each test fails below the figure measured on its own
+       cycles, on memory seeds 42, 1, 2 and 3 in three R return orders, and on the seed
+       and order that gave its lowest figure (below). The 90 % target is missed on most
+       of them, so each test fails below the figure measured on its own
        seed and order (below), and its token rate must reach 400 % of that of
        throughput_decode in the same run
    * - accuracy_ci_sparse, accuracy_full_sparse
@@ -881,14 +883,16 @@ so the array's load rate holds the port near 52 % (Design, INT4 KV format, Read 
 token rate). The test reports that figure as a known miss, and it passes or fails on its
 bytes and its token rate.
 
-The twelve throughput_decode_sparse lines run the same four decodes with top_k = 32 and
+The thirteen throughput_decode_sparse lines run the same four decodes with top_k = 32 and
 L = 2 (Design, Sparse page selection, Throughput on the target case). Read latency and the
 W channel are as in throughput_decode, and every B response waits 20 to 100 cycles after
 its last W beat (``+bdelay_min=20 +bdelay=100``). ``+bdelay_min`` only raises the low end
 of the B delay draw, which is 0 by default, so lines without it keep their stimulus. Each
 of the memory seeds 42, 1, 2 and 3 runs with three R return orders: a burst switch on
 every beat as in throughput_decode, a 30 % chance of a switch after each beat
-(``+rswitch=30``) and every burst whole (``+rswitch=0``). Every line has
+(``+rswitch=30``) and every burst whole (``+rswitch=0``). throughput_decode_sparse_lowest
+runs seed 247 with ``+rswitch=10``, the lowest figure of the case over seeds 1 to 1,000
+with ``+rswitch`` of 0, 10, 20, 30, 50 and 100. Every line has
 ``+util_target=90`` and ``rate_vs=throughput_decode:400``, so it must run together with
 throughput_decode.
 
@@ -967,6 +971,11 @@ more fails its line.
      - 3
      - 0
      - 89.4
+     - 90, missed
+   * - throughput_decode_sparse_lowest
+     - 247
+     - 10
+     - 84.0
      - 90, missed
 
 The accuracy tests also run ``dv/model/accuracy.py`` on the written output, which decodes
