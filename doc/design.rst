@@ -2203,18 +2203,15 @@ a dense one.
 
 throughput_decode_sparse runs four such decodes of four sequences, the case of
 throughput_decode with top_k = 32 and L = 2 and B responses of 20 to 100 cycles, and
-``make test`` runs both. On the suite's seed at commit be00129, with the memory switching
-bursts on every beat, it read 22,314 beats in a read-port window of 24,769 cycles (from the
+``make test`` runs both. On the suite's seed at commit be00129, with the memory picking a
+ready burst at random for every beat, it read 22,314 beats in a read-port window of 24,769 cycles (from the
 first AR of a KV-pool read to the last KV-pool beat), which is 90.1 % use against the 90 %
 target. throughput_decode read 133,569 beats in 136,036 cycles (98.2 %), so the sparse
 decodes keep the port busy for 5.5 times fewer cycles. Their token rate is 527.5 % of
 throughput_decode, which the test holds to at least 400 %.
 
-With each burst returned whole the same seed gives 88.7 %, and over other seeds and
-return orders the figure falls as low as 84.0 %, a known miss. The eight read slots are
-handed to the array in order, so a short block-table or scale-line read that waits behind
-whole bursts holds back the slots behind it, and the block-table reads of an attention
-phase wait for its selection.
+With each burst returned whole the same seed gives 88.7 %, and other seeds and return
+orders land lower still, a known miss that the README gives with its cause.
 While an attention phase waits for its selection, the hoisted scoring phase of the next
 descriptor keeps the port busy. Nothing covers that wait for the last descriptor of a
 run.

@@ -166,12 +166,13 @@ descriptor that cannot complete OK may take any value, so they conflict with not
        and W, and random B delay. By default every R beat comes from a ready burst picked
        at random. ``+rswitch`` gives instead the chance in percent, after each beat of an
        unfinished burst, that the next beat is picked so, and otherwise that burst goes
-       on, so ``+rswitch=0`` returns every burst whole. W beats are taken before their AW as readily as after
-       it, and a burst gets its B only once it has both its AW and its last W beat. With
-       ``+aw_waits_w`` AWREADY stays low until the memory has seen WVALID of the same
-       burst, which the AXI4 write dependencies allow a slave to do, and the other knobs
-       still apply. WREADY can also be held low for long stretches
-       (``+whold`` gives the longest stretch in cycles and ``+whold_pct`` the chance per
+       on, so ``+rswitch=0`` returns every burst whole. With ``+fault_hold`` a released
+       burst still goes first, even part way through another. W beats are taken before
+       their AW as readily as after it, and a burst gets its B only once it has both its
+       AW and its last W beat. With ``+aw_waits_w`` AWREADY stays low until the memory
+       has seen WVALID of the same burst, which the AXI4 write dependencies allow a slave
+       to do, and the other knobs still apply. WREADY can also be held low for long
+       stretches (``+whold`` gives the longest stretch in cycles and ``+whold_pct`` the chance per
        cycle that one starts, 1 % by default). A case can make one beat answer SLVERR
        or DECERR, on every read of it or on the first n. The beat is named by address, so the error
        lands at its index inside whatever burst covers it. A write whose burst covers a
@@ -888,8 +889,8 @@ L = 2 (Design, Sparse page selection, Throughput on the target case). Read laten
 W channel are as in throughput_decode, and every B response waits 20 to 100 cycles after
 its last W beat (``+bdelay_min=20 +bdelay=100``). ``+bdelay_min`` only raises the low end
 of the B delay draw, which is 0 by default, so lines without it keep their stimulus. Each
-of the memory seeds 42, 1, 2 and 3 runs with three R return orders: a burst switch on
-every beat as in throughput_decode, a 30 % chance of a switch after each beat
+of the memory seeds 42, 1, 2 and 3 runs with three R return orders: a random pick on
+every beat as in throughput_decode, a 30 % chance of a re-pick after each beat
 (``+rswitch=30``) and every burst whole (``+rswitch=0``). throughput_decode_sparse_lowest
 runs seed 247 with ``+rswitch=10``, the lowest figure of the case over seeds 1 to 1,000
 with ``+rswitch`` of 0, 10, 20, 30, 50 and 100. Every line has

@@ -141,8 +141,8 @@ a hang. The measured results below each name the commit they were measured on.
 | The same with FP8 pages | at least 90 % | 95.9 % at commit be00129 | `make test` (throughput_decode_fp8) |
 | The same with INT4 pages | at least 90 % | 52.2 % at commit be00129, a known miss that the array's load rate bounds near 52 % (Known issues) | `make test` (throughput_decode_int4) |
 | Tokens per cycle of the same case with INT4 pages, against INT8 pages in the same run | at least 95 % | 101.4 % (0.1213 tokens per cycle) at commit be00129 | `make test` (throughput_decode_int4 against throughput_decode) |
-| The same case with sparse selection, top_k = 32 and L = 2, summary and page reads both counted, B latency 20 to 100 cycles | at least 90 % | A known miss (Known issues). At least 84.0 % on every run measured: over memory seeds 1 to 1,000 in each of the return orders `+rswitch` 0, 10, 20, 30, 50 and 100, the lowest of the 6,000 runs is 84.0 % (seed 247, `+rswitch=10`, 22,306 beats in 26,540 cycles), and 5,131 of them are below 90 %. On the four seeds of the suite, 42, 1, 2 and 3, it is 90.1, 89.3, 89.6 and 90.4 % with a switch on every beat, 87.4, 89.3, 89.4 and 88.4 % with a 30 % switch chance, and 88.7, 86.7, 88.9 and 89.4 % with every burst whole, at commit be00129 | `make test` (the thirteen throughput_decode_sparse lines) |
-| Cycles per decode step of that sparse case against the dense case | none | On seed 42 with a switch on every beat, 24,769 against 136,036 window cycles for the four steps, 5.5 times fewer. Tokens per cycle 0.6311, 0.6286, 0.6308 and 0.6323 on seeds 42, 1, 2 and 3 in that order, which is 527.5, 525.5, 527.3 and 528.6 % of throughput_decode (0.1196). The other sparse lines give 512.1 to 524.8 % with a 30 % switch chance, 512.3 to 522.4 % with whole bursts and 494.8 % on throughput_decode_sparse_lowest. Each is checked against at least 400 %, at commit be00129 | `make test` (the thirteen sparse lines against throughput_decode) |
+| The same case with sparse selection, top_k = 32 and L = 2, summary and page reads both counted, B latency 20 to 100 cycles | at least 90 % | A known miss (Known issues). The lowest of 6,000 runs, memory seeds 1 to 1,000 in each of the return orders `+rswitch` 0, 10, 20, 30, 50 and 100, is 84.0 % (seed 247 with `+rswitch=10`, 22,306 beats in 26,540 cycles), and 5,131 of the runs are below 90 %. The lowest by order is 85.1, 84.0, 85.0, 85.4, 86.9 and 87.8 % in that order. On the suite's seeds 42, 1, 2 and 3 it is 90.1, 89.3, 89.6 and 90.4 % with a random pick on every beat, 87.4, 89.3, 89.4 and 88.4 % with a 30 % chance of a re-pick after each beat, and 88.7, 86.7, 88.9 and 89.4 % with every burst whole, at commit be00129 | `make test` (the thirteen throughput_decode_sparse lines) |
+| Cycles per decode step of that sparse case against the dense case | none | On seed 42 with a random pick on every beat, 24,769 against 136,036 window cycles for the four steps, 5.5 times fewer. Tokens per cycle 0.6311, 0.6286, 0.6308 and 0.6323 on seeds 42, 1, 2 and 3 in that order, which is 527.5, 525.5, 527.3 and 528.6 % of throughput_decode (0.1196). The other sparse lines give 512.1 to 524.8 % with a 30 % re-pick chance, 512.3 to 522.4 % with whole bursts and 494.8 % on throughput_decode_sparse_lowest. Each is checked against at least 400 %, at commit be00129 | `make test` (the thirteen sparse lines against throughput_decode) |
 | Read-port use, short-context prefill (32-token causal chunks with appends) | none | 54.2 % on the suite's seed at commit be00129, which spreads by about 10 points between memory seeds | `make test` (short_prefill) |
 | Read-port use, short-context decode mix (12 sequences, 1 to 3 pages, one appended token each, slow B responses) | none | 51.3 % on the suite's seed at commit be00129 | `make test` (short_decode_mix) |
 | Read-port use, decode with 16 rows, D = 64 and D = 128 | none | 63.6 % and 67.8 % at commit be00129 | `make test` (decode_g16_d64, decode_g16_d128) |
@@ -178,18 +178,17 @@ the report.
 The read-port use is R-channel beats over cycles, counted from the first read of a KV page
 to the last beat of a KV page read. The testbench memory returns reads out of order across
 IDs and, where a row gives no other return order, takes every R beat from a ready burst
-picked at random. `+rswitch=N` makes that pick only after N % of the beats of an unfinished
-burst, so `+rswitch=0` returns every burst whole. The accuracy is the error of each output element
-against float64 attention over the dequantized K and V and the BF16 queries, as a share of
-the largest dequantized V magnitude of the row's visible keys. The logic area, the SRAM
-total and the setup slack were measured on the synthesized netlist of commit 343aa78,
-whose RTL is that of main, and `make gls` and `make gls-x` ran on that netlist. `make
-netlist-sim` ran on the RTL of the same commit. The slack is taken before placement, so
-wires add no delay. The test counts, the coverage, the formal results and the mutants
-come from one `.ci/run` on a clean clone of commit cc79366 with an empty HOME, whose RTL
-is that of main. The read-port figures and token rates come from `make test` at commit
-be00129, whose RTL is that of main, where throughput_decode read 133,569 beats in 136,036
-cycles (98.2 %).
+picked at random. The other orders are those of its `+rswitch` knob (Verification,
+Testbench). The accuracy is the error of each output element against float64 attention
+over the dequantized K and V and the BF16 queries, as a share of the largest dequantized V
+magnitude of the row's visible keys. The logic area, the SRAM total and the setup slack
+were measured on the synthesized netlist of commit 343aa78, whose RTL is that of main, and
+`make gls` and `make gls-x` ran on that netlist. `make netlist-sim` ran on the RTL of the
+same commit. The slack is taken before placement, so wires add no delay. The test counts,
+the coverage, the formal results and the mutants come from one `.ci/run` on a clean clone
+of commit cc79366 with an empty HOME, whose RTL is that of main. The read-port figures and
+token rates come from `make test` at commit be00129, whose RTL is that of main, where
+throughput_decode read 133,569 beats in 136,036 cycles (98.2 %).
 
 ## Area by unit
 
@@ -412,20 +411,15 @@ Place and route.
   101.4 % of the tokens per cycle of INT8 pages, above the 95 % that the format must keep
   (throughput_decode_int4).
 - The read-port use of the target case with sparse selection misses the 90 % target when
-  B responses take 20 to 100 cycles. The lowest figure measured is 84.0 %, over memory
-  seeds 1 to 1,000 in six return orders, and 5,131 of those 6,000 runs are below 90 %.
-  The lowest by order is 85.1 % with every burst whole (`+rswitch=0`), 84.0, 85.0, 85.4
-  and 86.9 % with switch chances of 10, 20, 30 and 50 %, and 87.8 % with a switch on
-  every beat, at commit be00129. The eight read slots of about 65 beats, handed to the
-  array in order, set the pace, so every cycle that a slot waits costs port use. Short
-  block-table and scale-line reads then wait longer behind whole 16-beat bursts, a late
-  one holds back the younger slots behind it, and the block-table reads of an attention
-  phase go out only once its selection arrives. A probe run over seeds 1 to 10 put about
-  60 % of the extra idle cycles of whole bursts on that last wait. The thirteen
-  throughput_decode_sparse lines run seeds 42, 1, 2 and 3 in three orders and the lowest
-  run, and each fails below the figure measured on its own seed and order, rounded down
-  to 0.1 %. throughput_decode_sparse_lowest holds the 84.0 %. Their token rates, 494.8 to
-  528.6 % of throughput_decode, stay above the 400 % they must reach.
+  B responses take 20 to 100 cycles, down to 84.0 % on the runs measured (Measured
+  results). The eight read slots are handed to the array in order, so their turnover sets
+  the pace of the port. A short block-table or scale-line read that waits behind other
+  bursts holds back the slots behind it, and the block-table reads of an attention phase
+  go out only once its selection arrives, which costs most when the memory returns bursts
+  whole. The thirteen throughput_decode_sparse lines each fail below the figure measured
+  on their own seed and return order, rounded down to 0.1 %, and
+  throughput_decode_sparse_lowest holds the 84.0 %. Their token rates, 494.8 to 528.6 %
+  of throughput_decode, stay above the 400 % they must reach.
 - Each INT4 block (the K or the V of a page) costs the array one cycle for its sub-scale
   word, so an INT4 page takes 130 cycles where an INT8 page takes 128 at D = 128, and 97
   where INT8 takes 96 at D = 64 with 16 rows (tb_bmb_mac).
