@@ -179,7 +179,7 @@ The read-port use is R-channel beats over cycles, counted from the first read of
 to the last beat of a KV page read. The testbench memory returns reads out of order across
 IDs and, where a row gives no other return order, takes every R beat from a ready burst
 picked at random. The other orders are those of its `+rswitch` knob (Verification,
-Testbench). The accuracy is the error of each output element against float64 attention
+Top-level testbench). The accuracy is the error of each output element against float64 attention
 over the dequantized K and V and the BF16 queries, as a share of the largest dequantized V
 magnitude of the row's visible keys. The logic area, the SRAM total and the setup slack
 were measured on the synthesized netlist of commit 343aa78, whose RTL is that of main, and
