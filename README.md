@@ -155,10 +155,10 @@ a hang. The measured results below each name the commit they were measured on.
 | SRAM macros | at most 40 KB | 39.9 KB (40,848 bytes, KB of 1,024 bytes) in 66 macros, at commit 343aa78, the same as at the release | `make synth` |
 | Logic area outside macros over MAC array area | at most 2.0 | 2.00 (1.998): 87,708 um2 of logic, 43,900 um2 of it in the array, at commit 343aa78, 92 um2 under the limit (1.995 at 1fa3b49 with sparse selection, 1.93 at bcb10ec with the INT4 format, 1.98 at the release, see Area by unit and Known issues) | `make synth`, which fails when this or the SRAM target is missed |
 | Worst setup slack of the synthesized netlist at the slow corner, 2.5 ns clock | at least 0 | +811.8 ps, no failing endpoint, at commit 343aa78 (+884.5 ps at 1fa3b49) | `make synth` (`make sta`) |
-| Unit and top-level tests | all pass | 313 passed (302 top-level, 11 unit), 0 failed, at commit cc79366 in `.ci/run` on a clean clone with an empty HOME, 50 min | `make test` (`make coverage` in CI) |
-| Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues), at commit cc79366 in `.ci/run`, with m008 renumbered and m025 on the rewritten W read line of bmb_wdma. No rows are drawn over the sparse lines yet (Known issues) | `make mutants` |
-| Line and branch coverage of the RTL | at least 90 % | 99.8 % of line points, 99.7 % of branch points, every cover point hit, at commit cc79366 | `make coverage` |
-| Formal proofs | all proved | 6 proofs pass (5 unbounded, among them the new bmb_topk proof, and the append hazard, with INT4 descriptors but without summary chunks or held attention phases in its records, bounded at depth 16), 5 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit cc79366 in `.ci/run` on a clean clone with an empty HOME | `make formal` |
+| Unit and top-level tests | all pass | 323 passed (312 top-level, 11 unit), 0 failed, at commit b86267a in `.ci/run` on a clean clone with an empty HOME, 40 min | `make test` (`make coverage` in CI) |
+| Mutants | every row killed, at most 2 waived | 49 of 51 killed and 2 waived as equivalent (m050 and m058, see Known issues), at commit b86267a in `.ci/run`, with m008 renumbered and m025 on the rewritten W read line of bmb_wdma. No rows are drawn over the sparse lines yet (Known issues) | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % | 99.8 % of line points, 99.7 % of branch points, every cover point hit, at commit b86267a | `make coverage` |
+| Formal proofs | all proved | 6 proofs pass (5 unbounded, among them the new bmb_topk proof, and the append hazard, with INT4 descriptors but without summary chunks or held attention phases in its records, bounded at depth 16), 5 cover runs reach every cover, and the same properties pass as concurrent assertions in Verilator, at commit b86267a in `.ci/run` on a clean clone with an empty HOME | `make formal` |
 | Protocol models | no error | all three passed (2,185,208, 41,258 and 5,528 states) with INT8 tokens of four writes and INT4 tokens of six, PAGE_ALIAS and the no_pages marker modelled, and the fourteen rule-removal variants, three of them for INT4, failed as they must, at commit c1ab3a3, in 5 min 16 s with every run under 100 s. FP8 is modelled as INT8, whose writes it shares (Design, Protocol models) | `make model` |
 | Place and route, unit by unit, no DRC, no unrouted net, no negative setup or hold slack at WC and BC | every unit | 23 of the 24 layout tops pass on the RTL of main: bmb_wdma at 0ebbc95, bmb_smax_score at cd020d8, bmb_sched, bmb_smax_ctrl and bmb_mac_ctrl at fcaf2fe, the new bmb_topk and bmb_smax_cand and the changed bmb_kvapp and bmb_bwalk at 1cd2e79, bmb_mac_acc and bmb_norm_lanes at 617a9a7, bmb_qload at 5f310b7, bmb_kvdec at bcb10ec, and the rest on earlier commits whose RTL of those units is unchanged. bmb_smax_row changed in one assertion only since its layout (Place and route) | `make pnr`, `make pnr-report` |
 | Netlist from unknown state, every control output known after reset | no X | pass, 361 cycles after reset, on the netlist of commit 343aa78, whose RTL is that of main, and before it on those of 1fa3b49, bcb10ec and 24b3b0b | `make gls-x` |
@@ -186,7 +186,7 @@ were measured on the synthesized netlist of commit 343aa78, whose RTL is that of
 `make gls` and `make gls-x` ran on that netlist. `make netlist-sim` ran on the RTL of the
 same commit. The slack is taken before placement, so wires add no delay. The test counts,
 the coverage, the formal results and the mutants come from one `.ci/run` on a clean clone
-of commit cc79366 with an empty HOME, whose RTL is that of main. The read-port figures and
+of commit b86267a with an empty HOME, whose RTL is that of main. The read-port figures and
 token rates come from `make test` at commit be00129, whose RTL is that of main, where
 throughput_decode read 133,569 beats in 136,036 cycles (98.2 %).
 
