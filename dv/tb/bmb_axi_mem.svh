@@ -301,8 +301,7 @@ class bmb_axi_mem;
       return;
     end
 
-    if (r_switch_pct < 100 && r_prev != null && r_prev.beat != 0 && r_prev.beat <= r_prev.len &&
-        ready.find_first_index(r) with (r == r_prev).size() != 0 && !chance(r_switch_pct))
+    if (r_switch_pct < 100 && ready.find_first_index(r) with (r == r_prev).size() != 0 && !chance(r_switch_pct))
       r_current = r_prev;
     else
       r_current = ready[$urandom_range(ready.size() - 1, 0)];
