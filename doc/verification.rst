@@ -808,9 +808,8 @@ settings. Each runs one case.
      - The read-port target case with top_k = 32 and L = 2 and B latency of 20 to 100
        cycles, on memory seeds 42, 1, 2 and 3 in three R return orders, and on the seed
        and order that gave its lowest figure (below). The 90 % target is missed on most
-       of them, so each test fails below the figure measured on its own
-       seed and order (below), and its token rate must reach 400 % of that of
-       throughput_decode in the same run
+       of them, so each test fails below the figure measured on its own seed and order,
+       and its token rate must reach 400 % of that of throughput_decode in the same run
    * - accuracy_ci_sparse, accuracy_full_sparse
      - 200 random sparse heads, every tile with candidates, against float64 attention
        over the pages the selection rule picks, with the recall of the selection
